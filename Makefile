@@ -1,0 +1,29 @@
+# Memmingen-CICQ build targets
+
+PYTHON ?= python3
+export PYTHON
+
+.PHONY: lint elab test model synth pnr mutants clean
+
+# Run Verilator -Wall and slang on the 32-port and 4-port builds
+lint:
+	$(MAKE) -C syn lint
+
+# Elaborate in Yosys and look for latches, loops, undriven and multiply driven nets
+elab:
+	$(MAKE) -C syn elab
+
+# Run the unit and top-level tests
+test:
+	$(MAKE) -C dv test
+
+# Model-check the credit protocol and the column pipeline
+model:
+	$(MAKE) -C model
+
+# Apply the mutant table to copies and run each against its test
+mutants:
+	$(MAKE) -C dv mutants
+
+clean:
+	rm -rf build

@@ -1,0 +1,8 @@
+rtl/check/mcq_ram_1r1w_check.sv
+rtl/check/mcq_async_fifo_check.sv
+rtl/check/mcq_ingress_check.sv
+rtl/check/mcq_xpoint_check.sv
+rtl/check/mcq_osched_check.sv
+rtl/check/mcq_colread_check.sv
+rtl/check/mcq_credit_check.sv
+rtl/check/mcq_top_check.sv
