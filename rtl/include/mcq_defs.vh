@@ -168,6 +168,7 @@
 `define MCQ_COMMIT_GO           31
 `define MCQ_DRAIN_INDEX_W       5
 `define MCQ_DRAIN_DISCARD       8
+`define MCQ_DRAIN_RESUME        30
 `define MCQ_DRAIN_GO            31
 
 // Interrupt causes

@@ -1,0 +1,47 @@
+// 1R1W RAM checker
+
+module mcq_ram_1r1w_check #(
+    parameter WIDTH  = 64,
+    parameter ADDR_W = 7
+) (
+    input wire              clk,
+    input wire              wr_en,
+    input wire [ADDR_W-1:0] wr_addr,
+    input wire              rd_en,
+    input wire [ADDR_W-1:0] rd_addr,
+    input wire [ WIDTH-1:0] rd_data,
+    input wire [ WIDTH-1:0] stored_word
+);
+
+  wire collision;
+
+  assign collision = wr_en && rd_en && wr_addr == rd_addr;
+
+  // Known addresses on every enable
+  a_wr_addr_known :
+  assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr));
+
+  a_rd_addr_known :
+  assert property (@(posedge clk) rd_en |-> !$isunknown(rd_addr));
+
+  // Every read returns the row as stored before this cycle's write
+  a_old_data :
+  assert property (@(posedge clk) rd_en |=> rd_data == $past(stored_word));
+
+  c_collision :
+  cover property (@(posedge clk) collision);
+
+endmodule
+
+bind mcq_ram_1r1w mcq_ram_1r1w_check #(
+    .WIDTH (WIDTH),
+    .ADDR_W(ADDR_W)
+) u_mcq_ram_1r1w_check (
+    .clk        (clk),
+    .wr_en      (wr_en),
+    .wr_addr    (wr_addr),
+    .rd_en      (rd_en),
+    .rd_addr    (rd_addr),
+    .rd_data    (rd_data),
+    .stored_word(mem[rd_addr])
+);
