@@ -1,0 +1,101 @@
+// Ingress link side
+
+`include "mcq_defs.vh"
+
+module mcq_ingress_link (
+    input  wire                         link_clk,
+    input  wire                         link_rst,
+    input  wire                         link_core_rst,
+    input  wire [      `MCQ_WORD_W-1:0] s_axis_tdata,
+    input  wire                         s_axis_tvalid,
+    output wire                         s_axis_tready,
+    input  wire                         s_axis_tlast,
+    input  wire                         s_axis_tuser,
+    output wire                         m_fifo_valid,
+    output wire [      `MCQ_WORD_W-1:0] m_fifo_data,
+    output wire                         m_fifo_last,
+    output wire                         m_fifo_user,
+    output wire [      `MCQ_KIND_W-1:0] m_fifo_kind,
+    input  wire                         m_fifo_full,
+    input  wire [`MCQ_IN_FIFO_ADDR_W:0] m_fifo_count
+);
+
+  localparam COUNT_W = `MCQ_IN_FIFO_ADDR_W + 1;
+
+  wire             framing_rst;
+  wire             accept;
+  wire             gap;
+  wire             word_push;
+  wire             marker_push;
+  wire             push;
+  wire [COUNT_W:0] count_after;
+
+  reg              marker_pending_reg;
+  reg              marker_pending_next;
+  reg              in_packet_reg;
+  reg              in_packet_next;
+  reg              discard_reg;
+  reg              discard_next;
+  reg              ready_reg;
+  wire             ready_next;
+
+  // Drive tready
+  // The reset terms are applied directly as well as through the register so
+  // that no word is taken in the first cycle of either reset.
+  assign framing_rst   = link_rst || link_core_rst;
+  assign s_axis_tready = ready_reg && !framing_rst;
+  assign accept        = s_axis_tvalid && s_axis_tready;
+
+  // Detect link loss inside a packet
+  assign gap           = in_packet_reg && !s_axis_tvalid;
+
+  // Select the FIFO write
+  // A pending marker holds tready low, so it never meets a word.
+  assign word_push     = accept && !discard_reg;
+  assign marker_push   = marker_pending_reg && !m_fifo_full;
+  assign push          = word_push || marker_push;
+
+  assign m_fifo_valid  = push;
+  assign m_fifo_data   = s_axis_tdata;
+  assign m_fifo_last   = word_push && s_axis_tlast;
+  assign m_fifo_user   = word_push && s_axis_tuser;
+  assign m_fifo_kind   = marker_push ? `MCQ_KIND_TRUNCATE : `MCQ_KIND_WORD;
+
+  // Track the framing
+  always @* begin
+    marker_pending_next = marker_pending_reg && !marker_push;
+    in_packet_next      = in_packet_reg;
+    discard_next        = discard_reg;
+
+    if (gap) begin
+      marker_pending_next = 1'b1;
+      in_packet_next      = 1'b0;
+      discard_next        = 1'b1;
+    end else if (word_push) begin
+      in_packet_next = !s_axis_tlast;
+    end else if (accept && s_axis_tlast) begin
+      discard_next = 1'b0;
+    end
+  end
+
+  // Predict room for the next cycle
+  // The read pointer only moves forward, so the count after this cycle's
+  // write is an upper bound on next cycle's count.
+  assign count_after = {1'b0, m_fifo_count} + {{COUNT_W{1'b0}}, push};
+  assign ready_next  = !marker_pending_next && count_after < `MCQ_IN_FIFO_DEPTH;
+
+  always @(posedge link_clk) begin
+    if (framing_rst) begin
+      marker_pending_reg <= 1'b1;
+      in_packet_reg      <= 1'b0;
+      discard_reg        <= 1'b0;
+      ready_reg          <= 1'b0;
+    end else begin
+      marker_pending_reg <= marker_pending_next;
+      in_packet_reg      <= in_packet_next;
+      discard_reg        <= discard_next;
+      ready_reg          <= ready_next;
+    end
+  end
+
+endmodule
