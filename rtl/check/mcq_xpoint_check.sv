@@ -1,0 +1,156 @@
+// Crosspoint checker
+
+`include "mcq_defs.vh"
+
+module mcq_xpoint_check (
+    input wire                                      clk,
+    input wire                                      rst,
+    input wire                                      s_row_valid,
+    input wire                                      s_row_sel,
+    input wire                                      s_row_first,
+    input wire                                      open_valid_reg,
+    input wire                                      read_apply,
+    input wire                                      discard_apply,
+    input wire                                      dep_valid_reg,
+    input wire [                  `MCQ_CLASS_W-1:0] cmd_class_reg,
+    input wire [                  `MCQ_WORDS_W-1:0] cmd_words_reg,
+    input wire [   `MCQ_CLASSES*`MCQ_XP_USED_W-1:0] class_used,
+    input wire [`MCQ_CLASSES*`MCQ_WIN_CREDIT_W-1:0] class_credit,
+    input wire [                  `MCQ_CLASSES-1:0] push_take,
+    input wire                                      word_write,
+    input wire [                `MCQ_XP_ADDR_W-1:0] data_wr_addr,
+    input wire [                `MCQ_XP_ADDR_W-1:0] data_rd_addr,
+    input wire                                      desc_write,
+    input wire [                `MCQ_XP_ADDR_W-1:0] desc_wr_addr,
+    input wire                                      desc_rd_en,
+    input wire [                `MCQ_XP_ADDR_W-1:0] desc_rd_addr,
+    input wire                                      m_push_valid,
+    input wire [                  `MCQ_CLASS_W-1:0] m_push_class,
+    input wire                                      m_rd_valid,
+    input wire [                    `MCQ_RAM_W-1:0] m_rd_data,
+    input wire                                      push_open,
+    input wire                                      m_dep_valid,
+    input wire [                  `MCQ_CLASS_W-1:0] m_dep_class
+);
+
+  localparam CLASSES = `MCQ_CLASSES;
+  localparam USED_W = `MCQ_XP_USED_W;
+  localparam CREDIT_W = `MCQ_WIN_CREDIT_W;
+  localparam COUNT_W = 8;
+
+  wire [USED_W-1:0] cmd_used;
+
+  assign cmd_used = class_used[cmd_class_reg*USED_W+:USED_W];
+
+  // Row protocol, one packet open at a time
+  a_first_while_open :
+  assert property (@(posedge clk) disable iff (rst)
+      s_row_valid && s_row_sel && s_row_first |-> !open_valid_reg);
+
+  // Reads only reach written words
+  a_read_written :
+  assert property (@(posedge clk) disable iff (rst) read_apply |-> cmd_used != '0);
+
+  // Discards free words in order
+  a_discard_used :
+  assert property (@(posedge clk) disable iff (rst)
+      discard_apply |-> cmd_used >= {{(USED_W - `MCQ_WORDS_W) {1'b0}}, cmd_words_reg});
+
+  // No read and write of one address
+  a_data_collision :
+  assert property (@(posedge clk) disable iff (rst)
+      word_write && read_apply |-> data_wr_addr != data_rd_addr);
+
+  a_desc_collision :
+  assert property (@(posedge clk) disable iff (rst)
+      desc_write && desc_rd_en |-> desc_wr_addr != desc_rd_addr);
+
+  // Window credit bounds and outstanding packets per class
+  genvar class_index;
+
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_class
+      wire [CREDIT_W-1:0] credit;
+      wire                push_here;
+      wire                dep_here;
+      wire                end_here;
+      reg  [ COUNT_W-1:0] outstanding_reg;
+
+      assign credit    = class_credit[class_index*CREDIT_W+:CREDIT_W];
+      assign push_here = m_push_valid && m_push_class == class_index;
+      assign dep_here  = m_dep_valid && m_dep_class == class_index;
+      assign end_here  = dep_valid_reg && cmd_class_reg == class_index;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          outstanding_reg <= '0;
+        end else begin
+          outstanding_reg <= outstanding_reg + COUNT_W'(push_here) - COUNT_W'(dep_here);
+        end
+      end
+
+      a_credit_max :
+      assert property (@(posedge clk) disable iff (rst) credit <= `MCQ_WIN_DEPTH);
+
+      a_credit_take :
+      assert property (@(posedge clk) disable iff (rst) push_take[class_index] |-> credit != '0);
+
+      a_credit_return :
+      assert property (@(posedge clk) disable iff (rst)
+          end_here && !push_take[class_index] |-> credit < `MCQ_WIN_DEPTH);
+
+      a_dep_after_push :
+      assert property (@(posedge clk) disable iff (rst)
+          dep_here |-> outstanding_reg != '0 || push_here);
+
+      c_credit_empty :
+      cover property (@(posedge clk) disable iff (rst) credit == '0);
+    end
+  endgenerate
+
+  // One push pick per cycle
+  a_push_onehot :
+  assert property (@(posedge clk) disable iff (rst) $onehot0(push_take));
+
+  // Read data is zero between reads
+  a_rd_data_zero :
+  assert property (@(posedge clk) disable iff (rst) !m_rd_valid |-> m_rd_data == '0);
+
+  c_open_push :
+  cover property (@(posedge clk) disable iff (rst) push_open);
+
+  c_desc_push :
+  cover property (@(posedge clk) disable iff (rst) desc_rd_en);
+
+endmodule
+
+bind mcq_xpoint mcq_xpoint_check u_mcq_xpoint_check (
+    .clk           (clk),
+    .rst           (rst),
+    .s_row_valid   (s_row_valid),
+    .s_row_sel     (s_row_sel),
+    .s_row_first   (s_row_first),
+    .open_valid_reg(open_valid_reg),
+    .read_apply    (read_apply),
+    .discard_apply (discard_apply),
+    .dep_valid_reg (dep_valid_reg),
+    .cmd_class_reg (cmd_class_reg),
+    .cmd_words_reg (cmd_words_reg),
+    .class_used    (class_used),
+    .class_credit  (class_credit),
+    .push_take     (push_take),
+    .word_write    (word_write),
+    .data_wr_addr  (data_wr_addr),
+    .data_rd_addr  (data_rd_addr),
+    .desc_write    (desc_write),
+    .desc_wr_addr  (desc_wr_addr),
+    .desc_rd_en    (desc_rd_en),
+    .desc_rd_addr  (desc_rd_addr),
+    .m_push_valid  (m_push_valid),
+    .m_push_class  (m_push_class),
+    .m_rd_valid    (m_rd_valid),
+    .m_rd_data     (m_rd_data),
+    .push_open     (push_open),
+    .m_dep_valid   (m_dep_valid),
+    .m_dep_class   (m_dep_class)
+);

@@ -1,0 +1,434 @@
+// Crosspoint buffer
+
+`include "mcq_defs.vh"
+
+module mcq_xpoint (
+    input  wire                                   clk,
+    input  wire                                   rst,
+    input  wire                                   s_row_valid,
+    input  wire                                   s_row_sel,
+    input  wire                                   s_row_first,
+    input  wire                                   s_row_last,
+    input  wire [                `MCQ_CODE_W-1:0] s_row_data,
+    input  wire [               `MCQ_CLASS_W-1:0] s_row_class,
+    input  wire [               `MCQ_WORDS_W-1:0] s_row_words,
+    input  wire [               `MCQ_UNITS_W-1:0] s_row_units,
+    input  wire                                   s_row_mark,
+    input  wire                                   s_row_error,
+    input  wire [               `MCQ_STAMP_W-1:0] s_row_stamp,
+    input  wire [                `MCQ_MODE_W-1:0] cfg_mode,
+    input  wire [`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] cfg_base,
+    input  wire [`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_size,
+    input  wire                                   cfg_ct_enable,
+    input  wire [        `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
+    input  wire                                   s_cmd_valid,
+    input  wire                                   s_cmd_op,
+    input  wire [               `MCQ_CLASS_W-1:0] s_cmd_class,
+    input  wire                                   s_cmd_first,
+    input  wire                                   s_cmd_last,
+    input  wire [               `MCQ_WORDS_W-1:0] s_cmd_words,
+    output wire                                   m_push_valid,
+    output wire [               `MCQ_CLASS_W-1:0] m_push_class,
+    output wire [                 `MCQ_TAG_W-1:0] m_push_tag,
+    output wire [               `MCQ_WORDS_W-1:0] m_push_words,
+    output wire [               `MCQ_UNITS_W-1:0] m_push_units,
+    output wire                                   m_push_mark,
+    output wire                                   m_push_complete,
+    output wire                                   m_prog_open_valid,
+    output wire [                 `MCQ_TAG_W-1:0] m_prog_open_tag,
+    output wire [               `MCQ_WORDS_W-1:0] m_prog_open_words,
+    output wire [                 `MCQ_TAG_W-1:0] m_prog_done_tag,
+    output wire [               `MCQ_WORDS_W-1:0] m_prog_done_words,
+    output wire                                   m_rd_valid,
+    output wire [                 `MCQ_RAM_W-1:0] m_rd_data,
+    output wire                                   m_dep_valid,
+    output wire [               `MCQ_CLASS_W-1:0] m_dep_class,
+    output wire                                   m_evt_credit_viol,
+    output wire                                   m_evt_desc_corr,
+    output wire                                   m_evt_desc_uncorr,
+    output wire                                   m_empty
+);
+
+  localparam CLASSES = `MCQ_CLASSES;
+  localparam CLASS_W = `MCQ_CLASS_W;
+  localparam ADDR_W = `MCQ_XP_ADDR_W;
+  localparam USED_W = `MCQ_XP_USED_W;
+  localparam WORDS_W = `MCQ_WORDS_W;
+  localparam UNITS_W = `MCQ_UNITS_W;
+  localparam TAG_W = `MCQ_TAG_W;
+  localparam CREDIT_W = `MCQ_WIN_CREDIT_W;
+  localparam UNIT_SHIFT = UNITS_W - WORDS_W;
+  localparam DESC_DATA_W = `MCQ_DESC_DATA_W + TAG_W;
+  localparam DESC_ENTRY_W = `MCQ_DESC_W + TAG_W;
+  localparam SIDE_PAD_W = `MCQ_SIDE_W - `MCQ_SIDE_PARITY - 1;
+  localparam PROG_STAGES = 2;
+
+  // Row write
+  wire                           row_take;
+  wire                           first_take;
+  wire                           next_take;
+  wire [             USED_W-1:0] free_here;
+  wire                           violation;
+  wire                           accept;
+  wire                           word_write;
+  wire                           packet_end;
+  wire [            CLASS_W-1:0] write_class;
+  wire [            WORDS_W-1:0] words_total;
+  wire [            WORDS_W-1:0] declared_words;
+  wire [            UNITS_W-1:0] declared_units;
+  wire [            UNITS_W-1:0] final_units;
+  wire                           packet_mark;
+  wire [              TAG_W-1:0] packet_tag;
+  wire                           packet_pushed;
+  wire                           desc_write;
+  wire [  `MCQ_SIDE_STAMP_W-1:0] side_stamp;
+  wire                           side_error;
+  wire [        `MCQ_SIDE_W-1:0] side;
+  wire [         `MCQ_RAM_W-1:0] data_wr_data;
+  wire [             ADDR_W-1:0] data_wr_addr;
+
+  // Open packet record
+  reg                            open_valid_reg;
+  reg  [            CLASS_W-1:0] open_class_reg;
+  reg  [              TAG_W-1:0] open_tag_reg;
+  reg  [            WORDS_W-1:0] open_words_reg;
+  reg  [            WORDS_W-1:0] open_declared_reg;
+  reg  [            UNITS_W-1:0] open_units_reg;
+  reg                            open_mark_reg;
+  reg                            open_pushed_reg;
+  reg  [              TAG_W-1:0] tag_reg;
+  reg  [              TAG_W-1:0] done_tag_reg;
+  reg  [            WORDS_W-1:0] done_words_reg;
+  reg                            viol_reg;
+
+  // Progress export
+  reg  [        PROG_STAGES-1:0] prog_open_valid_reg;
+  reg  [  PROG_STAGES*TAG_W-1:0] prog_open_tag_reg;
+  reg  [PROG_STAGES*WORDS_W-1:0] prog_open_words_reg;
+  reg  [  PROG_STAGES*TAG_W-1:0] prog_done_tag_reg;
+  reg  [PROG_STAGES*WORDS_W-1:0] prog_done_words_reg;
+
+  // Descriptor write
+  wire [        `MCQ_LANE_W-1:0] desc_enc_data;
+  wire [   `MCQ_LANE_CODE_W-1:0] desc_enc_code;
+  wire [       DESC_ENTRY_W-1:0] desc_wr_data;
+  wire [             ADDR_W-1:0] desc_wr_addr;
+
+  // Commands
+  reg                            cmd_valid_reg;
+  reg                            cmd_op_reg;
+  reg  [            CLASS_W-1:0] cmd_class_reg;
+  reg  [            WORDS_W-1:0] cmd_words_reg;
+  reg                            dep_valid_reg;
+  reg                            rd_valid_reg;
+  wire                           read_apply;
+  wire                           discard_apply;
+  wire [            WORDS_W-1:0] free_words;
+  wire [             ADDR_W-1:0] data_rd_addr;
+  wire [         `MCQ_RAM_W-1:0] data_rd_data;
+
+  // Class state
+  wire [            CLASSES-1:0] class_in_use;
+  wire [     CLASSES*USED_W-1:0] class_size;
+  wire [     CLASSES*ADDR_W-1:0] class_wr_addr;
+  wire [     CLASSES*ADDR_W-1:0] class_rd_addr;
+  wire [     CLASSES*ADDR_W-1:0] class_desc_wr_addr;
+  wire [     CLASSES*ADDR_W-1:0] class_push_addr;
+  wire [     CLASSES*USED_W-1:0] class_used;
+  wire [     CLASSES*USED_W-1:0] class_free;
+  wire [            CLASSES-1:0] class_unpushed;
+  wire [   CLASSES*CREDIT_W-1:0] class_credit;
+  wire [            CLASSES-1:0] class_credit_ok;
+  wire [            CLASSES-1:0] class_open;
+
+  // Push
+  wire [            CLASSES-1:0] push_take;
+  wire [            CLASSES-1:0] push_complete;
+  wire                           push_open;
+  wire                           desc_rd_en;
+  wire [             ADDR_W-1:0] desc_rd_addr;
+  wire [       DESC_ENTRY_W-1:0] desc_rd_data;
+
+  genvar class_index;
+
+  // Classes in use by mode
+  // A class past the row's class count gets a size of zero, so any packet
+  // sent to it is refused as a credit violation.
+  assign class_in_use[0] = 1'b1;
+  assign class_in_use[1] = cfg_mode != `MCQ_MODE_ONE;
+  assign class_in_use[2] = cfg_mode == `MCQ_MODE_FOUR;
+  assign class_in_use[3] = cfg_mode == `MCQ_MODE_FOUR;
+
+  // Check the first word against free space
+  assign row_take = s_row_valid && s_row_sel;
+  assign first_take = row_take && s_row_first;
+  assign next_take = row_take && !s_row_first && open_valid_reg;
+  assign free_here = class_free[s_row_class*USED_W+:USED_W];
+  assign violation = first_take && {{(USED_W - WORDS_W) {1'b0}}, s_row_words} > free_here;
+  assign accept = first_take && !violation;
+  assign word_write = accept || next_take;
+  assign packet_end = word_write && s_row_last;
+
+  // Take packet fields from the row on a first word, else from the record
+  assign write_class = s_row_first ? s_row_class : open_class_reg;
+  assign words_total = s_row_first ? {{(WORDS_W - 1) {1'b0}}, 1'b1} : open_words_reg + 1'b1;
+  assign declared_words = s_row_first ? s_row_words : open_declared_reg;
+  assign declared_units = s_row_first ? s_row_units : open_units_reg;
+  assign packet_mark = s_row_first ? s_row_mark : open_mark_reg;
+  assign packet_tag = s_row_first ? tag_reg : open_tag_reg;
+  assign packet_pushed = !s_row_first && (open_pushed_reg || push_open);
+
+  // Shorten the length of a packet closed early
+  assign final_units = words_total == declared_words ? declared_units :
+      {words_total, {UNIT_SHIFT{1'b0}}};
+
+  // Build the data RAM word
+  assign side_stamp = s_row_first ? s_row_stamp : {`MCQ_SIDE_STAMP_W{1'b0}};
+  assign side_error = s_row_last && s_row_error;
+  assign side = {{SIDE_PAD_W{1'b0}}, ^{side_error, side_stamp}, side_error, side_stamp};
+  assign data_wr_data = {side, s_row_data};
+  assign data_wr_addr = class_wr_addr[write_class*ADDR_W+:ADDR_W];
+
+  // Encode the descriptor
+  // The tag is stored above the descriptor fields and is covered by the same
+  // check bits, so an entry is MCQ_DESC_W plus MCQ_TAG_W bits wide.
+  assign desc_write = packet_end && !packet_pushed;
+  assign desc_enc_data = {
+    {(`MCQ_LANE_W - DESC_DATA_W) {1'b0}}, packet_tag, packet_mark, side_error, final_units
+  };
+
+  mcq_secded_enc u_desc_enc (
+      .data(desc_enc_data),
+      .code(desc_enc_code)
+  );
+
+  assign desc_wr_data = {
+    desc_enc_code[`MCQ_DESC_DATA_W+:TAG_W],
+    desc_enc_code[`MCQ_LANE_W+:`MCQ_CHECK_W],
+    desc_enc_code[`MCQ_DESC_DATA_W-1:0]
+  };
+
+  // The padding bits of the shortened code are constant zero
+  wire [`MCQ_LANE_W-DESC_DATA_W-1:0] unused_enc_pad;
+
+  assign unused_enc_pad = desc_enc_code[`MCQ_LANE_W-1:DESC_DATA_W];
+  assign desc_wr_addr   = class_desc_wr_addr[write_class*ADDR_W+:ADDR_W];
+
+  // Track the open packet
+  always @(posedge clk) begin
+    if (rst) begin
+      open_valid_reg    <= 1'b0;
+      open_class_reg    <= {CLASS_W{1'b0}};
+      open_tag_reg      <= {TAG_W{1'b0}};
+      open_words_reg    <= {WORDS_W{1'b0}};
+      open_declared_reg <= {WORDS_W{1'b0}};
+      open_units_reg    <= {UNITS_W{1'b0}};
+      open_mark_reg     <= 1'b0;
+      open_pushed_reg   <= 1'b0;
+    end else begin
+      if (word_write) begin
+        open_valid_reg <= !s_row_last;
+        open_words_reg <= words_total;
+      end
+      if (accept) begin
+        open_class_reg    <= s_row_class;
+        open_tag_reg      <= tag_reg;
+        open_declared_reg <= s_row_words;
+        open_units_reg    <= s_row_units;
+        open_mark_reg     <= s_row_mark;
+      end
+      if (accept || packet_end) begin
+        open_pushed_reg <= 1'b0;
+      end else if (push_open) begin
+        open_pushed_reg <= 1'b1;
+      end
+    end
+  end
+
+  // Count tags and record the last completed packet
+  // The done tag resets to all ones so that it never names the first
+  // packet, which takes tag zero.
+  always @(posedge clk) begin
+    if (rst) begin
+      tag_reg        <= {TAG_W{1'b0}};
+      done_tag_reg   <= {TAG_W{1'b1}};
+      done_words_reg <= {WORDS_W{1'b0}};
+      viol_reg       <= 1'b0;
+    end else begin
+      if (accept) begin
+        tag_reg <= tag_reg + 1'b1;
+      end
+      if (packet_end) begin
+        done_tag_reg   <= packet_tag;
+        done_words_reg <= words_total;
+      end
+      viol_reg <= violation;
+    end
+  end
+
+  // Register the command
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_valid_reg <= 1'b0;
+      cmd_op_reg    <= `MCQ_OP_READ;
+      cmd_class_reg <= {CLASS_W{1'b0}};
+      cmd_words_reg <= {WORDS_W{1'b0}};
+      dep_valid_reg <= 1'b0;
+      rd_valid_reg  <= 1'b0;
+    end else begin
+      cmd_valid_reg <= s_cmd_valid;
+      cmd_op_reg    <= s_cmd_op;
+      cmd_class_reg <= s_cmd_class;
+      cmd_words_reg <= s_cmd_words;
+      dep_valid_reg <= s_cmd_valid && (s_cmd_last || s_cmd_op == `MCQ_OP_DISCARD);
+      rd_valid_reg  <= read_apply;
+    end
+  end
+
+  // Apply the command
+  // Words are freed in the cycle the RAM is read, so the write side can reuse
+  // a word one cycle after its read and never meets the read on one address.
+  assign read_apply    = cmd_valid_reg && cmd_op_reg == `MCQ_OP_READ;
+  assign discard_apply = cmd_valid_reg && cmd_op_reg == `MCQ_OP_DISCARD;
+  assign free_words    = discard_apply ? cmd_words_reg : {{(WORDS_W - 1) {1'b0}}, 1'b1};
+  assign data_rd_addr  = class_rd_addr[cmd_class_reg*ADDR_W+:ADDR_W];
+
+  // Keep per-class state
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_class
+      assign class_size[class_index*USED_W+:USED_W] = class_in_use[class_index] ?
+          cfg_size[class_index*USED_W+:USED_W] : {USED_W{1'b0}};
+      assign class_open[class_index] = open_valid_reg && open_class_reg == class_index;
+      assign class_credit_ok[class_index] = class_credit[class_index*CREDIT_W+:CREDIT_W] !=
+          {CREDIT_W{1'b0}};
+
+      mcq_xpoint_class u_class (
+          .clk          (clk),
+          .rst          (rst),
+          .cfg_base     (cfg_base[class_index*ADDR_W+:ADDR_W]),
+          .cfg_size     (class_size[class_index*USED_W+:USED_W]),
+          .word_write   (word_write && write_class == class_index),
+          .desc_write   (desc_write && write_class == class_index),
+          .open_here    (class_open[class_index]),
+          .push_take    (push_take[class_index]),
+          .push_complete(push_complete[class_index]),
+          .free_apply   (cmd_valid_reg && cmd_class_reg == class_index),
+          .free_words   (free_words),
+          .end_apply    (dep_valid_reg && cmd_class_reg == class_index),
+          .wr_addr      (class_wr_addr[class_index*ADDR_W+:ADDR_W]),
+          .rd_addr      (class_rd_addr[class_index*ADDR_W+:ADDR_W]),
+          .desc_wr_addr (class_desc_wr_addr[class_index*ADDR_W+:ADDR_W]),
+          .push_addr    (class_push_addr[class_index*ADDR_W+:ADDR_W]),
+          .used         (class_used[class_index*USED_W+:USED_W]),
+          .free         (class_free[class_index*USED_W+:USED_W]),
+          .unpushed     (class_unpushed[class_index]),
+          .credit       (class_credit[class_index*CREDIT_W+:CREDIT_W])
+      );
+    end
+  endgenerate
+
+  // Push descriptors
+  mcq_xpoint_push u_push (
+      .clk                (clk),
+      .rst                (rst),
+      .cfg_ct_enable      (cfg_ct_enable),
+      .cfg_ct_threshold   (cfg_ct_threshold),
+      .class_credit_ok    (class_credit_ok),
+      .class_unpushed     (class_unpushed),
+      .class_push_addr    (class_push_addr),
+      .open_valid         (open_valid_reg),
+      .open_class         (open_class_reg),
+      .open_tag           (open_tag_reg),
+      .open_words         (open_words_reg),
+      .open_declared_words(open_declared_reg),
+      .open_units         (open_units_reg),
+      .open_mark          (open_mark_reg),
+      .open_pushed        (open_pushed_reg),
+      .desc_rd_data       (desc_rd_data),
+      .push_take          (push_take),
+      .push_complete      (push_complete),
+      .push_open          (push_open),
+      .desc_rd_en         (desc_rd_en),
+      .desc_rd_addr       (desc_rd_addr),
+      .m_push_valid       (m_push_valid),
+      .m_push_class       (m_push_class),
+      .m_push_tag         (m_push_tag),
+      .m_push_words       (m_push_words),
+      .m_push_units       (m_push_units),
+      .m_push_mark        (m_push_mark),
+      .m_push_complete    (m_push_complete),
+      .m_evt_desc_corr    (m_evt_desc_corr),
+      .m_evt_desc_uncorr  (m_evt_desc_uncorr)
+  );
+
+  // Data RAM
+  mcq_ram_1r1w #(
+      .WIDTH (`MCQ_RAM_W),
+      .DEPTH (`MCQ_XP_DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_data_ram (
+      .clk    (clk),
+      .wr_en  (word_write),
+      .wr_addr(data_wr_addr),
+      .wr_data(data_wr_data),
+      .rd_en  (read_apply),
+      .rd_addr(data_rd_addr),
+      .rd_data(data_rd_data)
+  );
+
+  // Descriptor RAM
+  mcq_ram_1r1w #(
+      .WIDTH (DESC_ENTRY_W),
+      .DEPTH (`MCQ_XP_DEPTH),
+      .ADDR_W(ADDR_W)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (desc_write),
+      .wr_addr(desc_wr_addr),
+      .wr_data(desc_wr_data),
+      .rd_en  (desc_rd_en),
+      .rd_addr(desc_rd_addr),
+      .rd_data(desc_rd_data)
+  );
+
+  // The first flag of a command is not needed because the class state keeps
+  // its own packet framing.
+  wire unused_cmd_first;
+
+  assign unused_cmd_first = s_cmd_first;
+
+  // Delay the progress export to match the push
+  // A packet pushed before completion reaches the scheduler two cycles after
+  // it was picked. The export is delayed by the same two cycles, so the
+  // scheduler sees every progress change of that packet after its push and
+  // never misses a completion that a following short packet overwrites.
+  always @(posedge clk) begin
+    if (rst) begin
+      prog_open_valid_reg <= {PROG_STAGES{1'b0}};
+      prog_open_tag_reg   <= {(PROG_STAGES * TAG_W) {1'b0}};
+      prog_open_words_reg <= {(PROG_STAGES * WORDS_W) {1'b0}};
+      prog_done_tag_reg   <= {(PROG_STAGES * TAG_W) {1'b1}};
+      prog_done_words_reg <= {(PROG_STAGES * WORDS_W) {1'b0}};
+    end else begin
+      prog_open_valid_reg <= {prog_open_valid_reg[PROG_STAGES-2:0], open_valid_reg};
+      prog_open_tag_reg   <= {prog_open_tag_reg[(PROG_STAGES-1)*TAG_W-1:0], open_tag_reg};
+      prog_open_words_reg <= {prog_open_words_reg[(PROG_STAGES-1)*WORDS_W-1:0], open_words_reg};
+      prog_done_tag_reg   <= {prog_done_tag_reg[(PROG_STAGES-1)*TAG_W-1:0], done_tag_reg};
+      prog_done_words_reg <= {prog_done_words_reg[(PROG_STAGES-1)*WORDS_W-1:0], done_words_reg};
+    end
+  end
+
+  // Outputs
+  assign m_prog_open_valid = prog_open_valid_reg[PROG_STAGES-1];
+  assign m_prog_open_tag   = prog_open_tag_reg[(PROG_STAGES-1)*TAG_W+:TAG_W];
+  assign m_prog_open_words = prog_open_words_reg[(PROG_STAGES-1)*WORDS_W+:WORDS_W];
+  assign m_prog_done_tag   = prog_done_tag_reg[(PROG_STAGES-1)*TAG_W+:TAG_W];
+  assign m_prog_done_words = prog_done_words_reg[(PROG_STAGES-1)*WORDS_W+:WORDS_W];
+  assign m_rd_valid        = rd_valid_reg;
+  assign m_rd_data         = {`MCQ_RAM_W{rd_valid_reg}} & data_rd_data;
+  assign m_dep_valid       = dep_valid_reg;
+  assign m_dep_class       = cmd_class_reg;
+  assign m_evt_credit_viol = viol_reg;
+  assign m_empty           = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg;
+
+endmodule

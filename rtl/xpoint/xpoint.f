@@ -1,0 +1,3 @@
+rtl/xpoint/mcq_xpoint_class.v
+rtl/xpoint/mcq_xpoint_push.v
+rtl/xpoint/mcq_xpoint.v
