@@ -1,0 +1,345 @@
+Memmingen-CICQ architecture
+===========================
+
+Memmingen-CICQ is a 32 x 32 buffered crossbar. Every input port (a row) owns
+one crosspoint buffer in every output column, so an input never waits for
+another input and an output never waits for the switch core. A packet is
+written once into every crosspoint of its destination mask and read out of
+each of them on that column's own schedule. Space is granted to the fabric
+adapters by credits, so a crosspoint never overflows under a correct adapter.
+The mechanism follows *Design of a 32x32 Variable-Packet-Size Buffered
+Crossbar Switch Chip* (the crosspoint buffers, the output schedulers and the
+credit schedulers), with our own packet sizes, port rate and process.
+
+The ports, packet rules, credit protocol and registers are specified in
+``interface.rst``. This page describes how the RTL is built.
+
+Sizes and clocks
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Core clock
+     - 450 MHz, all switching logic, APB and the interrupt
+   * - Link clock
+     - 390.625 MHz, every ingress, egress and credit port
+   * - Word
+     - 256 bits, stored as 288 bits with SECDED per 64-bit lane
+   * - Packet
+     - 32 to 320 bytes, 1 to 10 words, never segmented
+   * - Crosspoint
+     - 128 words, 1,024 of them at 32 ports
+   * - Classes
+     - 1, 2 or 4 per row, each with its own circular region
+   * - Credit count
+     - 8 bits, cumulative, per row, column and class
+
+The RTL takes one size parameter, ``NUM_PORTS`` (32, or 4 for place and route
+and for the proofs), and every build uses the same files. ``mcq_xpoint`` takes
+no parameter at all, so hierarchical synthesis builds it once and places it
+1,024 times. Every width, field and offset is a macro in
+``rtl/include/mcq_defs.vh``.
+
+Units
+-----
+
+.. code-block:: text
+
+   s_axis[r] -> mcq_ingress[r] --row bus--> mcq_xpoint[r][0..N-1]
+   mcq_xpoint[r][0..N-1] --departures--> mcq_credit[r] -> m_credit[r]
+   mcq_xpoint[0..N-1][c] --push, progress--> mcq_osched[c]
+   mcq_osched[c] --commands--> mcq_xpoint[0..N-1][c]
+   mcq_xpoint[0..N-1][c] --read data--> mcq_colread[c] -> m_axis[c]
+   mcq_cfg (APB, irq) fans settings out, mcq_reset makes the domain resets
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Unit
+     - Count
+     - Job
+   * - ``mcq_ingress``
+     - N
+     - 16-word link-to-core FIFO, framing and gap detection, header checks,
+       SECDED encode, arrival stamp, row broadcast
+   * - ``mcq_xpoint``
+     - N x N
+     - Data and descriptor RAMs, class regions, packet writes, descriptor
+       pushes, cut-through progress, read and discard commands, departures
+   * - ``mcq_osched``
+     - N
+     - Descriptor windows, two-stage arbiter with lookahead, command issue,
+       egress credit
+   * - ``mcq_colread``
+     - N
+     - Three-stage read tree, SECDED decode, poison marking, 16-word
+       core-to-link egress FIFO, egress port
+   * - ``mcq_credit``
+     - N
+     - Cumulative counts, changed-first pick, refresh sweep, word packing
+       with CRC, 8-entry core-to-link FIFO, sideband port
+   * - ``mcq_cfg``
+     - 1
+     - APB4 slave, shadow registers and commits, interrupt
+   * - ``mcq_column``
+     - N
+     - The physical unit: one column of crosspoints with its scheduler and
+       reader
+   * - ``mcq_top``
+     - 1
+     - Instance array, clock-domain boundary, ``mcq_reset``
+
+Containment (row drain, input disable, output drain, head-of-line timeout)
+and statistics are specified and not built yet.
+
+Common wrappers sit in ``rtl/common``: the 1R1W RAM, the two-flop
+synchronizer, the async FIFO with Gray pointers, the SECDED (72,64) encoder
+and decoder, the round-robin arbiter, the header CRC and a register pipeline.
+No other module instantiates a memory or a synchronizer.
+
+Buses
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 26 56
+
+   * - Bus
+     - From, to
+     - Contents
+   * - Row bus
+     - Ingress to every crosspoint of the row
+     - Encoded word (288 bits), write mask, first, last, class, declared
+       words and 4-byte units, discard mark, error (last word), arrival
+       stamp (first word). Four register stages, never stalls
+   * - Push
+     - Crosspoint to scheduler
+     - One descriptor per cycle: class, tag, words, units, mark, complete
+   * - Progress
+     - Crosspoint to scheduler
+     - Registered every cycle: tag and words written of the open packet,
+       tag and final words of the last completed packet
+   * - Command
+     - Scheduler to the column
+     - One-hot row select, read or discard, class, first, last, words to
+       free. One command per core cycle
+   * - Read data
+     - Crosspoints to the reader
+     - 320-bit RAM word of the selected crosspoint, zero from all others,
+       two cycles after the command
+   * - Departures
+     - Crosspoints to the row's credit unit
+     - One pulse with the class per freed packet, four register stages
+
+Pipelines
+---------
+
+Ingress
+~~~~~~~
+
+The link side writes every accepted word into the async FIFO and tracks packet
+framing. On a gap or a reset it pushes a truncate marker, and it discards the
+rest of a broken packet up to ``tlast``. The core side reads one entry per
+core cycle. On a first word it checks the header CRC and fields, and on every
+word it counts beats against the declared length. It encodes the word, adds
+the stamp and drives the row bus. A truncate marker becomes one filler word.
+
+Crosspoint
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Storage
+     - Size
+     - Mapping on ASAP7
+   * - Data RAM
+     - 128 x 320: code, stamp, error flag, side parity
+     - Five 128 x 64 fakeregfile macros (1R1W)
+   * - Descriptor RAM
+     - 128 x 21: units, error, mark, tag, SECDED check
+     - One 128 x 64 fakeregfile macro, 21 bits used
+   * - Registers
+     - Per class: write, read, descriptor write and push indexes, used
+       words, complete-unpushed count, window credit. One open-packet record
+     - Flops
+
+Each class owns a circular region of the data RAM, given per row by base and
+size. The descriptor RAM is split by the same regions and works as one
+circular FIFO of descriptors per class, indexed by packet (entry base plus
+index, index modulo size). A class of S words holds at most S packets, so S
+entries always suffice. Descriptors are indexed per packet rather than stored
+at the first-word address, so that the push index can advance when a push is
+selected. The address of the next descriptor is then known without reading
+the current one, and pushes of one class run one per cycle. The crosspoint
+never reads a descriptor in the cycle it is written, and never reads and
+writes one data address in one cycle.
+
+A row writes one packet at a time, so a crosspoint has at most one open
+packet. A first word whose declared words exceed the free words of its class
+is refused as a credit violation. The descriptor is written with the last
+word. Pushes go to the scheduler in arrival order per class, one per cycle,
+class 0 first, while the class has window credit. A complete packet is
+pushed once its descriptor is read. In a cut-through column the oldest
+unpushed packet is pushed while it is still open, once its written words
+reach the threshold. Every packet carries a 4-bit tag (its sequence number in
+the crosspoint), and the progress export names packets by tag, so a stale
+copy is always safe and a truncated packet ends at its final length.
+
+A read command reads the class read pointer. The command for a last word, or
+a discard, frees the packet, returns one window credit and sends one
+departure pulse. Frees of one class happen in arrival order without
+exception. A double-bit descriptor error stops further pushes only, and
+commands for packets already pushed are still served.
+
+Output scheduler
+~~~~~~~~~~~~~~~~
+
+The scheduler keeps a window of 8 pushed descriptors for every crosspoint and
+class of its column. Stage one picks a crosspoint per class by round robin
+over the eligible window heads and moves the head into a per-class next
+register. Stage two picks the class: class 0 strictly first, then classes 1
+to 3 by byte-deficit round robin. The final choice is made in the cycle
+before the current packet's last word command.
+
+A read command is issued only with an egress credit (16, one per egress FIFO
+entry) and, for an open packet, only when the progress export shows the word
+written, so a cut-through read never passes the write pointer. A marked
+packet becomes one discard command, which takes no egress credit.
+
+The window depth covers the push loop: a pop in the scheduler, the window
+credit down the column, the descriptor read and the push back up take about
+5 or 6 core cycles. With 8 entries one crosspoint and class can send one-word
+packets back to back at one per core cycle.
+
+Column read and egress
+~~~~~~~~~~~~~~~~~~~~~~
+
+The selected crosspoint drives its read data into a three-stage OR tree
+(32 to 8 to 2 to 1), with the command's metadata delayed alongside. One
+decode stage corrects single-bit errors and detects double-bit errors per
+lane, and a packet's poison is sticky up to its last word. The 16-word egress
+FIFO crosses to the link clock. Its link side starts a packet when the first
+word is last or two words are present, and words of a cut-through packet
+arrive at link rate behind the first with at most one link cycle of crossing
+jitter, so a started packet never has a gap.
+
+Credit return
+~~~~~~~~~~~~~
+
+Departures cross the row through four register stages into the credit unit,
+which keeps an 8-bit count per column and class. Each word carries one group
+of four counts, picked changed-first with the refresh sweep at least every
+other word, packed with mode, epoch and CRC, and sent through an 8-entry
+async FIFO. Six entries would carry one word per link cycle across the
+pointer synchronizers, and eight leave margin.
+
+Clocking and resets
+-------------------
+
+The core and link clocks are asynchronous. Every crossing goes through the
+async FIFO or the two-flop synchronizer wrappers. ``mcq_reset`` makes three
+synchronous resets from the two reset inputs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Reset
+     - Domain
+     - Resets
+   * - ``core_rst``
+     - Core
+     - All core logic. Released only after ``link_core_rst`` is released,
+       so the core half of every FIFO leaves reset last
+   * - ``link_core_rst``
+     - Link
+     - The core reset in the link domain: link-side FIFO pointers and
+       framing, so a core reset restarts every port at a packet boundary
+   * - ``link_rst``
+     - Link
+     - Link-side framing and handshakes only, never FIFO pointers
+
+Every port holds ``tready`` or ``tvalid`` low while ``link_rst`` or
+``link_core_rst`` is asserted.
+
+Budgets
+-------
+
+Unloaded cut-through latency, first word in to first word out:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Segment
+     - Core cycles
+   * - Ingress FIFO crossing
+     - 3
+   * - Header check, ECC encode
+     - 1
+   * - Row bus
+     - 4
+   * - Crosspoint write
+     - 1
+   * - Push or progress export to the scheduler
+     - 2
+   * - Arbiter
+     - 2
+   * - Command up the column, RAM read
+     - 2
+   * - Read tree
+     - 3
+   * - ECC decode
+     - 1
+   * - Egress crossing, two-word start, port register
+     - 5
+   * - Total (target 30)
+     - 24
+
+Clock phase adds up to about 3 cycles in the worst case. Under load, class 0
+waits at most for one 10-word packet, one word that the late choice had
+already committed, and the words already in the egress path (at most 15 at
+one per link cycle), about 47 core cycles against the target of 52. A deeper
+egress FIFO would break this bound, and so would a push channel that makes
+class 0 wait behind other classes.
+
+Switch share of the credit round trip (free to sideband word, plus ingress
+port to crosspoint write):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Segment
+     - Link cycles
+   * - Ingress port to crosspoint write
+     - 8
+   * - Departure pulse across the row to the credit unit
+     - 4
+   * - Count, pick and pack
+     - 2
+   * - Credit FIFO queue and crossing
+     - 7
+   * - Sideband port register
+     - 1
+   * - Total (budget 24)
+     - 22
+
+A flow of 10-word packets needs 12 packets outstanding over the 96-cycle
+round trip, and 120 words cover 96 plus 9 plus the free delay, so a
+crosspoint of 128 words sustains the permutation target in one-class mode.
+
+Area
+----
+
+At 32 ports the array holds 5,120 data macros and 1,024 descriptor macros,
+and windows and FIFOs stay in flops (about 1.1 million). The 4-port build for
+place and route has 16 crosspoints and 96 macros. The RAM wrapper maps arrays
+to the macros in synthesis and uses a behavioral model in simulation.

@@ -1,0 +1,191 @@
+Memmingen-CICQ design review
+============================
+
+The architecture plan was reviewed by working concrete cases through it:
+operations that meet on the same state, full queues, and errors and resets in
+mid-operation. Every fault below was shown with its failing case. Rows 1 to 15
+changed the plan before the RTL was written. Rows 16 to 21 came from a second
+reading of the plan and the requirements, and all six cases held. A fix marked
+not built yet is specified in ``interface.rst`` and waits for its unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A multicast packet arrives after one of its outputs is disabled. If
+       it were dropped unwritten, the counts of every crosspoint it was
+       charged to would never advance, and flows to healthy outputs starve.
+     - Credit leak, hang
+     - A header that still maps to a region and word count is written with a
+       discard mark and discarded at every head with its count. Only headers
+       that cannot be charged are dropped unwritten.
+     - ``test_header_checks``
+   * - 2
+     - A link reset clears an ingress FIFO write pointer while charged
+       packets are still inside, and egress credits held by the scheduler
+       never return.
+     - Credit leak, corruption
+     - Every async FIFO belongs to the core reset in both halves. The link
+       reset touches framing and handshakes only, and accepted words are
+       written.
+     - ``test_resets``
+   * - 3
+     - After a core reset, stale words in the link halves are parsed as a
+       header, and stale credit words give the reset adapter wrong counts.
+     - Corruption
+     - The core reset clears every FIFO in both domains and the ingress
+       framing, and the sideband stays silent during it.
+     - ``test_resets``
+   * - 4
+     - An output disabled at once stops the scheduler inside a packet that
+       egress has started, leaving a gap or a missing ``tlast``.
+     - Egress gap, hang
+     - The disable takes effect at the column's next packet boundary. The
+       column drain is not built yet.
+     - Not written yet
+   * - 5
+     - After a credit violation or an input disable, nothing short of a core
+       reset brings a row and its adapter back in step.
+     - Row outage
+     - The row drain is the one quiesce operation, shared with repartition.
+       Not built yet.
+     - Not written yet
+   * - 6
+     - An untagged progress value makes the scheduler gate an older
+       cut-through packet on a newer packet's progress, so it waits forever
+       or reads unwritten words.
+     - Hang, corruption
+     - Packets carry a tag, and the export gives the open packet's tag and
+       words beside the last completed packet's tag and final length.
+     - ``test_xpoint``, ``test_osched``, pipeline model (``make model``)
+   * - 7
+     - A timeout request that crosses a grant makes the scheduler discard the
+       next packet, which never timed out and may still be open.
+     - Loss, corruption
+     - The request carries the head's tag and is honoured only for a
+       matching head that is not chosen. An open packet is never discarded.
+       The timeout is not built yet.
+     - Pipeline model (``make model``). Directed test not written yet
+   * - 8
+     - With several descriptors in one RAM row, a read of that row during a
+       write to another descriptor gives an undefined result.
+     - Corruption
+     - Descriptors are now one per entry, indexed per packet. The wrapper
+       still defines a read during a write as old data and asserts it, and
+       the crosspoint never reads a descriptor in its write cycle.
+     - Wrapper checker in every test, ``test_one_word_burst``
+   * - 9
+     - One flipped length bit in an unprotected descriptor misframes every
+       later packet of the class with no error seen.
+     - Silent corruption
+     - Descriptors carry SECDED. A single-bit error is corrected and
+       counted, a double-bit error raises the interrupt.
+     - ``test_xpoint``
+   * - 10
+     - A 4-entry credit FIFO cannot carry one word per link cycle across its
+       pointer synchronizers, so sweeps run slower than planned.
+     - Target miss
+     - The credit FIFO has 8 entries.
+     - ``test_credit_loop``
+   * - 11
+     - The credit round trip was not defined and the switch's own share was
+       not added up, so 10-word packets in one flow miss 99%.
+     - Target miss
+     - The round trip runs from free to the next write, 96 link cycles, with
+       a switch share budget of 24 and an adapter delay of 72 in the tests.
+     - ``test_credit_loop``, ``test_permutation``
+   * - 12
+     - With load counted in bytes, random 32 to 320 byte packets at 95% fill
+       more than 100% of the word slots, so no switch meets the target.
+     - Target unmeasurable
+     - Load and line rate are counted in word slots.
+     - ``test_uniform``, ``test_permutation``
+   * - 13
+     - An 8-bit check code passes about one corrupted word in 256, so bad
+       counts are accepted and the adapter frees space that is not free.
+     - Data loss
+     - The credit word carries a CRC-16.
+     - ``test_credit_loss``
+   * - 14
+     - Measured against its own arrivals, an output at 95% load can fall
+       short of 99% over 20,000 cycles by chance, even in an ideal switch.
+     - Target unmeasurable
+     - Offered load is what an ideal output-queued switch delivers from the
+       same arrivals over the same window.
+     - ``test_uniform``
+   * - 15
+     - With one column per credit word, a full sweep in four-class mode takes
+       up to 64 words, and a count whose healing word is lost too takes 128.
+     - Target miss at the limit
+     - Words carry a group of four counts and the sweep gets at least every
+       other word, so loss heals within 16, 32 or 64 link cycles. The
+       128-cycle double loss in four-class mode is a known limit.
+     - ``test_credit_loss``
+   * - 16
+     - A link error in the header moves the mask or class to crosspoints that
+       were never charged. Counts advance where they should not, and the
+       charged crosspoints never return their space.
+     - Credit leak, refused packets
+     - A header CRC is checked before the row broadcast. A failed check drops
+       the packet unwritten as a protocol error and raises the interrupt.
+       Recovery is a row drain (not built yet) and an adapter reset.
+     - ``test_header_checks``
+   * - 17
+     - An output is disabled while its egress is stuck. The packet in
+       progress never finishes, packets behind it never free, and a drain
+       of its row never ends.
+     - Row hang
+     - The scheduler completes the packet's remaining commands without
+       egress credit, the reader drops the words, and the packet is freed
+       and counted. The egress port ends its open packet with an errored
+       filler word when ``tready`` returns. Not built yet.
+     - Not written yet
+   * - 18
+     - A double-bit descriptor error stops a crosspoint that has a packet
+       half sent, so egress sees a gap and the whole output hangs.
+     - Output hang, egress gap
+     - The error stops only further pushes from that crosspoint. Commands
+       for packets already pushed are still served.
+     - ``test_xpoint``
+   * - 19
+     - A repartition applies new regions while packets charged under the old
+       ones wait at the port or are still on their way to the crosspoints,
+       so they are dropped or written into the wrong region.
+     - Packet loss, credit leak
+     - The adapter is stopped first and the ingress keeps accepting. The
+       drain reports empty only when the ingress FIFO, row bus, every
+       crosspoint of the row and the departure path are empty, and the
+       ingress restarts only on a resume command. Not built yet.
+     - Not written yet
+   * - 20
+     - A core reset hits an ingress inside a packet. The reset adapter never
+       sends the tail, so the next packet it sends is discarded as that tail
+       and its credit is lost.
+     - Packet loss, credit leak
+     - The core reset clears the ingress framing, and the first word
+       accepted after it starts a packet. The adapter and its link transmit
+       path are flushed with the core reset.
+     - ``test_resets``
+   * - 21
+     - After a class mode change, old credit words still in flight are read
+       in the new packing, and the adapter frees packets that are still
+       buffered.
+     - Data loss
+     - Every credit word carries the row's mode and an epoch bit that
+       toggles when new row settings are applied. The adapter ignores words
+       that do not match its setting. The epoch stays 0 until the drain is
+       built.
+     - ``test_credit_loss`` (mode field). Epoch test not written yet
+
+The review also recomputed these and found them holding: the unloaded
+cut-through latency (about 27 core cycles with clock phase), the class 0 bound
+(about 47 core cycles), 8-bit counts against 128 packets per crosspoint,
+four-class regions against the uniform load, the flop count and hierarchical
+synthesis at full size, and the absence of any 32-bit add or multiply inside a
+one-cycle loop at 450 MHz.

@@ -1,0 +1,995 @@
+Memmingen-CICQ interface
+========================
+
+Memmingen-CICQ is a buffered-crossbar switch with 32 input and 32 output ports
+of 100 Gb/s. Every input (a row) owns one crosspoint buffer of 128 words in
+every output (a column). A packet is written once into every crosspoint that
+its destination mask names, and each output reads it out on its own schedule.
+The fabric adapter at each input sends a packet only when it holds credit for
+every crosspoint in the mask, and the switch returns that credit on a sideband
+stream as cumulative departure counts. The switch never pushes back on a
+packet in flight.
+
+This page describes everything you can see at the ports and registers. A
+reference model written from it alone must agree with the RTL. Where the two
+disagree, this page decides which one is fixed.
+
+Ports
+-----
+
+The top level is ``mcq_top``. Its one size parameter is ``NUM_PORTS`` (32,
+or 4 for the small build used for place and route and for the proofs). Every
+width below that depends on it is given for ``N = NUM_PORTS``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``core_clk``
+     - in
+     - 1
+     - Core clock, 450 MHz. Switching logic, APB and ``irq``
+   * - ``core_rst_n``
+     - in
+     - 1
+     - Core reset, active low, may be asserted asynchronously
+   * - ``link_clk``
+     - in
+     - 1
+     - Link clock, 390.625 MHz, shared by every ingress, egress and credit port
+   * - ``link_rst_n``
+     - in
+     - 1
+     - Link reset, active low, may be asserted asynchronously
+   * - ``s_axis_tdata``
+     - in
+     - N x 256
+     - Ingress data
+   * - ``s_axis_tvalid``
+     - in
+     - N
+     - Ingress valid
+   * - ``s_axis_tready``
+     - out
+     - N
+     - Ingress ready
+   * - ``s_axis_tlast``
+     - in
+     - N
+     - Last word of a packet
+   * - ``s_axis_tuser``
+     - in
+     - N
+     - Link error, marks the packet errored
+   * - ``m_axis_tdata``
+     - out
+     - N x 256
+     - Egress data
+   * - ``m_axis_tvalid``
+     - out
+     - N
+     - Egress valid
+   * - ``m_axis_tready``
+     - in
+     - N
+     - Egress ready
+   * - ``m_axis_tlast``
+     - out
+     - N
+     - Last word of a packet
+   * - ``m_axis_tuser``
+     - out
+     - N
+     - Packet error, only on the last word
+   * - ``m_credit_tdata``
+     - out
+     - N x 64
+     - Credit sideband word
+   * - ``m_credit_tvalid``
+     - out
+     - N
+     - Credit valid
+   * - ``m_credit_tready``
+     - in
+     - N
+     - Credit ready
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - APB4 address (byte address)
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB4 select
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB4 enable
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 write
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level
+
+Verilog-2005 has no port arrays, so the per-port buses are flattened. Port
+``p`` uses bit ``p`` of every one-bit vector, bits ``[p*256 +: 256]`` of
+``s_axis_tdata`` and ``m_axis_tdata``, and bits ``[p*64 +: 64]`` of
+``m_credit_tdata``. Ingress port ``p`` is row ``p``, egress port ``c`` is
+column ``c``, and credit port ``p`` returns the credit of row ``p`` to the
+adapter that sends on ingress port ``p``.
+
+The three streams follow the AXI4-Stream handshake. A word moves in a cycle
+where ``tvalid`` and ``tready`` are both high, and a source that has asserted
+``tvalid`` holds the word until it moves. There is no ``tkeep``. Every word
+carries 32 bytes, and the bytes of the last word past the packet length are
+carried through unchanged.
+
+Clocks
+------
+
+The two clocks are asynchronous to each other. A word of 32 bytes per link
+cycle is exactly 100 Gb/s, and the core moves one word per core cycle, a
+speedup of about 15% that absorbs arbitration gaps. Every time in this page is
+given in link cycles or core cycles, as stated.
+
+Packets
+-------
+
+A packet is 32 to 320 bytes long in steps of 4 bytes and takes
+``ceil(length / 32)`` words, 1 to 10. The switch never segments a packet and
+delivers every word unchanged, the header word included.
+
+Fabric header
+~~~~~~~~~~~~~
+
+The first word of every packet carries the fabric header in ``tdata[79:0]``.
+The rest of the word is payload.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[31:0]``
+     - mask
+     - Destination mask, bit ``c`` names output ``c``
+   * - ``[47:32]``
+     - length
+     - Packet length in bytes, header word included
+   * - ``[49:48]``
+     - class
+     - Traffic class, 0 to 3
+   * - ``[63:50]``
+     - reserved
+     - Sent as zero, not checked
+   * - ``[79:64]``
+     - crc
+     - Header CRC over bits ``[63:0]``
+
+The header CRC is CRC-16 with the polynomial x^16 + x^12 + x^5 + 1 (0x1021),
+preset to 0xFFFF, with no reflection and no final inversion. The 64 checked
+bits are fed one at a time from bit 63 down to bit 0. This is the same as
+CRC-16/CCITT-FALSE over the eight bytes of ``tdata[63:0]`` taken most
+significant byte first, so a check of the string ``123456789`` gives 0x29B1.
+
+For example, a 320-byte packet of class 1 to output 5 has
+``tdata[63:0] = 0x0001_0140_0000_0020`` and a header CRC of 0xF9F5. A 64-byte
+packet of class 0 to every output has ``tdata[63:0] = 0x0000_0040_FFFF_FFFF``
+and a header CRC of 0xB999.
+
+Ingress
+~~~~~~~
+
+You send the words of a packet on consecutive link cycles while
+``s_axis_tready`` is high, with ``s_axis_tlast`` on the last word. A link
+cycle inside a packet (after the first word and before ``tlast``) in which
+``s_axis_tvalid`` is low is a gap, and the switch takes it as a loss of the
+input link (see *Link loss*). ``s_axis_tuser`` on any word of a packet marks
+the whole packet errored, and the error is carried on its last word.
+
+``s_axis_tready`` is low while either reset is in effect, while a truncate
+marker waits to enter the port's 16-word ingress FIFO (for a cycle or two
+after a gap or a reset), while the FIFO is full, and while a row drain holds
+the port. The core reads faster than the link writes, so the FIFO never fills
+in normal operation and ``s_axis_tready`` stays high inside a packet.
+
+Header checks
+~~~~~~~~~~~~~
+
+The switch checks every header before the packet is written. The first rule
+that applies decides the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 44
+
+   * - Order
+     - Condition
+     - Outcome
+   * - 1
+     - Input disabled
+     - Dropped unwritten up to its ``tlast`` and counted in ``IN_DROPS``,
+       with no interrupt. No count advances. Not built yet
+   * - 2
+     - Header CRC fails, class not below the row's class count, length 0 or
+       over 320, mask empty, or a mask bit at or above ``NUM_PORTS`` set
+     - The packet cannot be charged. It is dropped unwritten up to its
+       ``tlast``, counted as a protocol error (``PROTO_ERRORS``, the input's
+       ``IN_DROPS``), and the ``PROTOCOL`` interrupt cause is set. No count
+       advances
+   * - 3
+     - Length below 32 or not a multiple of 4, or the mask names a disabled
+       output
+     - The packet is written with a discard mark into every crosspoint of its
+       mask and discarded at every head in order, so every count in the mask
+       advances once. Counted in ``IN_MARKED`` and each column's ``OUT_DISC``
+   * - 4
+     - None of the above
+     - Written normally
+
+A packet dropped under rule 2 puts the adapter out of step, because the
+adapter charged every crosspoint in the mask it sent. The header CRC exists
+for this case. A link error that changes the mask or the class would
+otherwise write the packet to crosspoints that the adapter never charged. You
+recover a row from rule 1 or 2 by a row drain and an adapter reset.
+
+For a packet that passes the checks, the word count ``ceil(length / 32)`` and
+the count of 4-byte units ``ceil(length / 4)`` come from the header. Packets
+marked under rule 3 use the same formula, so a length of 1 to 31 bytes takes
+one word.
+
+Length against beats
+~~~~~~~~~~~~~~~~~~~~
+
+If ``tlast`` arrives before the declared word count, the packet is closed on
+that word with the error flag set. If the packet runs past its declared word
+count, it is closed on its declared last word with the error flag set, and
+the extra words up to ``tlast`` are discarded. A packet never occupies more
+words than it declared, so the adapter's accounting holds.
+
+Link loss
+~~~~~~~~~
+
+On a gap, the ingress closes the open packet with one filler word (zero data,
+last, error flag set), written to the same crosspoints in the link cycle where
+the next word would have arrived. Later words up to and including the next
+``tlast`` are discarded, because the link layer resumes a broken packet rather
+than restarting it. The ``LINK_LOSS`` interrupt cause is set. The packet
+still frees its words and advances its counts once.
+
+Egress
+~~~~~~
+
+The switch sends each packet whole on ``m_axis``, and packets of different
+inputs never interleave. Once ``m_axis_tvalid`` rises on the first word of a
+packet, it stays high on every link cycle until the word with
+``m_axis_tlast`` has moved. You can stall the port with ``m_axis_tready`` at
+any time. To keep this no-gap rule, the egress side starts a packet only when
+its first word is at the head of the 16-word egress FIFO and either that word
+is the last one or the second word has arrived too.
+
+``m_axis_tuser`` is high only on a last word, and there it means the packet
+is errored. A packet is errored when:
+
+- it carried ``s_axis_tuser`` or a length error and was already committed to
+  delivery by a cut-through push;
+- it was closed by a filler word after link loss;
+- one of its words had an uncorrectable ECC error in the crosspoint;
+- a core reset ended it (see *Resets*).
+
+A packet that is already complete and errored when it becomes eligible is
+discarded at the head and counted in ``OUT_DISC`` instead of being sent. In a
+store-and-forward column this applies to every packet with a link error, a
+length error or a filler word.
+
+Delivery guarantees
+~~~~~~~~~~~~~~~~~~~
+
+The reference model checks these three rules in every test:
+
+- Packets of one input, output and class leave in the order they arrived,
+  each exactly once or counted as dropped or discarded.
+- Every packet written to a crosspoint advances that crosspoint's count for
+  its class exactly once, so adapter free space and crosspoint occupancy
+  agree whenever the switch is idle.
+- A cut-through read never passes the write pointer, so no word leaves before
+  it has been written.
+
+A multicast packet is delivered once at each output of its mask. The order
+between classes, and between inputs at one output, is decided by the
+scheduler and is not fixed beyond the rules in *Scheduling*.
+
+Data protection
+---------------
+
+Every 64-bit lane of a stored word carries an 8-bit SECDED (72,64) check.
+The 64 data bits sit at code positions 3, 5, 6, 7, 9 and on, every position
+from 3 to 71 that is not a power of two, with data bit 0 at position 3 and
+data bit 63 at position 71. Check bit ``i`` (0 to 6) is the XOR of the data
+bits whose position has bit ``i`` set, and check bit 7 is the XOR of all 64
+data bits and check bits 0 to 6. For example, data 0x0000_0000_0000_0001 has
+check 0x83, data 0x0123_4567_89AB_CDEF has check 0x9C and data
+0xFFFF_FFFF_FFFF_FFFF has check 0xFF.
+
+On a read, the syndrome is the XOR of the stored and recomputed check bits 0
+to 6, and the overall parity covers all 72 bits. A zero syndrome with even
+parity is clean. Odd parity with a syndrome of 71 or less is a single-bit
+error. A syndrome that names a data position flips that bit, and a syndrome
+of zero or a power of two means a check bit flipped. Even parity with a
+nonzero syndrome, and odd parity with a syndrome above 71, are
+uncorrectable.
+
+A word stored in the crosspoint data RAM is 320 bits wide, as follows. You
+inject errors by flipping bits of a stored word in the RAM wrapper's array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bits
+     - Contents
+   * - ``[72l+71:72l]``
+     - Lane ``l`` (0 to 3): ``{check[7:0], data[64l+63:64l]}``
+   * - ``[303:288]``
+     - Arrival timestamp, first words only (core-cycle counter)
+   * - ``[304]``
+     - Packet error flag, last words only
+   * - ``[305]``
+     - XOR of bits ``[304:288]``
+   * - ``[319:306]``
+     - Zero
+
+A corrected word is delivered corrected and counted in ``ECC_CORR``, and the
+``CORRECTED`` cause is set. A word with an uncorrectable lane, or with a side
+parity failure, is delivered as read, its packet is marked errored on the
+last word, it is counted in ``ECC_UNCORR``, and the ``DATA_UNCORR`` cause is
+set. Each word counts once however many lanes it has in error.
+
+The crosspoint's descriptor RAM holds 21 bits per packet: ``[6:0]`` length in
+4-byte units, ``[7]`` error, ``[8]`` discard mark, ``[16:9]`` check and
+``[20:17]`` tag. The check is the SECDED check of the 64-bit value whose bits
+``[12:0]`` are ``{tag, mark, error, length}`` and whose other bits are zero. A
+single-bit descriptor error is corrected and counted in ``ECC_CORR``. A
+double-bit error sets the ``DESC_UNCORR`` cause, counts in ``ECC_UNCORR`` and
+stops further pushes from that crosspoint until a core reset. Packets already
+pushed to the scheduler are still read or discarded normally, so their output
+keeps running and no egress packet has a gap. The packets left in that
+crosspoint stay there, and their counts do not advance.
+
+Credit sideband
+---------------
+
+Each row's credit port sends 64-bit words that carry cumulative departure
+counts of that row's crosspoints. A count is kept for every column and class,
+is 8 bits wide, starts at zero after a core reset, and advances by one,
+modulo 256, each time a packet of that class leaves that crosspoint (its last
+word read, or the packet discarded). A crosspoint holds at most 128 packets,
+so the counts never alias.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[8k+7:8k]``
+     - count k
+     - Count k of the group, k = 0 to 3
+   * - ``[36:32]``
+     - group
+     - Group index
+   * - ``[38:37]``
+     - mode
+     - The row's class mode, as in ``ROW_MODE``
+   * - ``[39]``
+     - epoch
+     - The row's epoch, toggled each time new row settings are applied
+   * - ``[47:40]``
+     - reserved
+     - Zero
+   * - ``[63:48]``
+     - crc
+     - CRC-16 over bits ``[47:0]``, fed from bit 47 down to bit 0
+
+The CRC is the header CRC definition applied to 48 bits. For example, a word
+in four-class mode, epoch 1, group 5, with counts 37, 0, 200 and 1 has
+``[47:0] = 0x00C5_01C8_0025`` and is sent as 0x93DA_00C5_01C8_0025.
+
+A group packs four counts, and its layout depends on the mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Mode
+     - Groups
+     - Count k of group g
+   * - One class
+     - N / 4
+     - Column 4g + k, class 0
+   * - Two classes
+     - N / 2
+     - Column 2g + k / 2 (integer division), class k mod 2
+   * - Four classes
+     - N
+     - Column g, class k
+
+At 32 ports a row has 8, 16 or 32 groups. Groups at or above these numbers
+are never sent.
+
+Word selection
+~~~~~~~~~~~~~~
+
+A group has changed when one of its counts has advanced since the group was
+last sent. When the credit FIFO has room, the next word is built from a
+changed group, picked in round-robin order among the changed groups. When no
+group has changed, the word carries the group at the refresh sweep pointer.
+In any case at least every other word is a sweep word, and the sweep pointer
+moves to the next group after each sweep word. A word always carries the
+counts as they stand when it is built.
+
+While ``m_credit_tready`` is high, a full sweep of G groups therefore takes
+at most 2G link cycles. A count in a lost or corrupted word arrives in a
+later good word within 2G link cycles at any load (16, 32 or 64 at 32 ports).
+In four-class mode a count whose healing word is lost too arrives within 4G
+link cycles (128 at 32 ports). This second bound is a known limit, above the
+64 link cycles of the first.
+
+What the adapter does
+~~~~~~~~~~~~~~~~~~~~~
+
+The adapter keeps, for every crosspoint and class of its row, the region's
+free words, a FIFO of the word counts of the packets it has sent and not yet
+seen leave, and the last count it accepted (zero after a core reset). For
+every word it receives, it does the following, in this order:
+
+1. It recomputes the CRC and drops the word if it differs.
+2. It ignores the word if the mode or epoch differs from its own setting for
+   the row, or if the group index is not below the number of groups.
+3. For each count, it takes the difference from its last count modulo 256.
+   It pops that many packets from the FIFO of that crosspoint and class,
+   returns their words to free space, and keeps the new count. A difference
+   larger than the number of packets outstanding is a protocol fault.
+
+The adapter sends a packet only when the packet's word count fits the free
+words of its class in every crosspoint of the mask. It then charges each of
+those crosspoints and pushes the word count onto each FIFO. A crosspoint that
+receives a packet larger than its free space refuses it (see *Containment*).
+
+Load, line rate and credit round trip
+-------------------------------------
+
+Load and line rate are counted in word slots. A packet of L bytes takes
+``ceil(L / 32)`` slots, and 100% load fills every link cycle of a port. An
+output's offered load over a window is what an ideal output-queued switch,
+with the same port rate, delivers from the same arrivals over the same window.
+Throughput is compared with it over 20,000 link cycles after warm-up.
+
+The credit round trip runs from the command that frees a packet in a
+crosspoint to the write of the first word of a packet that its count released.
+The tests set it to 96 link cycles. The switch's own share (ingress port to
+crosspoint write, plus free to the sideband word at the port) has a budget of
+24 link cycles, and the adapter models add a credit delay of the other 72.
+
+Multicast to many outputs changes more groups per link cycle than the
+sideband can send. Counts then coalesce, the round trip grows, and multicast
+flows run below line rate.
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Condition
+     - Target
+   * - Unloaded, cut-through, first word in to first word out, any pair
+     - At most 30 core cycles
+   * - Class 0, first word in to first word out, at any load of classes 1
+       to 3, egress ready
+     - At most 52 core cycles
+   * - Uniform random unicast at 95% load, 32 to 320 bytes in 4-byte steps,
+       four classes, 96-link-cycle round trip
+     - Each output at least 99% of offered load
+   * - One-to-one permutation at 100% load, one-class mode
+     - At least 99% of line rate
+   * - One sideband word in 500 dropped or corrupted
+     - Every lost count within 64 link cycles
+
+Scheduling
+----------
+
+Each output chooses among the packets at the heads of its column. Class 0 is
+served strictly first. Classes 1 to 3 share the rest by byte-deficit round
+robin, with a quantum per class in 4-byte units (``COL_QUANTA``). Within a
+class, inputs are served round robin. The choice is made before the current
+packet's last word is sent, so one-word packets leave back to back. While
+every class is backlogged, each of classes 1 to 3 receives a share of the
+bytes in proportion to its quantum over a long window. The exact interleaving
+is not specified, and a reference model must accept any order that keeps the
+delivery guarantees and the class 0 bound. A quantum of 0 is not allowed.
+
+In a cut-through column a packet becomes eligible when its written words
+reach the column's threshold (``COL_MODE``), and in a store-and-forward
+column when it is complete. A packet's mode is fixed when it becomes
+eligible.
+
+Registers
+---------
+
+The registers sit on APB4 in the core clock domain. Every access completes
+with no wait state (``s_apb_pready`` is always high). Writes honour
+``s_apb_pstrb`` byte by byte, and a command acts only when the byte that holds
+its go bit is written. Reserved bits read as zero and ignore writes.
+``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
+unmapped address (a row, column or port register at an index of
+``NUM_PORTS`` or more is unmapped) and for a commit with go set and an index
+of ``NUM_PORTS`` or more. A read with ``s_apb_pslverr`` returns zero.
+
+Register access types are RO (read only), RW (read and write), W1C (write 1
+to clear), WO (write only, reads zero) and SH (shadow: read and write, takes
+effect only after a commit, and reads back the last value written).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 8 18 40
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D43_5101
+     - Identification
+   * - 0x004
+     - ``PARAM``
+     - RO
+     - 0x0000_8020
+     - ``[7:0]`` ports (4 in the small build, reset 0x0000_8004),
+       ``[23:8]`` crosspoint words (128)
+   * - 0x010
+     - ``IN_ENABLE``
+     - RW
+     - 0xFFFF_FFFF
+     - Bit ``p`` enables input ``p``. One bit per port (reset 0x0000_000F
+       in the small build)
+   * - 0x014
+     - ``OUT_ENABLE``
+     - RW
+     - 0xFFFF_FFFF
+     - Bit ``c`` enables output ``c``. Reset as ``IN_ENABLE``
+   * - 0x018
+     - ``HOL_TIMEOUT``
+     - SH
+     - 0
+     - ``[15:0]`` head-of-line timeout in ticks of 1,024 core cycles, 0
+       disables. Global commit
+   * - 0x01C
+     - ``GLOBAL_COMMIT``
+     - WO
+     - 0
+     - ``[31]`` go: commit the global shadow registers
+   * - 0x020
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - ``[7:0]`` interrupt causes
+   * - 0x024
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - ``[7:0]`` enables, ``irq`` is high while any enabled cause is set
+   * - 0x028
+     - ``INT_SET``
+     - WO
+     - 0
+     - ``[7:0]`` writing 1 sets the cause
+   * - 0x030
+     - ``ROW_COMMIT``
+     - WO
+     - 0
+     - ``[4:0]`` row, ``[31]`` go
+   * - 0x034
+     - ``COL_COMMIT``
+     - WO
+     - 0
+     - ``[4:0]`` column, ``[31]`` go
+   * - 0x038
+     - ``ROW_PENDING``
+     - RO
+     - 0
+     - Bit ``r``: a row commit waits to be applied
+   * - 0x03C
+     - ``COL_PENDING``
+     - RO
+     - 0
+     - Bit ``c``: a column commit waits to be applied. Reads 0, because
+       the column takes a commit at once
+   * - 0x040
+     - ``DRAIN_CTRL``
+     - WO
+     - 0
+     - ``[4:0]`` row, ``[8]`` discard, ``[30]`` resume, ``[31]`` go
+   * - 0x044
+     - ``DRAIN_STATUS``
+     - RO
+     - 0
+     - Bit ``r``: row ``r`` is drained and held
+   * - 0x048
+     - ``GLOBAL_PENDING``
+     - RO
+     - 0
+     - ``[0]``: a global commit waits to be applied. Reads 0, because a
+       global commit is applied at once
+   * - 0x04C
+     - ``COMMIT_ERROR``
+     - W1C
+     - 0
+     - Bit ``r``: a row ``r`` commit was refused
+   * - 0x100 + 8r
+     - ``ROW_MODE``
+     - SH
+     - 0
+     - ``[1:0]`` class mode of row ``r``: 0 one class, 1 two, 2 four.
+       Row commit
+   * - 0x104 + 8r
+     - ``ROW_REGION``
+     - SH
+     - 0x0000_0080
+     - ``[8k+7:8k]`` region size of class ``k`` in words. Row commit
+   * - 0x200 + 8c
+     - ``COL_MODE``
+     - SH
+     - 0x0000_0010
+     - ``[0]`` cut-through, ``[7:4]`` threshold in words. Column commit
+   * - 0x204 + 8c
+     - ``COL_QUANTA``
+     - SH
+     - 0x2828_2828
+     - ``[8k+7:8k]`` quantum of class ``k`` in 4-byte units (class 0
+       unused). Column commit
+   * - 0x400 + 32p
+     - statistics
+     - RO
+     - 0
+     - Eight counters of port ``p``, see below
+   * - 0x800
+     - ``ECC_CORR``
+     - RO
+     - 0
+     - Corrected data words and descriptors
+   * - 0x804
+     - ``ECC_UNCORR``
+     - RO
+     - 0
+     - Uncorrectable data words and descriptors
+   * - 0x808
+     - ``CREDIT_VIOL``
+     - RO
+     - 0
+     - Packets refused by a crosspoint for lack of room
+   * - 0x80C
+     - ``PROTO_ERRORS``
+     - RO
+     - 0
+     - Packets dropped under header rule 2
+
+The port statistics of port ``p`` sit at ``0x400 + 32p`` plus the offsets
+below. Every counter is 32 bits, wraps, and is cleared only by a core reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x00
+     - ``IN_PKTS``
+     - Packets whose first word was accepted at input ``p``
+   * - 0x04
+     - ``IN_DROPS``
+     - Packets of input ``p`` dropped unwritten
+   * - 0x08
+     - ``IN_MARKED``
+     - Packets of input ``p`` written with the discard mark
+   * - 0x0C
+     - ``OUT_PKTS``
+     - Packets sent on output ``p``
+   * - 0x10
+     - ``OUT_WORDS``
+     - Words sent on output ``p``
+   * - 0x14
+     - ``OUT_DISC``
+     - Packets discarded in column ``p``, whatever the reason
+   * - 0x18
+     - ``OUT_ERRORS``
+     - Packets sent on output ``p`` with ``m_axis_tuser``
+   * - 0x1C
+     - ``MAX_RES``
+     - ``[15:0]`` largest residence time on output ``p`` in core cycles,
+       from the first word's arrival at the core to its read, modulo 65,536
+
+The statistics counters (0x400 to 0x80C) are specified here and not built
+yet. They read as zero.
+
+Interrupt causes
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - ``PROTOCOL``
+     - A packet is dropped under header rule 2
+   * - 1
+     - ``CREDIT_VIOL``
+     - A crosspoint refuses a packet for lack of room
+   * - 2
+     - ``DESC_UNCORR``
+     - A descriptor has a double-bit error
+   * - 3
+     - ``DATA_UNCORR``
+     - A data word is uncorrectable
+   * - 4
+     - ``CORRECTED``
+     - A data word or descriptor is corrected
+   * - 5
+     - ``DRAIN_DONE``
+     - A row drain reports the row empty (not built yet)
+   * - 6
+     - ``TIMEOUT``
+     - A head packet is discarded on timeout (not built yet)
+   * - 7
+     - ``LINK_LOSS``
+     - An ingress packet is closed by a filler word
+
+Commit and safe points
+~~~~~~~~~~~~~~~~~~~~~~
+
+You write the shadow registers and then commit a row, a column or the global
+set. The port enables are not shadowed, and a write to them takes effect at
+once. A commit sets the matching pending bit, and the bit clears when the
+values are applied. The value applied is the shadow value at that moment, so
+wait for the pending bit to clear before you write that set again. A commit
+written while one is pending is merged with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - Settings
+     - Commit
+     - Applied
+   * - ``ROW_MODE``, ``ROW_REGION``
+     - Row
+     - At the end of the row's next drain
+   * - ``COL_MODE``, ``COL_QUANTA``
+     - Column
+     - Passed to the column at once, used from its next packet boundary.
+       Packets already eligible keep their mode
+   * - ``HOL_TIMEOUT``
+     - Global
+     - At once
+   * - ``IN_ENABLE``, ``OUT_ENABLE``
+     - None
+     - At once. Each ingress and column acts on a port enable at its next
+       packet boundary
+
+A row commit is refused, with its bit set in ``COMMIT_ERROR`` and nothing
+pending, when the mode is 3 or when the four region sizes add up to more than
+128 words. Sizes of classes that the mode does not use must be written as
+zero. The region of class ``k`` starts at the sum of the sizes of the classes
+below it. A class must be given at least 10 words to take packets of every
+size.
+
+The row drain is specified here and not built yet. Until it is, a valid row
+commit stays pending, and every row runs in one-class mode with one region of
+128 words at base 0.
+
+A cut-through threshold of 0 or 1 makes a packet eligible on its first word.
+A threshold above a packet's word count makes that packet wait until it is
+complete.
+
+Containment
+-----------
+
+A crosspoint refuses a first word whose declared words exceed the free words
+of its class region. None of that packet is written there, its count does not
+advance, it is counted in ``CREDIT_VIOL``, and the ``CREDIT_VIOL`` cause is
+set. The other crosspoints of a multicast mask take the packet as usual. The
+adapter is out of step, and you recover the row by a row drain and an adapter
+reset.
+
+An output disable takes effect at the column's next packet boundary. The
+packet in progress finishes as egress allows, every complete packet in the
+column is then discarded and counted, and new packets to that output are
+marked by the header check. If egress is stuck (``m_axis_tready`` held low),
+the column instead completes the remaining words of the packet in progress
+without egress credit and drops them, frees the packet and counts it in
+``OUT_DISC``. When ``m_axis_tready`` returns, the egress port ends its open
+packet with a filler word (zero data, ``tlast`` and ``tuser`` high). The
+column drain of an output disable, with its stuck-egress rule, is specified
+here and not built yet. In this build an output disable only marks new
+packets at the header check.
+
+An input disable closes an open packet as for link loss, and later packets
+are dropped unwritten under header rule 1. Re-enabling the input needs a row
+drain and an adapter reset. The input disable is specified here and not built
+yet, and ``IN_ENABLE`` has no effect in this build.
+
+With ``HOL_TIMEOUT`` at T ticks, a head packet that has been complete and
+unchosen for more than T x 1,024 core cycles is discarded, counted, and the
+``TIMEOUT`` cause is set. A head packet that has waited less than
+(T - 1) x 1,024 core cycles is never discarded. The head-of-line timeout is
+specified here and not built yet.
+
+Row drain
+~~~~~~~~~
+
+The row drain is the one quiesce operation, used to repartition a row and to
+recover it after a protocol error, a credit violation or an input disable.
+It is specified here and not built yet. You run it as follows:
+
+1. Stop the adapter from sending to the row, and let it finish every packet
+   it has already charged.
+2. Write the new ``ROW_MODE`` and ``ROW_REGION`` if needed, and commit the
+   row.
+3. Write ``DRAIN_CTRL`` with the row, go, and discard if you want the row's
+   complete packets discarded rather than sent.
+4. Wait for the row's bit in ``DRAIN_STATUS`` or the ``DRAIN_DONE`` cause.
+5. Reset or reconfigure the adapter with the new regions. It takes the first
+   counts it receives with the new mode and epoch as its base.
+6. Write ``DRAIN_CTRL`` with the row, go and resume.
+
+During the drain the ingress keeps accepting packets, so every packet the
+adapter charged is written and returns its count. The row is reported empty
+only in a cycle in which its ingress FIFO is empty, no ingress packet is
+open, its row bus holds no word, every crosspoint of the row is empty, and no
+departure is on its way to the row's credit unit. The switch then holds
+``s_axis_tready`` low, applies any pending row commit, toggles the row's
+epoch if it did, and sets the status bit. The ingress stays stopped until you
+write resume, which clears the status bit. Other rows run on untouched.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requests
+     - Outcome
+   * - Header check and a port enable write
+     - A packet whose first word is accepted at the port after the write
+       completes sees the new enables. A packet accepted within 32 link
+       cycles before the write may see either, and one accepted earlier sees
+       the old ones. In each case every count in the mask advances exactly
+       once or the packet falls under header rule 1 or 2
+   * - Column commit and traffic
+     - Applied between two packets of the column, never inside one. Packets
+       already eligible keep their mode
+   * - Row commit and traffic
+     - Applied only when the row is drained
+   * - APB write to a shadow register with its commit pending
+     - The write is applied to the shadow. Whether the commit takes it is
+       free, so wait for the pending bit to clear
+   * - APB read of a counter in the cycle it increments
+     - The read returns the value before or after the increment, and the
+       increment is never lost
+   * - ``INT_STATUS`` clear and a new event of the same cause
+     - The cause stays set
+   * - Head-of-line timeout and a grant of the same packet
+     - If the scheduler has chosen the packet, it is sent whole, otherwise it
+       is discarded. Never both, and its count advances once. Which happens
+       to a packet that crosses the timeout as it is chosen is free
+   * - Link loss and a cut-through read of the open packet
+     - The filler takes the slot of the missing word. The output sends the
+       words written and then the filler with ``tlast`` and ``tuser``, so the
+       packet is shorter than declared and has no gap
+   * - Link error on the last word after cut-through began
+     - The packet is sent with ``m_axis_tuser`` on its last word
+   * - Descriptor double-bit error and commands for pushed packets
+     - Pushed packets are still read or discarded. Only later pushes stop
+   * - Drain and arriving packets
+     - Accepted and written. The row is not reported empty while any of its
+       words is in flight
+   * - Core reset and link reset together
+     - The core reset governs, and the order of release is free. No port
+       moves a word until both are released
+
+Resets
+------
+
+Each domain has its own reset input. Both are synchronized inside the switch
+and used synchronously. Every async FIFO belongs to the core reset, in both of
+its halves. While either reset is in effect, and for a few cycles after it is
+released, ``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are
+low, so no port moves a word while the logic behind it is in reset. The one
+exception is the filler word that ends an egress packet cut by a core reset.
+An APB access in the first core cycle after the core reset is released
+completes normally, and so does a word in the first link cycle in which
+``tready`` or ``tvalid`` is high again.
+
+Core reset
+~~~~~~~~~~
+
+A core reset loses every buffered packet and the contents of every FIFO,
+restarts every count at zero, returns every register to its reset value and
+clears the epochs. It keeps every ingress ``tready`` low and the sideband
+silent until it ends. An egress port that was inside a packet ends it with
+one filler word (zero data, ``tlast`` and ``tuser`` high). The filler is the
+next word the port sends, and whether it leaves during the reset or just
+after it is free. The ingress
+framing is cleared, so the first word accepted after the reset starts a
+packet.
+
+The adapters and their link transmit paths must be flushed with a core reset.
+Each adapter restarts at a packet boundary with full free space and every
+last count at zero.
+
+Link reset
+~~~~~~~~~~
+
+A link reset is applied to the link layer outside the switch at the same
+time, so every port restarts at a packet boundary. It resets the port-side
+framing and handshakes only. Words already in an ingress FIFO are kept and
+written, and an ingress packet left open is closed as for link loss once its
+FIFO has drained to it. The first word accepted after the reset starts a
+packet. An egress port that had started a packet discards the rest of it, up
+to the next first word. Counts, egress credits and the words in the credit
+FIFO survive, and the refresh sweep resends every count.
+
+Not built yet
+-------------
+
+The following parts of this page are specified and not built yet:
+
+- the row drain, ``DRAIN_CTRL``, ``DRAIN_STATUS`` and the ``DRAIN_DONE``
+  cause, and with them the epoch, which stays 0;
+- the head-of-line timeout and the ``TIMEOUT`` cause;
+- the column drain of an output disable and its stuck-egress rule;
+- the input disable (``IN_ENABLE`` and header rule 1);
+- the statistics counters.

@@ -1,0 +1,151 @@
+/* Memmingen-CICQ register map */
+
+#ifndef MCQ_REGS_H
+#define MCQ_REGS_H
+
+/* Identification */
+#define MCQ_ID_VALUE 0x4D435101u
+#define MCQ_VERSION 0x0001u
+
+/* Global registers */
+#define MCQ_REG_ID 0x000u
+#define MCQ_REG_PARAM 0x004u
+#define MCQ_REG_IN_ENABLE 0x010u
+#define MCQ_REG_OUT_ENABLE 0x014u
+#define MCQ_REG_HOL_TIMEOUT 0x018u
+#define MCQ_REG_GLOBAL_COMMIT 0x01Cu
+#define MCQ_REG_INT_STATUS 0x020u
+#define MCQ_REG_INT_ENABLE 0x024u
+#define MCQ_REG_INT_SET 0x028u
+#define MCQ_REG_ROW_COMMIT 0x030u
+#define MCQ_REG_COL_COMMIT 0x034u
+#define MCQ_REG_ROW_PENDING 0x038u
+#define MCQ_REG_COL_PENDING 0x03Cu
+#define MCQ_REG_DRAIN_CTRL 0x040u
+#define MCQ_REG_DRAIN_STATUS 0x044u
+#define MCQ_REG_GLOBAL_PENDING 0x048u
+#define MCQ_REG_COMMIT_ERROR 0x04Cu
+
+/* Per-row registers */
+#define MCQ_REG_ROW_BASE 0x100u
+#define MCQ_REG_ROW_STRIDE 8u
+#define MCQ_REG_ROW_MODE_OFFSET 0x000u
+#define MCQ_REG_ROW_REGION_OFFSET 0x004u
+#define MCQ_REG_ROW_MODE(row) \
+  (MCQ_REG_ROW_BASE + MCQ_REG_ROW_STRIDE * (row) + MCQ_REG_ROW_MODE_OFFSET)
+#define MCQ_REG_ROW_REGION(row) \
+  (MCQ_REG_ROW_BASE + MCQ_REG_ROW_STRIDE * (row) + MCQ_REG_ROW_REGION_OFFSET)
+
+/* Per-column registers */
+#define MCQ_REG_COL_BASE 0x200u
+#define MCQ_REG_COL_STRIDE 8u
+#define MCQ_REG_COL_MODE_OFFSET 0x000u
+#define MCQ_REG_COL_QUANTA_OFFSET 0x004u
+#define MCQ_REG_COL_MODE(col) \
+  (MCQ_REG_COL_BASE + MCQ_REG_COL_STRIDE * (col) + MCQ_REG_COL_MODE_OFFSET)
+#define MCQ_REG_COL_QUANTA(col) \
+  (MCQ_REG_COL_BASE + MCQ_REG_COL_STRIDE * (col) + MCQ_REG_COL_QUANTA_OFFSET)
+
+/* Per-port statistics */
+#define MCQ_REG_STAT_BASE 0x400u
+#define MCQ_REG_STAT_STRIDE 32u
+#define MCQ_REG_STAT_IN_PKTS_OFFSET 0x000u
+#define MCQ_REG_STAT_IN_DROPS_OFFSET 0x004u
+#define MCQ_REG_STAT_IN_MARKED_OFFSET 0x008u
+#define MCQ_REG_STAT_OUT_PKTS_OFFSET 0x00Cu
+#define MCQ_REG_STAT_OUT_WORDS_OFFSET 0x010u
+#define MCQ_REG_STAT_OUT_DISC_OFFSET 0x014u
+#define MCQ_REG_STAT_OUT_ERRORS_OFFSET 0x018u
+#define MCQ_REG_STAT_MAX_RES_OFFSET 0x01Cu
+#define MCQ_REG_STAT(port, offset) \
+  (MCQ_REG_STAT_BASE + MCQ_REG_STAT_STRIDE * (port) + (offset))
+
+/* Switch-wide counters */
+#define MCQ_REG_ECC_CORR 0x800u
+#define MCQ_REG_ECC_UNCORR 0x804u
+#define MCQ_REG_CREDIT_VIOL 0x808u
+#define MCQ_REG_PROTO_ERRORS 0x80Cu
+
+/* PARAM fields */
+#define MCQ_PARAM_PORTS_SHIFT 0u
+#define MCQ_PARAM_PORTS_MASK 0x000000FFu
+#define MCQ_PARAM_XP_WORDS_SHIFT 8u
+#define MCQ_PARAM_XP_WORDS_MASK 0x00FFFF00u
+
+/* HOL_TIMEOUT fields, one tick is 1024 core cycles */
+#define MCQ_HOL_TIMEOUT_SHIFT 0u
+#define MCQ_HOL_TIMEOUT_MASK 0x0000FFFFu
+#define MCQ_TIMEOUT_TICK 1024u
+
+/* Commit command fields */
+#define MCQ_COMMIT_INDEX_SHIFT 0u
+#define MCQ_COMMIT_INDEX_MASK 0x0000001Fu
+#define MCQ_COMMIT_GO (1u << 31)
+
+/* Row drain command fields */
+#define MCQ_DRAIN_INDEX_SHIFT 0u
+#define MCQ_DRAIN_INDEX_MASK 0x0000001Fu
+#define MCQ_DRAIN_DISCARD (1u << 8)
+#define MCQ_DRAIN_RESUME (1u << 30)
+#define MCQ_DRAIN_GO (1u << 31)
+
+/* ROW_MODE fields */
+#define MCQ_ROW_MODE_SHIFT 0u
+#define MCQ_ROW_MODE_MASK 0x00000003u
+#define MCQ_MODE_ONE 0u
+#define MCQ_MODE_TWO 1u
+#define MCQ_MODE_FOUR 2u
+
+/* ROW_REGION fields, size of class k in words */
+#define MCQ_ROW_REGION_SIZE_W 8u
+#define MCQ_ROW_REGION_SIZE_SHIFT(cls) (8u * (cls))
+#define MCQ_ROW_REGION_SIZE_MASK(cls) (0xFFu << (8u * (cls)))
+
+/* COL_MODE fields */
+#define MCQ_COL_MODE_CT_SHIFT 0u
+#define MCQ_COL_MODE_CT_MASK 0x00000001u
+#define MCQ_COL_MODE_THR_SHIFT 4u
+#define MCQ_COL_MODE_THR_MASK 0x000000F0u
+
+/* COL_QUANTA fields, quantum of class k in 4-byte units */
+#define MCQ_QUANTUM_W 8u
+#define MCQ_COL_QUANTUM_SHIFT(cls) (8u * (cls))
+#define MCQ_COL_QUANTUM_MASK(cls) (0xFFu << (8u * (cls)))
+
+/* MAX_RES fields */
+#define MCQ_STAT_MAX_RES_SHIFT 0u
+#define MCQ_STAT_MAX_RES_MASK 0x0000FFFFu
+
+/* Interrupt causes */
+#define MCQ_INT_PROTOCOL (1u << 0)
+#define MCQ_INT_CREDIT_VIOL (1u << 1)
+#define MCQ_INT_DESC_UNCORR (1u << 2)
+#define MCQ_INT_DATA_UNCORR (1u << 3)
+#define MCQ_INT_CORRECTED (1u << 4)
+#define MCQ_INT_DRAIN_DONE (1u << 5)
+#define MCQ_INT_TIMEOUT (1u << 6)
+#define MCQ_INT_LINK_LOSS (1u << 7)
+#define MCQ_INT_MASK 0x000000FFu
+
+/* Port vector of a build with the given port count */
+#define MCQ_PORT_MASK(ports) \
+  ((ports) >= 32u ? 0xFFFFFFFFu : ((1u << (ports)) - 1u))
+
+/* Reset values */
+#define MCQ_PARAM_RESET(ports) \
+  ((128u << MCQ_PARAM_XP_WORDS_SHIFT) | ((ports) << MCQ_PARAM_PORTS_SHIFT))
+#define MCQ_IN_ENABLE_RESET(ports) MCQ_PORT_MASK(ports)
+#define MCQ_OUT_ENABLE_RESET(ports) MCQ_PORT_MASK(ports)
+#define MCQ_HOL_TIMEOUT_RESET 0x00000000u
+#define MCQ_INT_STATUS_RESET 0x00000000u
+#define MCQ_INT_ENABLE_RESET 0x00000000u
+#define MCQ_PENDING_RESET 0x00000000u
+#define MCQ_DRAIN_STATUS_RESET 0x00000000u
+#define MCQ_COMMIT_ERROR_RESET 0x00000000u
+#define MCQ_ROW_MODE_RESET 0x00000000u
+#define MCQ_ROW_REGION_RESET 0x00000080u
+#define MCQ_COL_MODE_RESET 0x00000010u
+#define MCQ_COL_QUANTA_RESET 0x28282828u
+#define MCQ_STAT_RESET 0x00000000u
+
+#endif
