@@ -1,0 +1,128 @@
+// Column read checker
+
+`include "mcq_defs.vh"
+
+module mcq_colread_check #(
+    parameter NUM_PORTS = 32
+) (
+    input wire                           core_clk,
+    input wire                           core_rst,
+    input wire [          NUM_PORTS-1:0] s_rd_valid,
+    input wire                           meta_rd_valid,
+    input wire                           write_reg,
+    input wire                           fifo_full,
+    input wire [`MCQ_EG_FIFO_ADDR_W+1:0] freed,
+    input wire                           link_clk,
+    input wire                           link_rst,
+    input wire                           link_core_rst,
+    input wire [        `MCQ_WORD_W-1:0] m_axis_tdata,
+    input wire                           m_axis_tvalid,
+    input wire                           m_axis_tready,
+    input wire                           m_axis_tlast,
+    input wire                           m_axis_tuser,
+    input wire [                    1:0] state_reg,
+    input wire                           fifo_empty,
+    input wire                           head_first
+);
+
+  // Hold the checks off until a first reset has been seen
+  // The synchronized resets are unknown for their first few cycles, so a
+  // check is armed only after its reset has been high for four cycles in a
+  // row. The flags start at zero because this checker only runs in
+  // simulation.
+  /* verilator lint_off PROCASSINIT */
+  logic armed_0_reg = 1'b0;
+  logic [3:0] reset_seen_0_reg = 4'b0;
+  logic armed_1_reg = 1'b0;
+  logic [3:0] reset_seen_1_reg = 4'b0;
+  logic armed_2_reg = 1'b0;
+  logic [3:0] reset_seen_2_reg = 4'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge core_clk) begin
+    reset_seen_0_reg <= {reset_seen_0_reg[2:0], core_rst};
+    if (&reset_seen_0_reg) begin
+      armed_0_reg <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge link_clk) begin
+    reset_seen_1_reg <= {reset_seen_1_reg[2:0], link_rst || link_core_rst};
+    if (&reset_seen_1_reg) begin
+      armed_1_reg <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge link_clk) begin
+    reset_seen_2_reg <= {reset_seen_2_reg[2:0], link_rst};
+    if (&reset_seen_2_reg) begin
+      armed_2_reg <= 1'b1;
+    end
+  end
+
+
+  localparam [1:0] STATE_IDLE = 2'd0;
+
+  // One crosspoint answers per cycle
+  a_read_onehot :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) $onehot0(s_rd_valid));
+
+  // Read data arrives with its delayed metadata
+  a_read_aligned :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) (s_rd_valid != '0) == meta_rd_valid);
+
+  // The scheduler's credits keep the egress FIFO from overflowing
+  a_no_write_full :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) write_reg |-> !fifo_full);
+
+  a_return_range :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) freed <= 3);
+
+  // No gap inside an egress packet
+  a_no_gap :
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1_reg)
+      m_axis_tvalid && m_axis_tready && !m_axis_tlast |=> m_axis_tvalid);
+
+  // Hold the word until it is taken
+  a_axis_stable :
+  assert property (@(posedge link_clk) disable iff (link_rst || !armed_2_reg)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ));
+
+  // Packets start at a first word
+  a_idle_first :
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1_reg)
+      state_reg == STATE_IDLE && !fifo_empty |-> head_first);
+
+  c_tready_low :
+  cover property (@(posedge link_clk) disable iff (link_rst || !armed_2_reg) m_axis_tvalid && !m_axis_tready);
+
+endmodule
+
+bind mcq_colread mcq_colread_check #(
+    .NUM_PORTS(NUM_PORTS)
+) u_mcq_colread_check (
+    .core_clk     (core_clk),
+    .core_rst     (core_rst),
+    .s_rd_valid   (s_rd_valid),
+    .meta_rd_valid(meta_rd_valid),
+    .write_reg    (write_reg),
+    .fifo_full    (fifo_full),
+    .freed        (freed),
+    .link_clk     (link_clk),
+    .link_rst     (link_rst),
+    .link_core_rst(link_core_rst),
+    .m_axis_tdata (m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .m_axis_tuser (m_axis_tuser),
+    .state_reg    (state_reg),
+    .fifo_empty   (fifo_empty),
+    .head_first   (head_first)
+);

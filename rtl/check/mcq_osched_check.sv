@@ -1,0 +1,124 @@
+// Output scheduler checker
+
+`include "mcq_defs.vh"
+
+module mcq_osched_check #(
+    parameter NUM_PORTS = 32
+) (
+    input wire                              clk,
+    input wire                              rst,
+    input wire [             NUM_PORTS-1:0] m_cmd_sel,
+    input wire                              m_cmd_op,
+    input wire                              m_meta_valid,
+    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] window_push,
+    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] pop,
+    input wire [      `MCQ_EG_CREDIT_W-1:0] credit_reg,
+    input wire                              read_fire,
+    input wire                              choice_valid,
+    input wire [          `MCQ_CLASS_W-1:0] choice_class,
+    input wire [          `MCQ_CLASSES-1:0] next_valid_reg,
+    input wire                              cur_valid_reg,
+    input wire                              cur_complete_reg,
+    input wire                              cur_close,
+    input wire [          `MCQ_WORDS_W-1:0] cur_close_words,
+    input wire [          `MCQ_WORDS_W-1:0] cur_index_reg
+);
+
+  // Hold the checks off until a first reset has been seen
+  // The synchronized resets are unknown for their first few cycles, so a
+  // check is armed only after its reset has been high for four cycles in a
+  // row. The flags start at zero because this checker only runs in
+  // simulation.
+  /* verilator lint_off PROCASSINIT */
+  logic armed_reg = 1'b0;
+  logic [3:0] reset_seen_reg = 4'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    reset_seen_reg <= {reset_seen_reg[2:0], rst};
+    if (&reset_seen_reg) begin
+      armed_reg <= 1'b1;
+    end
+  end
+
+
+  localparam WINDOWS = `MCQ_CLASSES * NUM_PORTS;
+  localparam OCC_W = `MCQ_WIN_ADDR_W + 1;
+  localparam [OCC_W-1:0] WIN_DEPTH = `MCQ_WIN_DEPTH;
+  localparam [`MCQ_EG_CREDIT_W-1:0] CREDIT_MAX = `MCQ_EG_FIFO_DEPTH;
+
+  // One command per cycle
+  a_cmd_onehot :
+  assert property (@(posedge clk) disable iff (rst || !armed_reg) $onehot0(m_cmd_sel));
+
+  // Metadata goes with read commands only
+  a_meta_read :
+  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+      m_meta_valid == (m_cmd_sel != '0 && m_cmd_op == `MCQ_OP_READ));
+
+  // Egress credit stays in range
+  a_credit_max :
+  assert property (@(posedge clk) disable iff (rst || !armed_reg) credit_reg <= CREDIT_MAX);
+
+  a_credit_used :
+  assert property (@(posedge clk) disable iff (rst || !armed_reg) read_fire |-> credit_reg != '0);
+
+  // The class pick names a filled next register
+  a_choice_filled :
+  assert property (@(posedge clk) disable iff (rst || !armed_reg) choice_valid |-> next_valid_reg[choice_class]);
+
+  // A packet that ends short ends after the words already read
+  a_close_ahead :
+  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+      cur_valid_reg && !cur_complete_reg && cur_close |-> cur_close_words > cur_index_reg);
+
+  // Count window occupancy independently
+  genvar window;
+
+  generate
+    for (window = 0; window < WINDOWS; window = window + 1) begin : g_window
+      reg [OCC_W-1:0] occupancy_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          occupancy_reg <= '0;
+        end else begin
+          occupancy_reg <= occupancy_reg + window_push[window] - pop[window];
+        end
+      end
+
+      a_window_overflow :
+      assert property (@(posedge clk) disable iff (rst || !armed_reg)
+          window_push[window] && !pop[window] |-> occupancy_reg < WIN_DEPTH);
+
+      a_window_underflow :
+      assert property (@(posedge clk) disable iff (rst || !armed_reg) pop[window] |-> occupancy_reg != '0);
+    end
+  endgenerate
+
+  c_credit_empty :
+  cover property (@(posedge clk) disable iff (rst || !armed_reg) credit_reg == '0);
+
+endmodule
+
+bind mcq_osched mcq_osched_check #(
+    .NUM_PORTS(NUM_PORTS)
+) u_mcq_osched_check (
+    .clk             (clk),
+    .rst             (rst),
+    .m_cmd_sel       (m_cmd_sel),
+    .m_cmd_op        (m_cmd_op),
+    .m_meta_valid    (m_meta_valid),
+    .window_push     (window_push),
+    .pop             (pop),
+    .credit_reg      (credit_reg),
+    .read_fire       (read_fire),
+    .choice_valid    (choice_valid),
+    .choice_class    (choice_class),
+    .next_valid_reg  (next_valid_reg),
+    .cur_valid_reg   (cur_valid_reg),
+    .cur_complete_reg(cur_complete_reg),
+    .cur_close       (cur_close),
+    .cur_close_words (cur_close_words),
+    .cur_index_reg   (cur_index_reg)
+);

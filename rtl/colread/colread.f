@@ -1,0 +1,1 @@
+rtl/colread/mcq_colread.v

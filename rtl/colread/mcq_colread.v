@@ -1,0 +1,372 @@
+// Column read and egress port
+
+`include "mcq_defs.vh"
+
+module mcq_colread #(
+    parameter NUM_PORTS = 32
+) (
+    input  wire                            core_clk,
+    input  wire                            core_rst,
+    input  wire [NUM_PORTS*`MCQ_RAM_W-1:0] s_rd_data,
+    input  wire [           NUM_PORTS-1:0] s_rd_valid,
+    input  wire                            s_meta_valid,
+    input  wire                            s_meta_first,
+    input  wire                            s_meta_last,
+    input  wire [                     4:0] s_meta_row,
+    input  wire [        `MCQ_CLASS_W-1:0] s_meta_class,
+    output wire [                     1:0] m_eg_credit_return,
+    output wire                            m_evt_data_corr,
+    output wire                            m_evt_data_uncorr,
+    output wire                            m_evt_packet_out,
+    input  wire                            link_clk,
+    input  wire                            link_rst,
+    input  wire                            link_core_rst,
+    output wire [         `MCQ_WORD_W-1:0] m_axis_tdata,
+    output wire                            m_axis_tvalid,
+    input  wire                            m_axis_tready,
+    output wire                            m_axis_tlast,
+    output wire                            m_axis_tuser
+);
+
+  localparam N = NUM_PORTS;
+  localparam RAM_W = `MCQ_RAM_W;
+  localparam WORD_W = `MCQ_WORD_W;
+  localparam LANES = `MCQ_LANES;
+  localparam LANE_W = `MCQ_LANE_W;
+  localparam LANE_CODE_W = `MCQ_LANE_CODE_W;
+  localparam CODE_W = `MCQ_CODE_W;
+  localparam ADDR_W = `MCQ_EG_FIFO_ADDR_W;
+  localparam COUNT_W = ADDR_W + 1;
+  localparam RETURN_W = 2;
+  localparam META_W = 2;
+  localparam TREE_RADIX = 4;
+  localparam LEVEL1 = (N + TREE_RADIX - 1) / TREE_RADIX;
+  localparam LEVEL2 = (LEVEL1 + TREE_RADIX - 1) / TREE_RADIX;
+
+  // Egress entry fields
+  localparam ENTRY_W = WORD_W + 3;
+  localparam ENTRY_FIRST = WORD_W;
+  localparam ENTRY_LAST = WORD_W + 1;
+  localparam ENTRY_ERROR = WORD_W + 2;
+  localparam [COUNT_W-1:0] START_WORDS = 2;
+
+  // Row, class, read valids and the FIFO full flag are read by the bound
+  // checker only.
+  wire              unused_checked;
+
+  // Align metadata with the read data
+  wire              meta_rd_valid;
+  wire [META_W-1:0] meta_rd_data;
+
+  mcq_pipe #(
+      .WIDTH (META_W),
+      .STAGES(`MCQ_XP_RD_LAT)
+  ) u_meta_rd (
+      .clk    (core_clk),
+      .rst    (core_rst),
+      .s_valid(s_meta_valid),
+      .s_data ({s_meta_last, s_meta_first}),
+      .m_valid(meta_rd_valid),
+      .m_data (meta_rd_data)
+  );
+
+  // Carry metadata alongside the read tree
+  wire              meta_tree_valid;
+  wire [META_W-1:0] meta_tree_data;
+
+  mcq_pipe #(
+      .WIDTH (META_W),
+      .STAGES(`MCQ_TREE_STAGES)
+  ) u_meta_tree (
+      .clk    (core_clk),
+      .rst    (core_rst),
+      .s_valid(meta_rd_valid),
+      .s_data (meta_rd_data),
+      .m_valid(meta_tree_valid),
+      .m_data (meta_tree_data)
+  );
+
+  // Read tree, 4:1 per stage
+  // Crosspoints drive zero when not read, so each stage is a plain OR.
+  reg     [LEVEL1*RAM_W-1:0] level1_next;
+  reg     [LEVEL1*RAM_W-1:0] level1_reg;
+  reg     [LEVEL2*RAM_W-1:0] level2_next;
+  reg     [LEVEL2*RAM_W-1:0] level2_reg;
+  reg     [       RAM_W-1:0] level3_next;
+  reg     [       RAM_W-1:0] level3_reg;
+
+  integer                    row_index;
+  integer                    group_index;
+  integer                    pair_index;
+
+  always @(*) begin
+    row_index   = 0;
+    level1_next = {(LEVEL1 * RAM_W) {1'b0}};
+    for (row_index = 0; row_index < N; row_index = row_index + 1) begin
+      level1_next[(row_index/TREE_RADIX)*RAM_W+:RAM_W] = level1_next[(row_index/TREE_RADIX)*RAM_W+:RAM_W] |
+          s_rd_data[row_index*RAM_W+:RAM_W];
+    end
+  end
+
+  always @(*) begin
+    group_index = 0;
+    level2_next = {(LEVEL2 * RAM_W) {1'b0}};
+    for (group_index = 0; group_index < LEVEL1; group_index = group_index + 1) begin
+      level2_next[(group_index/TREE_RADIX)*RAM_W+:RAM_W] = level2_next[(group_index/TREE_RADIX)*RAM_W+:RAM_W] |
+          level1_reg[group_index*RAM_W+:RAM_W];
+    end
+  end
+
+  always @(*) begin
+    pair_index  = 0;
+    level3_next = {RAM_W{1'b0}};
+    for (pair_index = 0; pair_index < LEVEL2; pair_index = pair_index + 1) begin
+      level3_next = level3_next | level2_reg[pair_index*RAM_W+:RAM_W];
+    end
+  end
+
+  always @(posedge core_clk) begin
+    level1_reg <= level1_next;
+    level2_reg <= level2_next;
+    level3_reg <= level3_next;
+  end
+
+  // Decode the four lanes
+  wire [WORD_W-1:0] decoded;
+  wire [ LANES-1:0] lane_corrected;
+  wire [ LANES-1:0] lane_uncorrectable;
+  wire              side_error;
+
+  genvar lane;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      mcq_secded_dec u_dec (
+          .code         (level3_reg[lane*LANE_CODE_W+:LANE_CODE_W]),
+          .data         (decoded[lane*LANE_W+:LANE_W]),
+          .corrected    (lane_corrected[lane]),
+          .uncorrectable(lane_uncorrectable[lane])
+      );
+    end
+  endgenerate
+
+  assign side_error = level3_reg[CODE_W+`MCQ_SIDE_ERROR];
+
+  // Mark the packet on its last word
+  wire tree_first;
+  wire tree_last;
+  wire word_uncorrectable;
+  wire poison;
+  reg  poison_reg;
+
+  assign tree_first = meta_tree_data[0];
+  assign tree_last = meta_tree_data[1];
+  assign word_uncorrectable = lane_uncorrectable != {LANES{1'b0}};
+  assign poison = (poison_reg && !tree_first) || word_uncorrectable;
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      poison_reg <= 1'b0;
+    end else if (meta_tree_valid) begin
+      poison_reg <= poison && !tree_last;
+    end
+  end
+
+  reg               write_reg;
+  reg [ENTRY_W-1:0] entry_reg;
+  reg               evt_corr_reg;
+  reg               evt_uncorr_reg;
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      write_reg      <= 1'b0;
+      evt_corr_reg   <= 1'b0;
+      evt_uncorr_reg <= 1'b0;
+    end else begin
+      write_reg      <= meta_tree_valid;
+      evt_corr_reg   <= meta_tree_valid && lane_corrected != {LANES{1'b0}};
+      evt_uncorr_reg <= meta_tree_valid && word_uncorrectable;
+    end
+  end
+
+  always @(posedge core_clk) begin
+    entry_reg <= {tree_last && (poison || side_error), tree_last, tree_first, decoded};
+  end
+
+  // Egress FIFO
+  // The scheduler holds one credit per entry, so the write side never
+  // checks for room.
+  wire               fifo_full;
+  wire [COUNT_W-1:0] fifo_wr_count;
+  wire               fifo_rd_en;
+  wire [ENTRY_W-1:0] fifo_rd_data;
+  wire               fifo_empty;
+  wire [COUNT_W-1:0] fifo_rd_count;
+
+  mcq_async_fifo #(
+      .WIDTH (ENTRY_W),
+      .ADDR_W(ADDR_W)
+  ) u_fifo (
+      .wr_clk  (core_clk),
+      .wr_rst  (core_rst),
+      .wr_en   (write_reg),
+      .wr_data (entry_reg),
+      .wr_full (fifo_full),
+      .wr_count(fifo_wr_count),
+      .rd_clk  (link_clk),
+      .rd_rst  (link_core_rst),
+      .rd_en   (fifo_rd_en),
+      .rd_data (fifo_rd_data),
+      .rd_empty(fifo_empty),
+      .rd_count(fifo_rd_count)
+  );
+
+  // Return credits as the synchronized read pointer advances
+  // The write-side count drops by the entries freed since the last cycle,
+  // net of the word written in that cycle.
+  reg  [ COUNT_W-1:0] count_prev_reg;
+  reg                 write_prev_reg;
+  reg  [RETURN_W-1:0] return_reg;
+  wire [   COUNT_W:0] freed;
+
+  assign freed = {1'b0, count_prev_reg} + {{COUNT_W{1'b0}}, write_prev_reg} - {1'b0, fifo_wr_count};
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      count_prev_reg <= {COUNT_W{1'b0}};
+      write_prev_reg <= 1'b0;
+      return_reg     <= {RETURN_W{1'b0}};
+    end else begin
+      count_prev_reg <= fifo_wr_count;
+      write_prev_reg <= write_reg;
+      return_reg     <= freed[RETURN_W-1:0];
+    end
+  end
+
+  assign unused_checked = &{1'b0, s_meta_row, s_meta_class, s_rd_valid, fifo_full, freed[COUNT_W:RETURN_W]};
+
+  assign m_eg_credit_return = return_reg;
+  assign m_evt_data_corr = evt_corr_reg;
+  assign m_evt_data_uncorr = evt_uncorr_reg;
+  assign m_evt_packet_out = write_reg && entry_reg[ENTRY_LAST];
+
+  // Link-side framing
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_SEND = 2'd1;
+  localparam [1:0] STATE_DISCARD = 2'd2;
+
+  reg  [       1:0] state_reg;
+  reg  [       1:0] state_next;
+  reg               out_valid_reg;
+  reg               out_valid_next;
+  reg  [WORD_W-1:0] out_data_reg;
+  reg  [WORD_W-1:0] out_data_next;
+  reg               out_last_reg;
+  reg               out_last_next;
+  reg               out_user_reg;
+  reg               out_user_next;
+  reg               pop;
+
+  wire              out_free;
+  wire              head_first;
+  wire              head_last;
+  wire              head_error;
+  wire              head_startable;
+
+  assign out_free       = !out_valid_reg || m_axis_tready;
+  assign head_first     = fifo_rd_data[ENTRY_FIRST];
+  assign head_last      = fifo_rd_data[ENTRY_LAST];
+  assign head_error     = fifo_rd_data[ENTRY_ERROR];
+  assign head_startable = !fifo_empty && head_first && (head_last || fifo_rd_count >= START_WORDS);
+
+  always @(*) begin
+    state_next     = state_reg;
+    out_valid_next = out_valid_reg && !m_axis_tready;
+    out_data_next  = out_data_reg;
+    out_last_next  = out_last_reg;
+    out_user_next  = out_user_reg;
+    pop            = 1'b0;
+
+    if (link_rst) begin
+      state_next = STATE_DISCARD;
+    end else if (link_core_rst) begin
+      // End a started packet with an errored filler word
+      // The FIFO is being cleared, so the rest of the packet is lost.
+      if (out_free) begin
+        if (state_reg == STATE_SEND) begin
+          out_valid_next = 1'b1;
+          out_data_next  = {WORD_W{1'b0}};
+          out_last_next  = 1'b1;
+          out_user_next  = 1'b1;
+        end
+        state_next = STATE_DISCARD;
+      end
+    end else begin
+      case (state_reg)
+        STATE_SEND: begin
+          if (out_free && !fifo_empty) begin
+            pop            = 1'b1;
+            out_valid_next = 1'b1;
+            out_data_next  = fifo_rd_data[WORD_W-1:0];
+            out_last_next  = head_last;
+            out_user_next  = head_last && head_error;
+            if (head_last) begin
+              state_next = STATE_IDLE;
+            end
+          end
+        end
+
+        STATE_IDLE: begin
+          if (!fifo_empty && !head_first) begin
+            state_next = STATE_DISCARD;
+          end else if (out_free && head_startable) begin
+            pop            = 1'b1;
+            out_valid_next = 1'b1;
+            out_data_next  = fifo_rd_data[WORD_W-1:0];
+            out_last_next  = head_last;
+            out_user_next  = head_last && head_error;
+            if (!head_last) begin
+              state_next = STATE_SEND;
+            end
+          end
+        end
+
+        default: begin
+          // Drop the rest of a packet cut by a link reset
+          if (!fifo_empty) begin
+            if (head_first) begin
+              state_next = STATE_IDLE;
+            end else begin
+              pop = 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge link_clk) begin
+    if (link_rst) begin
+      state_reg     <= STATE_DISCARD;
+      out_valid_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+      out_user_reg  <= 1'b0;
+    end else begin
+      state_reg     <= state_next;
+      out_valid_reg <= out_valid_next;
+      out_last_reg  <= out_last_next;
+      out_user_reg  <= out_user_next;
+    end
+  end
+
+  always @(posedge link_clk) begin
+    out_data_reg <= out_data_next;
+  end
+
+  assign fifo_rd_en    = pop;
+  assign m_axis_tdata  = out_data_reg;
+  assign m_axis_tvalid = out_valid_reg;
+  assign m_axis_tlast  = out_last_reg;
+  assign m_axis_tuser  = out_user_reg;
+
+endmodule

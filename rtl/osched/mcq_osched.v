@@ -1,0 +1,455 @@
+// Output scheduler
+
+`include "mcq_defs.vh"
+
+module mcq_osched #(
+    parameter NUM_PORTS = 32
+) (
+    input  wire                                   clk,
+    input  wire                                   rst,
+    input  wire [                  NUM_PORTS-1:0] s_push_valid,
+    input  wire [     NUM_PORTS*`MCQ_CLASS_W-1:0] s_push_class,
+    input  wire [       NUM_PORTS*`MCQ_TAG_W-1:0] s_push_tag,
+    input  wire [     NUM_PORTS*`MCQ_WORDS_W-1:0] s_push_words,
+    input  wire [     NUM_PORTS*`MCQ_UNITS_W-1:0] s_push_units,
+    input  wire [                  NUM_PORTS-1:0] s_push_mark,
+    input  wire [                  NUM_PORTS-1:0] s_push_complete,
+    input  wire [                  NUM_PORTS-1:0] s_prog_open_valid,
+    input  wire [       NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_open_tag,
+    input  wire [     NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_open_words,
+    input  wire [       NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_done_tag,
+    input  wire [     NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_done_words,
+    input  wire [                            1:0] s_eg_credit_return,
+    input  wire                                   cfg_ct_enable,
+    input  wire [        `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
+    input  wire [`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
+    input  wire                                   cfg_out_enable,
+    output wire [                  NUM_PORTS-1:0] m_cmd_sel,
+    output wire                                   m_cmd_op,
+    output wire [               `MCQ_CLASS_W-1:0] m_cmd_class,
+    output wire                                   m_cmd_first,
+    output wire                                   m_cmd_last,
+    output wire [               `MCQ_WORDS_W-1:0] m_cmd_words,
+    output wire                                   m_meta_valid,
+    output wire                                   m_meta_first,
+    output wire                                   m_meta_last,
+    output wire [                            4:0] m_meta_row,
+    output wire [               `MCQ_CLASS_W-1:0] m_meta_class,
+    output wire                                   m_evt_discard
+);
+
+  localparam N = NUM_PORTS;
+  localparam CLASSES = `MCQ_CLASSES;
+  localparam CLASS_W = `MCQ_CLASS_W;
+  localparam TAG_W = `MCQ_TAG_W;
+  localparam WORDS_W = `MCQ_WORDS_W;
+  localparam UNITS_W = `MCQ_UNITS_W;
+  localparam ROW_W = 5;
+  localparam CREDIT_W = `MCQ_EG_CREDIT_W;
+  localparam [CREDIT_W-1:0] CREDIT_RESET = `MCQ_EG_FIFO_DEPTH;
+  localparam [WORDS_W-1:0] ONE_WORD = 1;
+
+  // The crosspoints apply the cut-through mode when they push, and output
+  // disable is not handled by the scheduler, so these inputs are unused.
+  wire unused_cfg;
+  assign unused_cfg = &{1'b0, cfg_ct_enable, cfg_ct_threshold, cfg_out_enable};
+
+  // Tracker outputs per row
+  wire [                N-1:0] push_done;
+  wire [                N-1:0] close_valid;
+  wire [        N*WORDS_W-1:0] close_words;
+  wire [        N*WORDS_W-1:0] written;
+
+  // Window heads, class k and row r at k*N+r
+  wire [        CLASSES*N-1:0] window_push;
+  wire [        CLASSES*N-1:0] pop;
+  wire [        CLASSES*N-1:0] head_valid;
+  wire [CLASSES*N*WORDS_W-1:0] head_words;
+  wire [CLASSES*N*UNITS_W-1:0] head_units;
+  wire [        CLASSES*N-1:0] head_mark;
+  wire [        CLASSES*N-1:0] head_complete;
+
+  genvar row;
+  genvar class_index;
+
+  // Rows
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_row
+      wire [WORDS_W-1:0] entry_words;
+      wire               entry_complete;
+
+      mcq_osched_tracker u_tracker (
+          .clk              (clk),
+          .rst              (rst),
+          .s_push_valid     (s_push_valid[row]),
+          .s_push_tag       (s_push_tag[row*TAG_W+:TAG_W]),
+          .s_push_complete  (s_push_complete[row]),
+          .s_prog_open_valid(s_prog_open_valid[row]),
+          .s_prog_open_tag  (s_prog_open_tag[row*TAG_W+:TAG_W]),
+          .s_prog_open_words(s_prog_open_words[row*WORDS_W+:WORDS_W]),
+          .s_prog_done_tag  (s_prog_done_tag[row*TAG_W+:TAG_W]),
+          .s_prog_done_words(s_prog_done_words[row*WORDS_W+:WORDS_W]),
+          .m_push_done      (push_done[row]),
+          .m_close_valid    (close_valid[row]),
+          .m_close_words    (close_words[row*WORDS_W+:WORDS_W]),
+          .m_written        (written[row*WORDS_W+:WORDS_W])
+      );
+
+      // Store a push that completed before it arrived as complete
+      assign entry_complete = s_push_complete[row] || push_done[row];
+      assign entry_words = push_done[row] ? s_prog_done_words[row*WORDS_W+:WORDS_W] :
+          s_push_words[row*WORDS_W+:WORDS_W];
+
+      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_class
+        localparam INDEX = class_index * N + row;
+
+        assign window_push[INDEX] = s_push_valid[row] &&
+            s_push_class[row*CLASS_W+:CLASS_W] == class_index;
+
+        mcq_osched_window u_window (
+            .clk            (clk),
+            .rst            (rst),
+            .s_push_valid   (window_push[INDEX]),
+            .s_push_words   (entry_words),
+            .s_push_units   (s_push_units[row*UNITS_W+:UNITS_W]),
+            .s_push_mark    (s_push_mark[row]),
+            .s_push_complete(entry_complete),
+            .s_close_valid  (close_valid[row]),
+            .s_close_words  (close_words[row*WORDS_W+:WORDS_W]),
+            .s_pop          (pop[INDEX]),
+            .m_head_valid   (head_valid[INDEX]),
+            .m_head_words   (head_words[INDEX*WORDS_W+:WORDS_W]),
+            .m_head_units   (head_units[INDEX*UNITS_W+:UNITS_W]),
+            .m_head_mark    (head_mark[INDEX]),
+            .m_head_complete(head_complete[INDEX])
+        );
+      end
+    end
+  endgenerate
+
+  // Next registers per class
+  reg  [        CLASSES-1:0] next_valid_reg;
+  reg  [      CLASSES*N-1:0] next_sel_reg;
+  reg  [  CLASSES*ROW_W-1:0] next_row_reg;
+  reg  [CLASSES*WORDS_W-1:0] next_words_reg;
+  reg  [CLASSES*UNITS_W-1:0] next_units_reg;
+  reg  [        CLASSES-1:0] next_mark_reg;
+  reg  [        CLASSES-1:0] next_complete_reg;
+
+  wire [        CLASSES-1:0] consume;
+  wire [        CLASSES-1:0] fill;
+  wire [        CLASSES-1:0] pick_any;
+  wire [        CLASSES-1:0] next_ready;
+  wire [        CLASSES-1:0] first_ready;
+
+  // Stage 1, round robin over rows per class
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_stage1
+      wire    [      N-1:0] request;
+      wire    [      N-1:0] grant;
+      reg     [  ROW_W-1:0] pick_row;
+      reg     [WORDS_W-1:0] pick_words;
+      reg     [UNITS_W-1:0] pick_units;
+      reg                   pick_mark;
+      reg                   pick_complete;
+      reg                   held_close;
+      reg     [WORDS_W-1:0] held_close_words;
+      reg     [WORDS_W-1:0] held_written;
+      integer               pick_index;
+      integer               held_index;
+
+      assign request = head_valid[class_index*N+:N];
+      assign pick_any[class_index] = request != {N{1'b0}};
+      assign fill[class_index] = !next_valid_reg[class_index] || consume[class_index];
+      assign pop[class_index*N+:N] = grant & {N{fill[class_index]}};
+
+      mcq_rr_arbiter #(
+          .WIDTH(N)
+      ) u_arbiter (
+          .clk    (clk),
+          .rst    (rst),
+          .req    (request),
+          .advance(fill[class_index]),
+          .grant  (grant)
+      );
+
+      // Select the granted head
+      always @(*) begin
+        pick_index    = 0;
+        pick_row      = {ROW_W{1'b0}};
+        pick_words    = {WORDS_W{1'b0}};
+        pick_units    = {UNITS_W{1'b0}};
+        pick_mark     = 1'b0;
+        pick_complete = 1'b0;
+        for (pick_index = 0; pick_index < N; pick_index = pick_index + 1) begin
+          if (grant[pick_index]) begin
+            pick_row      = pick_row | pick_index[ROW_W-1:0];
+            pick_words    = pick_words | head_words[(class_index*N+pick_index)*WORDS_W+:WORDS_W];
+            pick_units    = pick_units | head_units[(class_index*N+pick_index)*UNITS_W+:UNITS_W];
+            pick_mark     = pick_mark | head_mark[class_index*N+pick_index];
+            pick_complete = pick_complete | head_complete[class_index*N+pick_index];
+          end
+        end
+      end
+
+      // Look up the held packet's row
+      always @(*) begin
+        held_index       = 0;
+        held_close       = 1'b0;
+        held_close_words = {WORDS_W{1'b0}};
+        held_written     = {WORDS_W{1'b0}};
+        for (held_index = 0; held_index < N; held_index = held_index + 1) begin
+          if (next_sel_reg[class_index*N+held_index]) begin
+            held_close       = held_close | close_valid[held_index];
+            held_close_words = held_close_words | close_words[held_index*WORDS_W+:WORDS_W];
+            held_written     = held_written | written[held_index*WORDS_W+:WORDS_W];
+          end
+        end
+      end
+
+      assign next_ready[class_index] = (next_valid_reg[class_index] && !consume[class_index]) ||
+          (fill[class_index] && pick_any[class_index]);
+      assign first_ready[class_index] = next_complete_reg[class_index] ||
+          held_written != {WORDS_W{1'b0}};
+
+      // Load the pick, or close the held packet
+      always @(posedge clk) begin
+        if (rst) begin
+          next_valid_reg[class_index] <= 1'b0;
+          next_sel_reg[class_index*N+:N] <= {N{1'b0}};
+        end else if (fill[class_index]) begin
+          next_valid_reg[class_index] <= pick_any[class_index];
+          next_sel_reg[class_index*N+:N] <= grant;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          next_row_reg[class_index*ROW_W+:ROW_W]       <= {ROW_W{1'b0}};
+          next_words_reg[class_index*WORDS_W+:WORDS_W] <= {WORDS_W{1'b0}};
+          next_units_reg[class_index*UNITS_W+:UNITS_W] <= {UNITS_W{1'b0}};
+          next_mark_reg[class_index]                   <= 1'b0;
+          next_complete_reg[class_index]               <= 1'b0;
+        end else if (fill[class_index]) begin
+          next_row_reg[class_index*ROW_W+:ROW_W]       <= pick_row;
+          next_words_reg[class_index*WORDS_W+:WORDS_W] <= pick_words;
+          next_units_reg[class_index*UNITS_W+:UNITS_W] <= pick_units;
+          next_mark_reg[class_index]                   <= pick_mark;
+          next_complete_reg[class_index]               <= pick_complete;
+        end else if (held_close && !next_complete_reg[class_index]) begin
+          next_words_reg[class_index*WORDS_W+:WORDS_W] <= held_close_words;
+          next_complete_reg[class_index]               <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  // Stage 2, class pick
+  wire               choice_valid;
+  wire [CLASS_W-1:0] choice_class;
+  wire               start;
+
+  mcq_osched_class u_class (
+      .clk           (clk),
+      .rst           (rst),
+      .cfg_quanta    (cfg_quanta),
+      .s_ready       (next_ready),
+      .s_take        (start),
+      .s_take_units  (next_units_reg[choice_class*UNITS_W+:UNITS_W]),
+      .m_choice_valid(choice_valid),
+      .m_choice_class(choice_class)
+  );
+
+  // Chosen candidate
+  wire               cand_valid;
+  wire [      N-1:0] cand_sel;
+  wire [  ROW_W-1:0] cand_row;
+  wire [WORDS_W-1:0] cand_words;
+  wire               cand_mark;
+  wire               cand_complete;
+  wire               cand_ready;
+  wire               cand_last;
+  reg                cand_close;
+  reg  [WORDS_W-1:0] cand_close_words;
+
+  assign cand_valid    = choice_valid && next_valid_reg[choice_class];
+  assign cand_sel      = next_sel_reg[choice_class*N+:N];
+  assign cand_row      = next_row_reg[choice_class*ROW_W+:ROW_W];
+  assign cand_words    = next_words_reg[choice_class*WORDS_W+:WORDS_W];
+  assign cand_mark     = next_mark_reg[choice_class];
+  assign cand_complete = next_complete_reg[choice_class];
+  assign cand_ready    = first_ready[choice_class];
+  assign cand_last     = cand_mark || (cand_complete && cand_words == ONE_WORD);
+
+  // Current packet, second word onward
+  reg                   cur_valid_reg;
+  reg     [      N-1:0] cur_sel_reg;
+  reg     [  ROW_W-1:0] cur_row_reg;
+  reg     [CLASS_W-1:0] cur_class_reg;
+  reg     [WORDS_W-1:0] cur_words_reg;
+  reg     [WORDS_W-1:0] cur_index_reg;
+  reg                   cur_complete_reg;
+
+  reg                   cur_close;
+  reg     [WORDS_W-1:0] cur_close_words;
+  reg     [WORDS_W-1:0] cur_written;
+  wire                  cur_ready;
+  wire                  cur_last;
+  wire                  cur_fire;
+
+  integer               lookup;
+
+  // Look up the current and chosen rows
+  always @(*) begin
+    lookup           = 0;
+    cur_close        = 1'b0;
+    cur_close_words  = {WORDS_W{1'b0}};
+    cur_written      = {WORDS_W{1'b0}};
+    cand_close       = 1'b0;
+    cand_close_words = {WORDS_W{1'b0}};
+    for (lookup = 0; lookup < N; lookup = lookup + 1) begin
+      if (cur_sel_reg[lookup]) begin
+        cur_close       = cur_close | close_valid[lookup];
+        cur_close_words = cur_close_words | close_words[lookup*WORDS_W+:WORDS_W];
+        cur_written     = cur_written | written[lookup*WORDS_W+:WORDS_W];
+      end
+      if (cand_sel[lookup]) begin
+        cand_close       = cand_close | close_valid[lookup];
+        cand_close_words = cand_close_words | close_words[lookup*WORDS_W+:WORDS_W];
+      end
+    end
+  end
+
+  // Egress credit
+  reg  [CREDIT_W-1:0] credit_reg;
+  wire                credit_ok;
+
+  assign credit_ok = credit_reg != {CREDIT_W{1'b0}};
+
+  // Decide this cycle's command
+  // A word of a packet that is still being written is read only when the
+  // export shows it written with the packet still open, which proves it is
+  // not the last word.
+  assign cur_ready = cur_complete_reg || cur_written > cur_index_reg;
+  assign cur_last = cur_complete_reg && cur_index_reg == cur_words_reg - ONE_WORD;
+  assign cur_fire = cur_valid_reg && cur_ready && credit_ok;
+  assign start = !cur_valid_reg && cand_valid && (cand_mark || (cand_ready && credit_ok));
+
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_consume
+      assign consume[class_index] = start && choice_class == class_index;
+    end
+  endgenerate
+
+  wire read_fire;
+  wire discard_fire;
+
+  assign read_fire    = cur_fire || (start && !cand_mark);
+  assign discard_fire = start && cand_mark;
+
+  // Hold the rest of a started packet
+  always @(posedge clk) begin
+    if (rst) begin
+      cur_valid_reg <= 1'b0;
+    end else if (cur_valid_reg) begin
+      cur_valid_reg <= !(cur_fire && cur_last);
+    end else begin
+      cur_valid_reg <= start && !cand_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cur_sel_reg      <= {N{1'b0}};
+      cur_row_reg      <= {ROW_W{1'b0}};
+      cur_class_reg    <= {CLASS_W{1'b0}};
+      cur_words_reg    <= {WORDS_W{1'b0}};
+      cur_index_reg    <= {WORDS_W{1'b0}};
+      cur_complete_reg <= 1'b0;
+    end else if (cur_valid_reg) begin
+      if (cur_fire) begin
+        cur_index_reg <= cur_index_reg + ONE_WORD;
+      end
+      if (cur_close && !cur_complete_reg) begin
+        cur_words_reg    <= cur_close_words;
+        cur_complete_reg <= 1'b1;
+      end
+    end else if (start) begin
+      cur_sel_reg      <= cand_sel;
+      cur_row_reg      <= cand_row;
+      cur_class_reg    <= choice_class;
+      cur_words_reg    <= (cand_close && !cand_complete) ? cand_close_words : cand_words;
+      cur_index_reg    <= ONE_WORD;
+      cur_complete_reg <= cand_complete || cand_close;
+    end
+  end
+
+  // Count egress credits
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_reg <= CREDIT_RESET;
+    end else begin
+      credit_reg <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, read_fire} +
+          {{(CREDIT_W - 2) {1'b0}}, s_eg_credit_return};
+    end
+  end
+
+  // Register the command
+  reg [      N-1:0] cmd_sel_reg;
+  reg               cmd_op_reg;
+  reg [CLASS_W-1:0] cmd_class_reg;
+  reg               cmd_first_reg;
+  reg               cmd_last_reg;
+  reg [WORDS_W-1:0] cmd_words_reg;
+  reg               meta_valid_reg;
+  reg [  ROW_W-1:0] meta_row_reg;
+  reg               evt_discard_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      cmd_sel_reg     <= {N{1'b0}};
+      cmd_op_reg      <= `MCQ_OP_READ;
+      cmd_class_reg   <= {CLASS_W{1'b0}};
+      cmd_first_reg   <= 1'b0;
+      cmd_last_reg    <= 1'b0;
+      cmd_words_reg   <= {WORDS_W{1'b0}};
+      meta_valid_reg  <= 1'b0;
+      meta_row_reg    <= {ROW_W{1'b0}};
+      evt_discard_reg <= 1'b0;
+    end else if (cur_valid_reg) begin
+      cmd_sel_reg     <= cur_fire ? cur_sel_reg : {N{1'b0}};
+      cmd_op_reg      <= `MCQ_OP_READ;
+      cmd_class_reg   <= cur_class_reg;
+      cmd_first_reg   <= 1'b0;
+      cmd_last_reg    <= cur_fire && cur_last;
+      cmd_words_reg   <= cur_words_reg;
+      meta_valid_reg  <= cur_fire;
+      meta_row_reg    <= cur_row_reg;
+      evt_discard_reg <= 1'b0;
+    end else begin
+      cmd_sel_reg     <= start ? cand_sel : {N{1'b0}};
+      cmd_op_reg      <= cand_mark ? `MCQ_OP_DISCARD : `MCQ_OP_READ;
+      cmd_class_reg   <= choice_class;
+      cmd_first_reg   <= start;
+      cmd_last_reg    <= start && cand_last;
+      cmd_words_reg   <= cand_words;
+      meta_valid_reg  <= read_fire;
+      meta_row_reg    <= cand_row;
+      evt_discard_reg <= discard_fire;
+    end
+  end
+
+  assign m_cmd_sel     = cmd_sel_reg;
+  assign m_cmd_op      = cmd_op_reg;
+  assign m_cmd_class   = cmd_class_reg;
+  assign m_cmd_first   = cmd_first_reg;
+  assign m_cmd_last    = cmd_last_reg;
+  assign m_cmd_words   = cmd_words_reg;
+  assign m_meta_valid  = meta_valid_reg;
+  assign m_meta_first  = cmd_first_reg;
+  assign m_meta_last   = cmd_last_reg;
+  assign m_meta_row    = meta_row_reg;
+  assign m_meta_class  = cmd_class_reg;
+  assign m_evt_discard = evt_discard_reg;
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/osched/mcq_osched_window.v
+rtl/osched/mcq_osched_tracker.v
+rtl/osched/mcq_osched_class.v
+rtl/osched/mcq_osched.v
