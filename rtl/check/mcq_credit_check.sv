@@ -1,0 +1,102 @@
+// Credit unit checker
+
+`include "mcq_defs.vh"
+
+module mcq_credit_check (
+    input wire                           core_clk,
+    input wire                           core_rst,
+    input wire                           build_now,
+    input wire                           fifo_full,
+    input wire                           pick_sweep_reg,
+    input wire [`MCQ_CREDIT_GROUP_W-1:0] pick_group_reg,
+    input wire [`MCQ_CREDIT_GROUP_W-1:0] last_group,
+    input wire                           link_clk,
+    input wire                           link_rst,
+    input wire                           link_core_rst,
+    input wire [      `MCQ_CREDIT_W-1:0] m_credit_tdata,
+    input wire                           m_credit_tvalid,
+    input wire                           m_credit_tready
+);
+
+  // Hold the checks off until a first reset has been seen
+  // The synchronized resets are unknown for their first few cycles, so a
+  // check is armed only after its reset has been high for four cycles in a
+  // row. The flags start at zero because this checker only runs in
+  // simulation.
+  /* verilator lint_off PROCASSINIT */
+  logic armed_0_reg = 1'b0;
+  logic [3:0] reset_seen_0_reg = 4'b0;
+  logic armed_1_reg = 1'b0;
+  logic [3:0] reset_seen_1_reg = 4'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge core_clk) begin
+    reset_seen_0_reg <= {reset_seen_0_reg[2:0], core_rst};
+    if (&reset_seen_0_reg) begin
+      armed_0_reg <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge link_clk) begin
+    reset_seen_1_reg <= {reset_seen_1_reg[2:0], link_rst || link_core_rst};
+    if (&reset_seen_1_reg) begin
+      armed_1_reg <= 1'b1;
+    end
+  end
+
+
+  // Remember whether the last word was a changed pick
+  logic last_changed_reg;
+
+  always_ff @(posedge core_clk) begin
+    if (core_rst) begin
+      last_changed_reg <= 1'b0;
+    end else if (build_now) begin
+      last_changed_reg <= !pick_sweep_reg;
+    end
+  end
+
+  // No write when full
+  a_no_write_full :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) build_now |-> !fifo_full);
+
+  // Sweep word at least every other word
+  a_sweep_every_other :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg)
+      build_now && last_changed_reg |-> pick_sweep_reg);
+
+  // Only groups of the current mode are sent
+  a_group_in_range :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg)
+      build_now |-> pick_group_reg <= last_group);
+
+  // Sideband word held until taken
+  a_credit_stable :
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1_reg)
+      m_credit_tvalid && !m_credit_tready |=> m_credit_tvalid && $stable(
+      m_credit_tdata
+  ));
+
+  c_changed_pick :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) build_now && !pick_sweep_reg);
+
+  c_full :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) fifo_full);
+
+endmodule
+
+bind mcq_credit mcq_credit_check u_mcq_credit_check (
+    .core_clk       (core_clk),
+    .core_rst       (core_rst),
+    .build_now      (build_now),
+    .fifo_full      (fifo_full),
+    .pick_sweep_reg (pick_sweep_reg),
+    .pick_group_reg (pick_group_reg),
+    .last_group     (last_group),
+    .link_clk       (link_clk),
+    .link_rst       (link_rst),
+    .link_core_rst  (link_core_rst),
+    .m_credit_tdata (m_credit_tdata),
+    .m_credit_tvalid(m_credit_tvalid),
+    .m_credit_tready(m_credit_tready)
+);

@@ -1,0 +1,1 @@
+rtl/credit/mcq_credit.v
