@@ -1,0 +1,1 @@
+rtl/cfg/mcq_cfg.v

@@ -1,0 +1,432 @@
+// Configuration registers
+
+`include "mcq_defs.vh"
+
+module mcq_cfg #(
+    parameter NUM_PORTS = 32
+) (
+    input  wire                                             clk,
+    input  wire                                             rst,
+    input  wire [                      `MCQ_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire                                             s_apb_psel,
+    input  wire                                             s_apb_penable,
+    input  wire                                             s_apb_pwrite,
+    input  wire [                      `MCQ_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                    `MCQ_APB_DATA_W/8-1:0] s_apb_pstrb,
+    input  wire [                                      2:0] s_apb_pprot,
+    output wire [                      `MCQ_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                                             s_apb_pready,
+    output wire                                             s_apb_pslverr,
+    output wire [                            NUM_PORTS-1:0] cfg_in_enable,
+    output wire [                            NUM_PORTS-1:0] cfg_out_enable,
+    output wire [                       `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
+    output wire [                NUM_PORTS*`MCQ_MODE_W-1:0] cfg_row_mode,
+    output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] cfg_row_base,
+    output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_row_size,
+    output wire [                            NUM_PORTS-1:0] cfg_row_epoch,
+    output wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
+    output wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
+    output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
+    input  wire [                            NUM_PORTS-1:0] s_evt_protocol,
+    input  wire [                            NUM_PORTS-1:0] s_evt_link_loss,
+    input  wire [                            NUM_PORTS-1:0] s_evt_credit_viol,
+    input  wire [                            NUM_PORTS-1:0] s_evt_desc_corr,
+    input  wire [                            NUM_PORTS-1:0] s_evt_desc_uncorr,
+    input  wire [                            NUM_PORTS-1:0] s_evt_data_corr,
+    input  wire [                            NUM_PORTS-1:0] s_evt_data_uncorr,
+    output wire                                             irq
+);
+
+  localparam DATA_W = `MCQ_APB_DATA_W;
+  localparam ADDR_W = `MCQ_APB_ADDR_W;
+  localparam INDEX_W = `MCQ_COMMIT_INDEX_W;
+  localparam REGION_W = `MCQ_CLASSES * `MCQ_ROW_REGION_SIZE_W;
+  localparam QUANTA_W = `MCQ_CLASSES * `MCQ_QUANTUM_W;
+  localparam THR_W = `MCQ_COL_MODE_THR_W;
+  localparam BASE_W = `MCQ_CLASSES * `MCQ_XP_ADDR_W;
+  localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
+
+  // PARAM fields
+  localparam PARAM_PORTS_LSB = 0;
+  localparam PARAM_PORTS_W = 8;
+  localparam PARAM_DEPTH_LSB = 8;
+  localparam PARAM_DEPTH_W = 16;
+
+  // Address windows
+  localparam integer ROW_SHIFT = log2(`MCQ_REG_ROW_STRIDE);
+  localparam integer COL_SHIFT = log2(`MCQ_REG_COL_STRIDE);
+  localparam integer ROW_SPAN_VALUE = NUM_PORTS * `MCQ_REG_ROW_STRIDE;
+  localparam integer COL_SPAN_VALUE = NUM_PORTS * `MCQ_REG_COL_STRIDE;
+  localparam integer STAT_SPAN_VALUE = NUM_PORTS * `MCQ_REG_STAT_STRIDE;
+  localparam [ADDR_W-1:0] ROW_END = `MCQ_REG_ROW_BASE + ROW_SPAN_VALUE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] COL_END = `MCQ_REG_COL_BASE + COL_SPAN_VALUE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] STAT_END = `MCQ_REG_STAT_BASE + STAT_SPAN_VALUE[ADDR_W-1:0];
+  localparam integer ROW_FIELD_VALUE = `MCQ_REG_ROW_STRIDE - 1;
+  localparam integer COL_FIELD_VALUE = `MCQ_REG_COL_STRIDE - 1;
+  localparam integer STAT_FIELD_VALUE = `MCQ_REG_STAT_STRIDE - 1;
+  localparam [ADDR_W-1:0] ROW_FIELD_MASK = ROW_FIELD_VALUE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] COL_FIELD_MASK = COL_FIELD_VALUE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] STAT_FIELD_MASK = STAT_FIELD_VALUE[ADDR_W-1:0];
+
+  // Constant fields
+  localparam integer PORTS_VALUE = NUM_PORTS;
+  localparam integer DEPTH_VALUE = `MCQ_XP_DEPTH;
+  localparam [INDEX_W:0] PORT_LIMIT = PORTS_VALUE[INDEX_W:0];
+  localparam [`MCQ_XP_USED_W+1:0] REGION_LIMIT = DEPTH_VALUE[`MCQ_XP_USED_W+1:0];
+
+  // Reset values
+  localparam [THR_W-1:0] RESET_THRESHOLD = 1;
+  localparam [`MCQ_QUANTUM_W-1:0] RESET_QUANTUM = 40;
+  localparam [REGION_W-1:0] RESET_REGION = DEPTH_VALUE[REGION_W-1:0];
+  localparam [SIZE_W-1:0] RESET_SIZE = DEPTH_VALUE[SIZE_W-1:0];
+
+  function automatic integer log2;
+    input integer value;
+    integer remaining;
+    begin
+      log2 = 0;
+      for (remaining = value; remaining > 1; remaining = remaining / 2) begin
+        log2 = log2 + 1;
+      end
+    end
+  endfunction
+
+  // Expand the byte strobes
+  wire [DATA_W-1:0] write_mask;
+
+  genvar byte_lane;
+
+  generate
+    for (byte_lane = 0; byte_lane < DATA_W / 8; byte_lane = byte_lane + 1) begin : g_strobe
+      assign write_mask[byte_lane*8+:8] = {8{s_apb_pstrb[byte_lane]}};
+    end
+  endgenerate
+
+  // Decode the address
+  wire [ADDR_W-1:0] row_offset = s_apb_paddr - `MCQ_REG_ROW_BASE;
+  wire [ADDR_W-1:0] col_offset = s_apb_paddr - `MCQ_REG_COL_BASE;
+  wire [ADDR_W-1:0] stat_offset = s_apb_paddr - `MCQ_REG_STAT_BASE;
+  wire [ADDR_W-1:0] row_index = row_offset >> ROW_SHIFT;
+  wire [ADDR_W-1:0] col_index = col_offset >> COL_SHIFT;
+  wire [ADDR_W-1:0] row_field = row_offset & ROW_FIELD_MASK;
+  wire [ADDR_W-1:0] col_field = col_offset & COL_FIELD_MASK;
+  wire [ADDR_W-1:0] stat_field = stat_offset & STAT_FIELD_MASK;
+
+  wire aligned = s_apb_paddr[1:0] == 2'b00;
+  wire in_row = s_apb_paddr >= `MCQ_REG_ROW_BASE && s_apb_paddr < ROW_END;
+  wire in_col = s_apb_paddr >= `MCQ_REG_COL_BASE && s_apb_paddr < COL_END;
+  wire in_stat = s_apb_paddr >= `MCQ_REG_STAT_BASE && s_apb_paddr < STAT_END;
+
+  wire sel_row_mode = in_row && row_field == `MCQ_REG_ROW_MODE;
+  wire sel_row_region = in_row && row_field == `MCQ_REG_ROW_REGION;
+  wire sel_col_mode = in_col && col_field == `MCQ_REG_COL_MODE;
+  wire sel_col_quanta = in_col && col_field == `MCQ_REG_COL_QUANTA;
+  wire sel_stat = in_stat && stat_field <= `MCQ_REG_STAT_MAX_RES;
+
+  wire [INDEX_W-1:0] commit_index = s_apb_pwdata[INDEX_W-1:0];
+  wire commit_go = s_apb_pwdata[`MCQ_COMMIT_GO];
+  wire commit_in_range = {1'b0, commit_index} < PORT_LIMIT;
+
+  // Registers
+  reg [NUM_PORTS-1:0] in_enable_reg;
+  reg [NUM_PORTS-1:0] out_enable_reg;
+  reg [`MCQ_TIMEOUT_W-1:0] timeout_shadow_reg;
+  reg [`MCQ_TIMEOUT_W-1:0] timeout_reg;
+  reg [`MCQ_INT_W-1:0] int_status_reg;
+  reg [`MCQ_INT_W-1:0] int_enable_reg;
+  reg [`MCQ_INT_W-1:0] int_cause_reg;
+  reg irq_reg;
+  reg [NUM_PORTS-1:0] row_pending_reg;
+  reg [NUM_PORTS-1:0] commit_error_reg;
+  reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_shadow_reg;
+  reg [NUM_PORTS*REGION_W-1:0] row_region_shadow_reg;
+  reg [NUM_PORTS-1:0] row_region_ok_reg;
+  reg [NUM_PORTS-1:0] col_ct_shadow_reg;
+  reg [NUM_PORTS*THR_W-1:0] col_threshold_shadow_reg;
+  reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_shadow_reg;
+  reg [NUM_PORTS-1:0] col_ct_reg;
+  reg [NUM_PORTS*THR_W-1:0] col_threshold_reg;
+  reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_reg;
+  reg [DATA_W-1:0] prdata_reg;
+  reg pslverr_reg;
+
+  // Per-port read words, merged by OR below
+  wire [NUM_PORTS*DATA_W-1:0] port_read;
+
+  // Select read data and the error
+  reg [DATA_W-1:0] read_value;
+  reg [DATA_W-1:0] port_read_value;
+  reg mapped;
+  reg write_refused;
+
+  integer read_port;
+
+  always @* begin
+    port_read_value = {DATA_W{1'b0}};
+    for (read_port = 0; read_port < NUM_PORTS; read_port = read_port + 1) begin
+      port_read_value = port_read_value | port_read[read_port*DATA_W+:DATA_W];
+    end
+  end
+
+  always @* begin
+    read_value    = {DATA_W{1'b0}};
+    mapped        = 1'b1;
+    write_refused = 1'b0;
+
+    if (in_row) begin
+      mapped     = sel_row_mode || sel_row_region;
+      read_value = port_read_value;
+    end else if (in_col) begin
+      mapped     = sel_col_mode || sel_col_quanta;
+      read_value = port_read_value;
+    end else if (in_stat) begin
+      mapped = sel_stat;
+    end else begin
+      case (s_apb_paddr)
+        `MCQ_REG_ID: read_value = `MCQ_ID_VALUE;
+        `MCQ_REG_PARAM: begin
+          read_value[PARAM_PORTS_LSB+:PARAM_PORTS_W] = PORTS_VALUE[PARAM_PORTS_W-1:0];
+          read_value[PARAM_DEPTH_LSB+:PARAM_DEPTH_W] = DEPTH_VALUE[PARAM_DEPTH_W-1:0];
+        end
+        `MCQ_REG_IN_ENABLE: read_value[NUM_PORTS-1:0] = in_enable_reg;
+        `MCQ_REG_OUT_ENABLE: read_value[NUM_PORTS-1:0] = out_enable_reg;
+        `MCQ_REG_HOL_TIMEOUT: read_value[`MCQ_TIMEOUT_W-1:0] = timeout_shadow_reg;
+        `MCQ_REG_INT_STATUS: read_value[`MCQ_INT_W-1:0] = int_status_reg;
+        `MCQ_REG_INT_ENABLE: read_value[`MCQ_INT_W-1:0] = int_enable_reg;
+        `MCQ_REG_ROW_PENDING: read_value[NUM_PORTS-1:0] = row_pending_reg;
+        `MCQ_REG_COMMIT_ERROR: read_value[NUM_PORTS-1:0] = commit_error_reg;
+        `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_INT_SET, `MCQ_REG_COL_PENDING, `MCQ_REG_DRAIN_CTRL,
+            `MCQ_REG_DRAIN_STATUS, `MCQ_REG_GLOBAL_PENDING, `MCQ_REG_ECC_CORR,
+            `MCQ_REG_ECC_UNCORR, `MCQ_REG_CREDIT_VIOL, `MCQ_REG_PROTO_ERRORS:
+        read_value = {DATA_W{1'b0}};
+        `MCQ_REG_ROW_COMMIT, `MCQ_REG_COL_COMMIT:
+        write_refused = s_apb_pwrite && commit_go && !commit_in_range;
+        default: mapped = 1'b0;
+      endcase
+    end
+
+    if (!aligned) begin
+      mapped = 1'b0;
+    end
+  end
+
+  // Capture read data in the setup phase
+  // The access phase then drives registered data, so pready can stay high.
+  always @(posedge clk) begin
+    if (rst) begin
+      prdata_reg  <= {DATA_W{1'b0}};
+      pslverr_reg <= 1'b0;
+    end else if (s_apb_psel && !s_apb_penable) begin
+      prdata_reg  <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
+      pslverr_reg <= !mapped || write_refused;
+    end
+  end
+
+  assign s_apb_prdata  = prdata_reg;
+  assign s_apb_pready  = 1'b1;
+  assign s_apb_pslverr = pslverr_reg;
+
+  // Protection attributes are not checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] unused_pprot = s_apb_pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode the writes
+  wire write = s_apb_psel && s_apb_penable && s_apb_pwrite && !pslverr_reg;
+  wire [DATA_W-1:0] write_bits = s_apb_pwdata & write_mask;
+  wire [THR_W-1:0] write_threshold = s_apb_pwdata[`MCQ_COL_MODE_THR_LSB+:THR_W];
+  wire write_in_enable = write && s_apb_paddr == `MCQ_REG_IN_ENABLE;
+  wire write_out_enable = write && s_apb_paddr == `MCQ_REG_OUT_ENABLE;
+  wire write_timeout = write && s_apb_paddr == `MCQ_REG_HOL_TIMEOUT;
+  wire write_go = write_bits[`MCQ_COMMIT_GO];
+  wire write_global_commit = write && s_apb_paddr == `MCQ_REG_GLOBAL_COMMIT && write_go;
+  wire write_int_status = write && s_apb_paddr == `MCQ_REG_INT_STATUS;
+  wire write_int_enable = write && s_apb_paddr == `MCQ_REG_INT_ENABLE;
+  wire write_int_set = write && s_apb_paddr == `MCQ_REG_INT_SET;
+  wire write_row_commit = write && s_apb_paddr == `MCQ_REG_ROW_COMMIT && write_go;
+  wire write_col_commit = write && s_apb_paddr == `MCQ_REG_COL_COMMIT && write_go;
+  wire write_commit_error = write && s_apb_paddr == `MCQ_REG_COMMIT_ERROR;
+
+  // Write the global registers
+  always @(posedge clk) begin
+    if (rst) begin
+      in_enable_reg      <= {NUM_PORTS{1'b1}};
+      out_enable_reg     <= {NUM_PORTS{1'b1}};
+      timeout_shadow_reg <= {`MCQ_TIMEOUT_W{1'b0}};
+      timeout_reg        <= {`MCQ_TIMEOUT_W{1'b0}};
+      int_enable_reg     <= {`MCQ_INT_W{1'b0}};
+    end else begin
+      if (write_in_enable) begin
+        in_enable_reg <= (in_enable_reg & ~write_mask[NUM_PORTS-1:0]) | write_bits[NUM_PORTS-1:0];
+      end
+      if (write_out_enable) begin
+        out_enable_reg <= (out_enable_reg & ~write_mask[NUM_PORTS-1:0]) | write_bits[NUM_PORTS-1:0];
+      end
+      if (write_timeout) begin
+        timeout_shadow_reg <= (timeout_shadow_reg & ~write_mask[`MCQ_TIMEOUT_W-1:0]) |
+            write_bits[`MCQ_TIMEOUT_W-1:0];
+      end
+      if (write_global_commit) begin
+        timeout_reg <= timeout_shadow_reg;
+      end
+      if (write_int_enable) begin
+        int_enable_reg <= (int_enable_reg & ~write_mask[`MCQ_INT_W-1:0]) |
+            write_bits[`MCQ_INT_W-1:0];
+      end
+    end
+  end
+
+  // Set and clear the interrupt status
+  // An event in the same cycle as a clearing write keeps its bit set.
+  wire [`MCQ_INT_W-1:0] int_cause;
+  wire [`MCQ_INT_W-1:0] int_bits = write_bits[`MCQ_INT_W-1:0];
+  wire [`MCQ_INT_W-1:0] int_clear = write_int_status ? int_bits : {`MCQ_INT_W{1'b0}};
+  wire [`MCQ_INT_W-1:0] int_set = write_int_set ? int_bits : {`MCQ_INT_W{1'b0}};
+
+  assign int_cause[`MCQ_INT_PROTOCOL]    = |s_evt_protocol;
+  assign int_cause[`MCQ_INT_CREDIT_VIOL] = |s_evt_credit_viol;
+  assign int_cause[`MCQ_INT_DESC_UNCORR] = |s_evt_desc_uncorr;
+  assign int_cause[`MCQ_INT_DATA_UNCORR] = |s_evt_data_uncorr;
+  assign int_cause[`MCQ_INT_CORRECTED]   = |s_evt_desc_corr || |s_evt_data_corr;
+  assign int_cause[`MCQ_INT_DRAIN_DONE]  = 1'b0;
+  assign int_cause[`MCQ_INT_TIMEOUT]     = 1'b0;
+  assign int_cause[`MCQ_INT_LINK_LOSS]   = |s_evt_link_loss;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      int_cause_reg  <= {`MCQ_INT_W{1'b0}};
+      int_status_reg <= {`MCQ_INT_W{1'b0}};
+      irq_reg        <= 1'b0;
+    end else begin
+      int_cause_reg  <= int_cause;
+      int_status_reg <= (int_status_reg & ~int_clear) | int_cause_reg | int_set;
+      irq_reg        <= |(int_status_reg & int_enable_reg);
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // Per-row and per-column registers
+  genvar port;
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      localparam integer PORT_INDEX = port;
+
+      wire [REGION_W-1:0] region = row_region_shadow_reg[port*REGION_W+:REGION_W];
+      wire [`MCQ_XP_USED_W+1:0] region_sum =
+          {2'b00, region[0*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W]} +
+          {2'b00, region[1*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W]} +
+          {2'b00, region[2*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W]} +
+          {2'b00, region[3*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W]};
+      wire [`MCQ_MODE_W-1:0] row_mode = row_mode_shadow_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W];
+      wire [THR_W-1:0] threshold = col_threshold_shadow_reg[port*THR_W+:THR_W];
+      wire [QUANTA_W-1:0] quanta = col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W];
+
+      wire row_hit = row_index == PORT_INDEX[ADDR_W-1:0];
+      wire col_hit = col_index == PORT_INDEX[ADDR_W-1:0];
+      wire write_row_mode = write && sel_row_mode && row_hit;
+      wire write_row_region = write && sel_row_region && row_hit;
+      wire write_col_mode = write && sel_col_mode && col_hit;
+      wire write_col_quanta = write && sel_col_quanta && col_hit;
+      wire commit_this_row = write_row_commit && commit_index == PORT_INDEX[INDEX_W-1:0];
+      wire commit_this_col = write_col_commit && commit_index == PORT_INDEX[INDEX_W-1:0];
+      wire row_valid = row_mode != 2'd3 && row_region_ok_reg[port];
+
+      // Build the read words of this port
+      reg [DATA_W-1:0] read_word;
+
+      always @* begin
+        read_word = {DATA_W{1'b0}};
+        if (sel_row_mode && row_hit) begin
+          read_word[`MCQ_MODE_W-1:0] = row_mode;
+        end
+        if (sel_row_region && row_hit) begin
+          read_word[REGION_W-1:0] = region;
+        end
+        if (sel_col_mode && col_hit) begin
+          read_word[`MCQ_COL_MODE_CT] = col_ct_shadow_reg[port];
+          read_word[`MCQ_COL_MODE_THR_LSB+:THR_W] = threshold;
+        end
+        if (sel_col_quanta && col_hit) begin
+          read_word[QUANTA_W-1:0] = quanta;
+        end
+      end
+
+      assign port_read[port*DATA_W+:DATA_W] = read_word;
+
+      // Write the row shadow and check commits
+      // A row commit is checked and then held pending, because row settings
+      // only apply at the end of a row drain.
+      always @(posedge clk) begin
+        if (rst) begin
+          row_mode_shadow_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= `MCQ_MODE_ONE;
+          row_region_shadow_reg[port*REGION_W+:REGION_W]     <= RESET_REGION;
+          row_region_ok_reg[port]                            <= 1'b1;
+          row_pending_reg[port]                              <= 1'b0;
+          commit_error_reg[port]                             <= 1'b0;
+        end else begin
+          if (write_row_mode) begin
+            row_mode_shadow_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <=
+                (row_mode & ~write_mask[`MCQ_MODE_W-1:0]) | write_bits[`MCQ_MODE_W-1:0];
+          end
+          if (write_row_region) begin
+            row_region_shadow_reg[port*REGION_W+:REGION_W] <= (region & ~write_mask[REGION_W-1:0]) |
+                write_bits[REGION_W-1:0];
+          end
+          row_region_ok_reg[port] <= region_sum <= REGION_LIMIT;
+          if (commit_this_row && row_valid) begin
+            row_pending_reg[port] <= 1'b1;
+          end
+          if (commit_this_row && !row_valid) begin
+            commit_error_reg[port] <= 1'b1;
+          end else if (write_commit_error && write_bits[port]) begin
+            commit_error_reg[port] <= 1'b0;
+          end
+        end
+      end
+
+      // Write the column shadow and commit it
+      always @(posedge clk) begin
+        if (rst) begin
+          col_ct_shadow_reg[port]                        <= 1'b0;
+          col_threshold_shadow_reg[port*THR_W+:THR_W]    <= RESET_THRESHOLD;
+          col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W] <= {`MCQ_CLASSES{RESET_QUANTUM}};
+          col_ct_reg[port]                               <= 1'b0;
+          col_threshold_reg[port*THR_W+:THR_W]           <= RESET_THRESHOLD;
+          col_quanta_reg[port*QUANTA_W+:QUANTA_W]        <= {`MCQ_CLASSES{RESET_QUANTUM}};
+        end else begin
+          if (write_col_mode && write_mask[`MCQ_COL_MODE_CT]) begin
+            col_ct_shadow_reg[port] <= s_apb_pwdata[`MCQ_COL_MODE_CT];
+          end
+          if (write_col_mode && write_mask[`MCQ_COL_MODE_THR_LSB]) begin
+            col_threshold_shadow_reg[port*THR_W+:THR_W] <= write_threshold;
+          end
+          if (write_col_quanta) begin
+            col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W] <= (quanta & ~write_mask[QUANTA_W-1:0]) |
+                write_bits[QUANTA_W-1:0];
+          end
+          if (commit_this_col) begin
+            col_ct_reg[port]                        <= col_ct_shadow_reg[port];
+            col_threshold_reg[port*THR_W+:THR_W]    <= threshold;
+            col_quanta_reg[port*QUANTA_W+:QUANTA_W] <= quanta;
+          end
+        end
+      end
+
+      // Hold the active row settings at reset values until row drains exist
+      assign cfg_row_mode[port*`MCQ_MODE_W+:`MCQ_MODE_W] = `MCQ_MODE_ONE;
+      assign cfg_row_base[port*BASE_W+:BASE_W] = {BASE_W{1'b0}};
+      assign cfg_row_size[port*SIZE_W+:SIZE_W] = RESET_SIZE;
+      assign cfg_row_epoch[port] = 1'b0;
+    end
+  endgenerate
+
+  assign cfg_in_enable        = in_enable_reg;
+  assign cfg_out_enable       = out_enable_reg;
+  assign cfg_hol_timeout      = timeout_reg;
+  assign cfg_col_ct_enable    = col_ct_reg;
+  assign cfg_col_ct_threshold = col_threshold_reg;
+  assign cfg_col_quanta       = col_quanta_reg;
+
+endmodule
