@@ -22,14 +22,14 @@ module mcq_async_fifo #(
   localparam PTR_W = ADDR_W + 1;
 
   // Convert between binary and Gray code
-  function [PTR_W-1:0] bin_to_gray;
+  function automatic [PTR_W-1:0] bin_to_gray;
     input [PTR_W-1:0] bin;
     begin
       bin_to_gray = bin ^ (bin >> 1);
     end
   endfunction
 
-  function [PTR_W-1:0] gray_to_bin;
+  function automatic [PTR_W-1:0] gray_to_bin;
     input [PTR_W-1:0] gray;
     integer bit_index;
     begin

@@ -12,7 +12,7 @@ module mcq_secded_dec (
   localparam HAMMING_W = `MCQ_CHECK_W - 1;
 
   // Place data bits as the encoder does
-  function [HAMMING_W-1:0] data_position;
+  function automatic [HAMMING_W-1:0] data_position;
     input integer index;
     integer position;
     integer data_index;
@@ -31,10 +31,11 @@ module mcq_secded_dec (
   endfunction
 
   // Select the data bits a Hamming bit covers
-  function [`MCQ_LANE_W-1:0] cover_mask;
+  function automatic [`MCQ_LANE_W-1:0] cover_mask;
     input integer check_index;
     integer data_index;
     begin
+      cover_mask = {`MCQ_LANE_W{1'b0}};
       for (data_index = 0; data_index < `MCQ_LANE_W; data_index = data_index + 1) begin
         cover_mask[data_index] = ((data_position(data_index) >> check_index) & 1) != 0;
       end

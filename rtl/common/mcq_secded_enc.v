@@ -14,7 +14,7 @@ module mcq_secded_enc (
   // Select the data bits a Hamming bit covers
   // Data bit 0 sits at position 3 and the rest fill the positions that are
   // not powers of two in order.
-  function [`MCQ_LANE_W-1:0] cover_mask;
+  function automatic [`MCQ_LANE_W-1:0] cover_mask;
     input integer check_index;
     integer position;
     integer data_index;

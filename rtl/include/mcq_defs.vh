@@ -3,6 +3,11 @@
 `ifndef MCQ_DEFS_VH
 `define MCQ_DEFS_VH
 
+// Port count of the build, 32 unless the build defines it (4 for the small build)
+`ifndef MCQ_NUM_PORTS
+`define MCQ_NUM_PORTS           32
+`endif
+
 // Identification
 `define MCQ_ID_VALUE            32'h4D43_5101
 `define MCQ_VERSION             16'h0001

@@ -2,39 +2,39 @@
 
 `include "mcq_defs.vh"
 
-module mcq_ingress #(
-    parameter NUM_PORTS = 32
-) (
-    input  wire                    link_clk,
-    input  wire                    link_rst,
-    input  wire                    link_core_rst,
-    input  wire [ `MCQ_WORD_W-1:0] s_axis_tdata,
-    input  wire                    s_axis_tvalid,
-    output wire                    s_axis_tready,
-    input  wire                    s_axis_tlast,
-    input  wire                    s_axis_tuser,
-    input  wire                    core_clk,
-    input  wire                    core_rst,
-    input  wire [ `MCQ_MODE_W-1:0] cfg_mode,
-    input  wire [   NUM_PORTS-1:0] cfg_out_enable,
-    input  wire                    cfg_in_enable,
-    output wire                    m_row_valid,
-    output wire                    m_row_first,
-    output wire                    m_row_last,
-    output wire [ `MCQ_CODE_W-1:0] m_row_data,
-    output wire [   NUM_PORTS-1:0] m_row_mask,
-    output wire [`MCQ_CLASS_W-1:0] m_row_class,
-    output wire [`MCQ_WORDS_W-1:0] m_row_words,
-    output wire [`MCQ_UNITS_W-1:0] m_row_units,
-    output wire                    m_row_mark,
-    output wire                    m_row_error,
-    output wire [`MCQ_STAMP_W-1:0] m_row_stamp,
-    output wire                    m_evt_protocol,
-    output wire                    m_evt_marked,
-    output wire                    m_evt_link_loss,
-    output wire                    m_evt_length,
-    output wire                    m_evt_packet_in
+module mcq_ingress (
+    input  wire                      link_clk,
+    input  wire                      link_rst,
+    input  wire                      link_core_rst,
+    input  wire [   `MCQ_WORD_W-1:0] s_axis_tdata,
+    input  wire                      s_axis_tvalid,
+    output wire                      s_axis_tready,
+    input  wire                      s_axis_tlast,
+    input  wire                      s_axis_tuser,
+    input  wire                      core_clk,
+    input  wire                      core_rst,
+    input  wire [   `MCQ_MODE_W-1:0] cfg_mode,
+    input  wire [`MCQ_NUM_PORTS-1:0] cfg_out_enable,
+    input  wire                      cfg_in_enable,
+    output wire                      m_row_valid,
+    output wire                      m_row_first,
+    output wire                      m_row_last,
+    output wire [   `MCQ_CODE_W-1:0] m_row_data,
+    output wire [`MCQ_NUM_PORTS-1:0] m_row_mask,
+    output wire [  `MCQ_CLASS_W-1:0] m_row_class,
+    output wire [  `MCQ_WORDS_W-1:0] m_row_words,
+    output wire [  `MCQ_UNITS_W-1:0] m_row_units,
+    output wire                      m_row_mark,
+    output wire                      m_row_error,
+    output wire [  `MCQ_STAMP_W-1:0] m_row_stamp,
+    output wire                      m_evt_protocol,
+    output wire                      m_evt_marked,
+    output wire                      m_evt_link_loss,
+    output wire                      m_evt_length,
+    output wire                      m_evt_packet_in
 );
+
+  localparam NUM_PORTS = `MCQ_NUM_PORTS;
 
   // Lay out the FIFO entry
   localparam ENTRY_LAST = `MCQ_WORD_W;

@@ -49,7 +49,7 @@ module mcq_xpoint_class (
   wire [  USED_W-1:0] free_step;
 
   // Step a pointer forward inside the circular region
-  function [ADDR_W-1:0] advance;
+  function automatic [ADDR_W-1:0] advance;
     input [ADDR_W-1:0] pointer;
     input [`MCQ_WORDS_W-1:0] step;
     input [USED_W-1:0] region_end;

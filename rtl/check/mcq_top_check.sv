@@ -1,0 +1,116 @@
+// Top-level port checker
+
+`include "mcq_defs.vh"
+
+module mcq_top_check #(
+    parameter NUM_PORTS = 32
+) (
+    input wire                               link_clk,
+    input wire                               link_rst,
+    input wire                               link_core_rst,
+    input wire [  NUM_PORTS*`MCQ_WORD_W-1:0] s_axis_tdata,
+    input wire [              NUM_PORTS-1:0] s_axis_tvalid,
+    input wire [              NUM_PORTS-1:0] s_axis_tready,
+    input wire [              NUM_PORTS-1:0] s_axis_tlast,
+    input wire [              NUM_PORTS-1:0] s_axis_tuser,
+    input wire [  NUM_PORTS*`MCQ_WORD_W-1:0] m_axis_tdata,
+    input wire [              NUM_PORTS-1:0] m_axis_tvalid,
+    input wire [              NUM_PORTS-1:0] m_axis_tready,
+    input wire [              NUM_PORTS-1:0] m_axis_tlast,
+    input wire [              NUM_PORTS-1:0] m_axis_tuser,
+    input wire [NUM_PORTS*`MCQ_CREDIT_W-1:0] m_credit_tdata,
+    input wire [              NUM_PORTS-1:0] m_credit_tvalid,
+    input wire [              NUM_PORTS-1:0] m_credit_tready
+);
+
+  // Hold the checks off until a first reset has been seen
+  // The synchronized resets are unknown for their first few cycles, so a
+  // check is armed only after its reset has been high for four cycles in a
+  // row. The flags start at zero because this checker only runs in
+  // simulation.
+  /* verilator lint_off PROCASSINIT */
+  logic armed_reg = 1'b0;
+  logic [3:0] reset_seen_reg = 4'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge link_clk) begin
+    reset_seen_reg <= {reset_seen_reg[2:0], link_hold};
+    if (&reset_seen_reg) begin
+      armed_reg <= 1'b1;
+    end
+  end
+
+
+  wire link_hold = link_rst || link_core_rst;
+
+  genvar port;
+
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      wire [  `MCQ_WORD_W-1:0] s_data = s_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W];
+      wire [  `MCQ_WORD_W-1:0] m_data = m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W];
+      wire [`MCQ_CREDIT_W-1:0] credit_data = m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W];
+
+      // Egress word held until taken
+      a_egress_stable :
+      assert property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+          m_axis_tvalid[port] && !m_axis_tready[port] |=>
+          m_axis_tvalid[port] && $stable(
+          m_data
+      ) && $stable(
+          m_axis_tlast[port]
+      ) && $stable(
+          m_axis_tuser[port]
+      ));
+
+      // Credit word held until taken
+      a_credit_stable :
+      assert property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+          m_credit_tvalid[port] && !m_credit_tready[port] |=>
+          m_credit_tvalid[port] && $stable(
+          credit_data
+      ));
+
+      // Flag a sender that drops or changes a word not yet taken
+      // Holding the ingress word is the sender's duty, so a breach is
+      // reported as a warning and not as a design failure.
+      c_ingress_unstable :
+      cover property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+          s_axis_tvalid[port] && !s_axis_tready[port] ##1
+          !(s_axis_tvalid[port] && $stable(
+          s_data
+      ) && $stable(
+          s_axis_tlast[port]
+      ) && $stable(
+          s_axis_tuser[port]
+      )))
+        $warning("ingress port %0d changed a word before it was taken", port);
+
+      c_egress_stall :
+      cover property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+          m_axis_tvalid[port] && !m_axis_tready[port]);
+    end
+  endgenerate
+
+endmodule
+
+bind mcq_top mcq_top_check #(
+    .NUM_PORTS(NUM_PORTS)
+) u_mcq_top_check (
+    .link_clk       (link_clk),
+    .link_rst       (link_rst),
+    .link_core_rst  (link_core_rst),
+    .s_axis_tdata   (s_axis_tdata),
+    .s_axis_tvalid  (s_axis_tvalid),
+    .s_axis_tready  (s_axis_tready),
+    .s_axis_tlast   (s_axis_tlast),
+    .s_axis_tuser   (s_axis_tuser),
+    .m_axis_tdata   (m_axis_tdata),
+    .m_axis_tvalid  (m_axis_tvalid),
+    .m_axis_tready  (m_axis_tready),
+    .m_axis_tlast   (m_axis_tlast),
+    .m_axis_tuser   (m_axis_tuser),
+    .m_credit_tdata (m_credit_tdata),
+    .m_credit_tvalid(m_credit_tvalid),
+    .m_credit_tready(m_credit_tready)
+);

@@ -1,0 +1,242 @@
+// Crossbar column
+
+`include "mcq_defs.vh"
+
+module mcq_column (
+    input  wire                                                  core_clk,
+    input  wire                                                  core_rst,
+    input  wire                                                  link_clk,
+    input  wire                                                  link_rst,
+    input  wire                                                  link_core_rst,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_valid,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_sel,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_first,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_last,
+    input  wire [                `MCQ_NUM_PORTS*`MCQ_CODE_W-1:0] s_row_data,
+    input  wire [               `MCQ_NUM_PORTS*`MCQ_CLASS_W-1:0] s_row_class,
+    input  wire [               `MCQ_NUM_PORTS*`MCQ_WORDS_W-1:0] s_row_words,
+    input  wire [               `MCQ_NUM_PORTS*`MCQ_UNITS_W-1:0] s_row_units,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_mark,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_error,
+    input  wire [               `MCQ_NUM_PORTS*`MCQ_STAMP_W-1:0] s_row_stamp,
+    input  wire [                `MCQ_NUM_PORTS*`MCQ_MODE_W-1:0] cfg_row_mode,
+    input  wire [`MCQ_NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] cfg_row_base,
+    input  wire [`MCQ_NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_row_size,
+    input  wire                                                  cfg_ct_enable,
+    input  wire [                       `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
+    input  wire [               `MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
+    input  wire                                                  cfg_out_enable,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_dep_valid,
+    output wire [               `MCQ_NUM_PORTS*`MCQ_CLASS_W-1:0] m_dep_class,
+    output wire                                                  m_evt_credit_viol,
+    output wire                                                  m_evt_desc_corr,
+    output wire                                                  m_evt_desc_uncorr,
+    output wire                                                  m_evt_data_corr,
+    output wire                                                  m_evt_data_uncorr,
+    output wire                                                  m_evt_discard,
+    output wire                                                  m_evt_packet_out,
+    output wire [                               `MCQ_WORD_W-1:0] m_axis_tdata,
+    output wire                                                  m_axis_tvalid,
+    input  wire                                                  m_axis_tready,
+    output wire                                                  m_axis_tlast,
+    output wire                                                  m_axis_tuser
+);
+
+  localparam NUM_PORTS = `MCQ_NUM_PORTS;
+
+  localparam ROW_INDEX_W = 5;
+  localparam BASE_W = `MCQ_CLASSES * `MCQ_XP_ADDR_W;
+  localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
+
+  // Crosspoint buses
+  wire [             NUM_PORTS-1:0] push_valid;
+  wire [NUM_PORTS*`MCQ_CLASS_W-1:0] push_class;
+  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] push_tag;
+  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] push_words;
+  wire [NUM_PORTS*`MCQ_UNITS_W-1:0] push_units;
+  wire [             NUM_PORTS-1:0] push_mark;
+  wire [             NUM_PORTS-1:0] push_complete;
+  wire [             NUM_PORTS-1:0] prog_open_valid;
+  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] prog_open_tag;
+  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] prog_open_words;
+  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] prog_done_tag;
+  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] prog_done_words;
+  wire [             NUM_PORTS-1:0] rd_valid;
+  wire [  NUM_PORTS*`MCQ_RAM_W-1:0] rd_data;
+  wire [             NUM_PORTS-1:0] evt_credit_viol;
+  wire [             NUM_PORTS-1:0] evt_desc_corr;
+  wire [             NUM_PORTS-1:0] evt_desc_uncorr;
+
+  // Row drains are not built, so the empty flags have no reader yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [             NUM_PORTS-1:0] xpoint_empty;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Command bus
+  wire [             NUM_PORTS-1:0] cmd_sel;
+  wire                              cmd_op;
+  wire [          `MCQ_CLASS_W-1:0] cmd_class;
+  wire                              cmd_first;
+  wire                              cmd_last;
+  wire [          `MCQ_WORDS_W-1:0] cmd_words;
+
+  // Read metadata and egress credit
+  wire                              meta_valid;
+  wire                              meta_first;
+  wire                              meta_last;
+  wire [           ROW_INDEX_W-1:0] meta_row;
+  wire [          `MCQ_CLASS_W-1:0] meta_class;
+  wire [                       1:0] eg_credit_return;
+  wire                              evt_data_corr;
+  wire                              evt_data_uncorr;
+
+  genvar row;
+
+  // Place the crosspoints of this column
+  generate
+    for (row = 0; row < NUM_PORTS; row = row + 1) begin : g_row
+      mcq_xpoint u_xpoint (
+          .clk              (core_clk),
+          .rst              (core_rst),
+          .s_row_valid      (s_row_valid[row]),
+          .s_row_sel        (s_row_sel[row]),
+          .s_row_first      (s_row_first[row]),
+          .s_row_last       (s_row_last[row]),
+          .s_row_data       (s_row_data[row*`MCQ_CODE_W+:`MCQ_CODE_W]),
+          .s_row_class      (s_row_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .s_row_words      (s_row_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .s_row_units      (s_row_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
+          .s_row_mark       (s_row_mark[row]),
+          .s_row_error      (s_row_error[row]),
+          .s_row_stamp      (s_row_stamp[row*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
+          .cfg_mode         (cfg_row_mode[row*`MCQ_MODE_W+:`MCQ_MODE_W]),
+          .cfg_base         (cfg_row_base[row*BASE_W+:BASE_W]),
+          .cfg_size         (cfg_row_size[row*SIZE_W+:SIZE_W]),
+          .cfg_ct_enable    (cfg_ct_enable),
+          .cfg_ct_threshold (cfg_ct_threshold),
+          .s_cmd_valid      (cmd_sel[row]),
+          .s_cmd_op         (cmd_op),
+          .s_cmd_class      (cmd_class),
+          .s_cmd_first      (cmd_first),
+          .s_cmd_last       (cmd_last),
+          .s_cmd_words      (cmd_words),
+          .m_push_valid     (push_valid[row]),
+          .m_push_class     (push_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_push_tag       (push_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_push_words     (push_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_push_units     (push_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
+          .m_push_mark      (push_mark[row]),
+          .m_push_complete  (push_complete[row]),
+          .m_prog_open_valid(prog_open_valid[row]),
+          .m_prog_open_tag  (prog_open_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_prog_open_words(prog_open_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_prog_done_tag  (prog_done_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_prog_done_words(prog_done_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_rd_valid       (rd_valid[row]),
+          .m_rd_data        (rd_data[row*`MCQ_RAM_W+:`MCQ_RAM_W]),
+          .m_dep_valid      (m_dep_valid[row]),
+          .m_dep_class      (m_dep_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_evt_credit_viol(evt_credit_viol[row]),
+          .m_evt_desc_corr  (evt_desc_corr[row]),
+          .m_evt_desc_uncorr(evt_desc_uncorr[row]),
+          .m_empty          (xpoint_empty[row])
+      );
+    end
+  endgenerate
+
+  // Output scheduler
+  mcq_osched #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_osched (
+      .clk               (core_clk),
+      .rst               (core_rst),
+      .s_push_valid      (push_valid),
+      .s_push_class      (push_class),
+      .s_push_tag        (push_tag),
+      .s_push_words      (push_words),
+      .s_push_units      (push_units),
+      .s_push_mark       (push_mark),
+      .s_push_complete   (push_complete),
+      .s_prog_open_valid (prog_open_valid),
+      .s_prog_open_tag   (prog_open_tag),
+      .s_prog_open_words (prog_open_words),
+      .s_prog_done_tag   (prog_done_tag),
+      .s_prog_done_words (prog_done_words),
+      .s_eg_credit_return(eg_credit_return),
+      .cfg_ct_enable     (cfg_ct_enable),
+      .cfg_ct_threshold  (cfg_ct_threshold),
+      .cfg_quanta        (cfg_quanta),
+      .cfg_out_enable    (cfg_out_enable),
+      .m_cmd_sel         (cmd_sel),
+      .m_cmd_op          (cmd_op),
+      .m_cmd_class       (cmd_class),
+      .m_cmd_first       (cmd_first),
+      .m_cmd_last        (cmd_last),
+      .m_cmd_words       (cmd_words),
+      .m_meta_valid      (meta_valid),
+      .m_meta_first      (meta_first),
+      .m_meta_last       (meta_last),
+      .m_meta_row        (meta_row),
+      .m_meta_class      (meta_class),
+      .m_evt_discard     (m_evt_discard)
+  );
+
+  // Column read and egress port
+  mcq_colread #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_colread (
+      .core_clk          (core_clk),
+      .core_rst          (core_rst),
+      .s_rd_data         (rd_data),
+      .s_rd_valid        (rd_valid),
+      .s_meta_valid      (meta_valid),
+      .s_meta_first      (meta_first),
+      .s_meta_last       (meta_last),
+      .s_meta_row        (meta_row),
+      .s_meta_class      (meta_class),
+      .m_eg_credit_return(eg_credit_return),
+      .m_evt_data_corr   (evt_data_corr),
+      .m_evt_data_uncorr (evt_data_uncorr),
+      .m_evt_packet_out  (m_evt_packet_out),
+      .link_clk          (link_clk),
+      .link_rst          (link_rst),
+      .link_core_rst     (link_core_rst),
+      .m_axis_tdata      (m_axis_tdata),
+      .m_axis_tvalid     (m_axis_tvalid),
+      .m_axis_tready     (m_axis_tready),
+      .m_axis_tlast      (m_axis_tlast),
+      .m_axis_tuser      (m_axis_tuser)
+  );
+
+  // Collect the column events
+  // Crosspoint pulses are merged and registered here so that one wire per
+  // cause leaves the column.
+  reg evt_credit_viol_reg;
+  reg evt_desc_corr_reg;
+  reg evt_desc_uncorr_reg;
+  reg evt_data_corr_reg;
+  reg evt_data_uncorr_reg;
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      evt_credit_viol_reg <= 1'b0;
+      evt_desc_corr_reg   <= 1'b0;
+      evt_desc_uncorr_reg <= 1'b0;
+      evt_data_corr_reg   <= 1'b0;
+      evt_data_uncorr_reg <= 1'b0;
+    end else begin
+      evt_credit_viol_reg <= |evt_credit_viol;
+      evt_desc_corr_reg   <= |evt_desc_corr;
+      evt_desc_uncorr_reg <= |evt_desc_uncorr;
+      evt_data_corr_reg   <= evt_data_corr;
+      evt_data_uncorr_reg <= evt_data_uncorr;
+    end
+  end
+
+  assign m_evt_credit_viol = evt_credit_viol_reg;
+  assign m_evt_desc_corr   = evt_desc_corr_reg;
+  assign m_evt_desc_uncorr = evt_desc_uncorr_reg;
+  assign m_evt_data_corr   = evt_data_corr_reg;
+  assign m_evt_data_uncorr = evt_data_uncorr_reg;
+
+endmodule

@@ -1,0 +1,78 @@
+// Reset sequencing
+
+module mcq_reset (
+    input  wire core_clk,
+    input  wire core_rst_n,
+    input  wire link_clk,
+    input  wire link_rst_n,
+    output wire core_rst,
+    output wire link_core_rst,
+    output wire link_rst
+);
+
+  wire core_run_core;
+  wire core_run_link;
+  wire link_run_link;
+  wire link_core_rst_core;
+
+  reg  core_rst_reg;
+  reg  link_core_rst_reg;
+  reg  link_rst_reg;
+
+  // Synchronize the reset inputs
+  // The synchronizer flops take no reset of their own. A low input flushes
+  // through them in two clocks, so a reset held for four cycles of the slower
+  // clock leaves every output known even from an unknown power-up state.
+  mcq_sync2 #(
+      .WIDTH(1)
+  ) u_core_in_core_sync (
+      .clk(core_clk),
+      .rst(1'b0),
+      .d  (core_rst_n),
+      .q  (core_run_core)
+  );
+
+  mcq_sync2 #(
+      .WIDTH(1)
+  ) u_core_in_link_sync (
+      .clk(link_clk),
+      .rst(1'b0),
+      .d  (core_rst_n),
+      .q  (core_run_link)
+  );
+
+  mcq_sync2 #(
+      .WIDTH(1)
+  ) u_link_in_link_sync (
+      .clk(link_clk),
+      .rst(1'b0),
+      .d  (link_rst_n),
+      .q  (link_run_link)
+  );
+
+  // Register the link-side resets
+  always @(posedge link_clk) begin
+    link_core_rst_reg <= !core_run_link;
+    link_rst_reg      <= !link_run_link;
+  end
+
+  // Return the link copy of the core reset
+  mcq_sync2 #(
+      .WIDTH(1)
+  ) u_link_core_back_sync (
+      .clk(core_clk),
+      .rst(1'b0),
+      .d  (link_core_rst_reg),
+      .q  (link_core_rst_core)
+  );
+
+  // Hold the core in reset until the link side has left it
+  always @(posedge core_clk) begin
+    core_rst_reg <= !core_run_core || link_core_rst_core;
+  end
+
+  assign core_rst      = core_rst_reg;
+  assign link_core_rst = link_core_rst_reg;
+  assign link_rst      = link_rst_reg;
+
+endmodule
