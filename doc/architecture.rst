@@ -38,11 +38,15 @@ Sizes and clocks
    * - Credit count
      - 8 bits, cumulative, per row, column and class
 
-The RTL takes one size parameter, ``NUM_PORTS`` (32, or 4 for place and route
-and for the proofs), and every build uses the same files. ``mcq_xpoint`` takes
-no parameter at all, so hierarchical synthesis builds it once and places it
-1,024 times. Every width, field and offset is a macro in
-``rtl/include/mcq_defs.vh``.
+The port count is set once per build by the define ``MCQ_NUM_PORTS`` (32 by
+default, 4 for place and route and for the proofs, given as
+``+define+MCQ_NUM_PORTS=4`` or its tool equivalent), and every build uses the
+same files. ``mcq_top``, ``mcq_column``, ``mcq_port`` and ``mcq_xpoint`` take
+no parameter at all, so hierarchical synthesis builds each of them once, and
+the simulator compiles each column and port slice once and links it per
+instance. Inner units such as ``mcq_osched`` and ``mcq_cfg`` take their size
+as a ``NUM_PORTS`` parameter from the unit above them. Every width, field and
+offset is a macro in ``rtl/include/mcq_defs.vh``.
 
 Units
 -----
@@ -90,6 +94,9 @@ Units
      - N
      - The physical unit: one column of crosspoints with its scheduler and
        reader
+   * - ``mcq_port``
+     - N
+     - The port slice: one row's ingress and credit unit
    * - ``mcq_top``
      - 1
      - Instance array, clock-domain boundary, ``mcq_reset``

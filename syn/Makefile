@@ -32,14 +32,14 @@ lint: | $(BUILD)
 	@cd $(ROOT); status=0; \
 	for ports in $(SIZES); do \
 	  echo "lint: verilator -Wall, NUM_PORTS=$$ports"; \
-	  $(VERILATOR_LINT) -GNUM_PORTS=$$ports -f $(DESIGN_FILES) || status=1; \
+	  $(VERILATOR_LINT) +define+MCQ_NUM_PORTS=$$ports -f $(DESIGN_FILES) || status=1; \
 	  echo "lint: slang, NUM_PORTS=$$ports"; \
-	  $(SLANG_LINT) -G NUM_PORTS=$$ports -f $(DESIGN_FILES) || status=1; \
+	  $(SLANG_LINT) -D MCQ_NUM_PORTS=$$ports -f $(DESIGN_FILES) || status=1; \
 	done; \
 	echo "lint: verilator -Wall --assert with checkers, NUM_PORTS=$(CHECK_SIZE)"; \
-	$(VERILATOR_LINT) --assert -GNUM_PORTS=$(CHECK_SIZE) -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
+	$(VERILATOR_LINT) --assert +define+MCQ_NUM_PORTS=$(CHECK_SIZE) -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
 	echo "lint: slang with checkers, NUM_PORTS=$(CHECK_SIZE)"; \
-	$(SLANG_LINT) -G NUM_PORTS=$(CHECK_SIZE) -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
+	$(SLANG_LINT) -D MCQ_NUM_PORTS=$(CHECK_SIZE) -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; else echo "lint: passed"; fi; \
 	exit $$status
 
@@ -58,7 +58,7 @@ elab: | $(BUILD)
 	  ports=$${rest%%:*}; options=$${rest#*:}; log=$(BUILD)/elab_$$name.log; \
 	  echo "elab: $$top, NUM_PORTS=$$ports $$options, log in $$log"; \
 	  $(YOSYS) -q -l $$log \
-	    -p "read_slang $$options -f $(DESIGN_FILES) --top $$top -G NUM_PORTS=$$ports; hierarchy -check -top $$top; script syn/elab.ys" \
+	    -p "read_slang $$options -f $(DESIGN_FILES) --top $$top -D MCQ_NUM_PORTS=$$ports; hierarchy -check -top $$top; script syn/elab.ys" \
 	    >/dev/null 2>&1 || status=1; \
 	  grep -E '^(Warning|ERROR)' $$log | sed -E 's/ ?\[[0-9]+\]:?$$//' | sort | uniq -c | head -20; \
 	  grep -qE '^(Warning|ERROR)' $$log && status=1; \

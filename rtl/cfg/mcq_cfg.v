@@ -149,6 +149,7 @@ module mcq_cfg #(
   reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_reg;
   reg [DATA_W-1:0] prdata_reg;
   reg pslverr_reg;
+  reg captured_reg;
 
   // Per-port read words, merged by OR below
   wire [NUM_PORTS*DATA_W-1:0] port_read;
@@ -210,21 +211,27 @@ module mcq_cfg #(
     end
   end
 
-  // Capture read data in the setup phase
-  // The access phase then drives registered data, so pready can stay high.
+  // Capture read data once per transfer
+  // The capture normally lands in the setup phase, so pready is high in the
+  // first access cycle. A transfer that begins while the core is still in
+  // reset waits with pready low and is captured in the first cycle after it.
   always @(posedge clk) begin
     if (rst) begin
-      prdata_reg  <= {DATA_W{1'b0}};
-      pslverr_reg <= 1'b0;
-    end else if (s_apb_psel && !s_apb_penable) begin
-      prdata_reg  <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
-      pslverr_reg <= !mapped || write_refused;
+      prdata_reg   <= {DATA_W{1'b0}};
+      pslverr_reg  <= 1'b0;
+      captured_reg <= 1'b0;
+    end else if (s_apb_psel && !captured_reg) begin
+      prdata_reg   <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
+      pslverr_reg  <= !mapped || write_refused;
+      captured_reg <= 1'b1;
+    end else if (!s_apb_psel || s_apb_penable) begin
+      captured_reg <= 1'b0;
     end
   end
 
   assign s_apb_prdata  = prdata_reg;
-  assign s_apb_pready  = 1'b1;
-  assign s_apb_pslverr = pslverr_reg;
+  assign s_apb_pready  = captured_reg;
+  assign s_apb_pslverr = pslverr_reg && captured_reg;
 
   // Protection attributes are not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -232,7 +239,7 @@ module mcq_cfg #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode the writes
-  wire write = s_apb_psel && s_apb_penable && s_apb_pwrite && !pslverr_reg;
+  wire write = s_apb_psel && s_apb_penable && captured_reg && s_apb_pwrite && !pslverr_reg;
   wire [DATA_W-1:0] write_bits = s_apb_pwdata & write_mask;
   wire [THR_W-1:0] write_threshold = s_apb_pwdata[`MCQ_COL_MODE_THR_LSB+:THR_W];
   wire write_in_enable = write && s_apb_paddr == `MCQ_REG_IN_ENABLE;

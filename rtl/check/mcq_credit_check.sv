@@ -70,12 +70,21 @@ module mcq_credit_check (
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg)
       build_now |-> pick_group_reg <= last_group);
 
+  // Keep the previous sideband word
+  // The word is compared against an explicit register, as in the top-level
+  // checker, to keep clear of the simulator's $past sampling.
+  logic                     credit_stall_reg;
+  logic [`MCQ_CREDIT_W-1:0] credit_data_reg;
+
+  always_ff @(posedge link_clk) begin
+    credit_stall_reg <= m_credit_tvalid && !m_credit_tready && !link_rst && !link_core_rst;
+    credit_data_reg  <= m_credit_tdata;
+  end
+
   // Sideband word held until taken
   a_credit_stable :
   assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1_reg)
-      m_credit_tvalid && !m_credit_tready |=> m_credit_tvalid && $stable(
-      m_credit_tdata
-  ));
+      credit_stall_reg |-> m_credit_tvalid && m_credit_tdata == credit_data_reg);
 
   c_changed_pick :
   cover property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) build_now && !pick_sweep_reg);

@@ -24,9 +24,25 @@ module mcq_ram_1r1w_check #(
   a_rd_addr_known :
   assert property (@(posedge clk) rd_en |-> !$isunknown(rd_addr));
 
+  // Capture the stored row at every read
+  // The row is copied into a register here so that the assertion samples one
+  // word rather than the whole array on every cycle. The RAM has no reset,
+  // so the flag starts at zero, which only this simulation checker relies on.
+  /* verilator lint_off PROCASSINIT */
+  logic             expect_reg = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic [WIDTH-1:0] expected_reg;
+
+  always_ff @(posedge clk) begin
+    expect_reg <= rd_en;
+    if (rd_en) begin
+      expected_reg <= stored_word;
+    end
+  end
+
   // Every read returns the row as stored before this cycle's write
   a_old_data :
-  assert property (@(posedge clk) rd_en |=> rd_data == $past(stored_word));
+  assert property (@(posedge clk) expect_reg |-> rd_data == expected_reg);
 
   c_collision :
   cover property (@(posedge clk) collision);

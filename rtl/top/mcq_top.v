@@ -141,6 +141,20 @@ module mcq_top (
       .irq                 (irq)
   );
 
+  // Hold the handshakes while a reset pin is low
+  // The synchronized resets reach the port registers a few cycles after the
+  // pins, and the registers are unknown until then at power-up. Gating with
+  // the pins keeps every port quiet from the first cycle of either reset.
+  wire                 ports_live;
+  wire [NUM_PORTS-1:0] port_tready;
+  wire [NUM_PORTS-1:0] port_credit_tvalid;
+  wire [NUM_PORTS-1:0] column_tvalid;
+
+  assign ports_live = core_rst_n && link_rst_n;
+  assign s_axis_tready = port_tready & {NUM_PORTS{ports_live}};
+  assign m_credit_tvalid = port_credit_tvalid & {NUM_PORTS{ports_live}};
+  assign m_axis_tvalid = column_tvalid & {NUM_PORTS{ports_live}};
+
   genvar port;
   genvar other;
 
@@ -156,7 +170,7 @@ module mcq_top (
           .core_rst       (core_rst),
           .s_axis_tdata   (s_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
           .s_axis_tvalid  (s_axis_tvalid[port]),
-          .s_axis_tready  (s_axis_tready[port]),
+          .s_axis_tready  (port_tready[port]),
           .s_axis_tlast   (s_axis_tlast[port]),
           .s_axis_tuser   (s_axis_tuser[port]),
           .cfg_mode       (cfg_row_mode[port*`MCQ_MODE_W+:`MCQ_MODE_W]),
@@ -182,7 +196,7 @@ module mcq_top (
           .s_dep_valid    (credit_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
           .s_dep_class    (credit_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
           .m_credit_tdata (m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W]),
-          .m_credit_tvalid(m_credit_tvalid[port]),
+          .m_credit_tvalid(port_credit_tvalid[port]),
           .m_credit_tready(m_credit_tready[port])
       );
 
@@ -231,7 +245,7 @@ module mcq_top (
           .m_evt_discard    (evt_discard[port]),
           .m_evt_packet_out (evt_packet_out[port]),
           .m_axis_tdata     (m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
-          .m_axis_tvalid    (m_axis_tvalid[port]),
+          .m_axis_tvalid    (column_tvalid[port]),
           .m_axis_tready    (m_axis_tready[port]),
           .m_axis_tlast     (m_axis_tlast[port]),
           .m_axis_tuser     (m_axis_tuser[port])
