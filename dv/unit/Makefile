@@ -1,0 +1,53 @@
+# Unit testbenches of mcq_xpoint and mcq_osched
+
+UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO ?= $(abspath $(UNIT_DIR)/../..)
+BUILD ?= $(REPO)/build/unit
+SEED ?= 7
+
+ifeq ($(BENCH),)
+
+.PHONY: test xpoint osched clean
+
+test: xpoint osched
+
+xpoint osched:
+	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED)
+
+clean:
+	rm -rf $(BUILD)
+
+else
+
+# Read a file list, keeping source files only
+flist = $(addprefix $(REPO)/,$(filter %.v %.sv,$(shell cat $(1))))
+
+SOURCES_xpoint := $(call flist,$(REPO)/rtl/common/common.f) \
+	$(call flist,$(REPO)/rtl/xpoint/xpoint.f)
+CHECKERS_xpoint := mcq_ram_1r1w_check.sv mcq_xpoint_check.sv
+SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
+	$(call flist,$(REPO)/rtl/osched/osched.f)
+CHECKERS_osched := mcq_osched_check.sv
+
+# Bind every checker of the bench; a missing one fails the build
+CHECK_SOURCES := $(addprefix $(REPO)/rtl/check/,$(CHECKERS_$(BENCH)))
+
+SIM := verilator
+TOPLEVEL_LANG := verilog
+COCOTB_TOPLEVEL := mcq_$(BENCH)
+COCOTB_TEST_MODULES := test_$(BENCH)
+COCOTB_RANDOM_SEED := $(SEED)
+VERILOG_SOURCES := $(SOURCES_$(BENCH)) $(CHECK_SOURCES)
+VERILOG_INCLUDE_DIRS := $(REPO)/rtl/include
+SIM_BUILD := $(BUILD)/$(BENCH)
+COCOTB_RESULTS_FILE := $(BUILD)/$(BENCH)/results.xml
+export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
+
+# Assertions on, random initial state, two build jobs
+COMPILE_ARGS += --assert -Wno-fatal -j 2
+COMPILE_ARGS += --x-assign unique --x-initial unique
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+endif

@@ -1,0 +1,284 @@
+# Output scheduler reference model and crosspoint stand-ins
+
+from collections import deque
+
+from unit_defs import D
+
+CLASSES = D["CLASSES"]
+WIN_DEPTH = D["WIN_DEPTH"]
+TAG_MOD = 1 << D["TAG_W"]
+EG_DEPTH = D["EG_FIFO_DEPTH"]
+OP_READ = D["OP_READ"]
+OP_DISCARD = D["OP_DISCARD"]
+
+# Cycles from a column command to the crosspoint's next push on its credit
+XP_PUSH_LOOP = 4
+# Cycles from a complete last word to its descriptor push
+XP_DESC_DELAY = 2
+# Cycles from a push to its entry being visible to the class pick
+PRIORITY_SLACK = 4
+
+
+class OsPacket:
+    def __init__(self, row, cls, tag, declared, units, mark, count):
+        self.row = row
+        self.cls = cls
+        self.tag = tag
+        self.declared = declared
+        self.units = units
+        self.mark = mark
+        self.count = count
+        self.written = 0
+        self.complete_cycle = None
+        self.push_cycle = None
+        self.push_complete = None
+        self.shown = []
+        self.final = None
+        self.read_next = 0
+        self.started = None
+        self.later_starts = 0
+
+    def show(self, cycle, words):
+        while len(self.shown) < words:
+            self.shown.append(cycle)
+
+    def __repr__(self):
+        return (
+            f"packet(row={self.row} class={self.cls} tag={self.tag} words={self.count}/"
+            f"{self.declared} units={self.units} mark={self.mark})"
+        )
+
+
+class RowStub:
+    """One crosspoint of the column: writes packets, pushes them, exports progress."""
+
+    def __init__(self, row, rng, ct_enable=0, threshold=1, p_gap=0.0):
+        self.row = row
+        self.rng = rng
+        self.ct_enable = ct_enable
+        self.threshold = threshold
+        self.p_gap = p_gap
+        self.reset()
+
+    def reset(self):
+        self.credits = [WIN_DEPTH] * CLASSES
+        self.returns = deque()
+        self.unpushed = [deque() for _ in range(CLASSES)]
+        self.incoming = deque()
+        self.writing = None
+        self.next_tag = 0
+        self.export = (0, 0, 0, 0, 0)
+        self.export_next = (0, 0, 0, 0, 0)
+        self.last_done = None
+
+    def offer(self, cls, declared, units, mark, count=None):
+        self.incoming.append((cls, declared, units, mark, declared if count is None else count))
+
+    def backlog(self, cls):
+        waiting = sum(1 for item in self.incoming if item[0] == cls)
+        return waiting + len(self.unpushed[cls])
+
+    def credit_back(self, cycle, cls):
+        self.returns.append((cycle + XP_PUSH_LOOP, cls))
+
+    def step(self, cycle):
+        """Advance one cycle and return the push of this cycle or None."""
+        self.export = self.export_next
+        open_valid, open_tag, open_words, done_tag, done_words = self.export
+        if self.writing is not None and open_valid and open_tag == self.writing.tag:
+            self.writing.show(cycle, open_words)
+        if self.last_done is not None and done_words and done_tag == self.last_done.tag:
+            self.last_done.show(cycle, done_words)
+
+        while self.returns and self.returns[0][0] <= cycle:
+            self.credits[self.returns.popleft()[1]] += 1
+
+        push = self.pick_push(cycle)
+
+        if self.writing is None and self.incoming:
+            cls, declared, units, mark, count = self.incoming.popleft()
+            self.writing = OsPacket(self.row, cls, self.next_tag, declared, units, mark, count)
+            self.next_tag = (self.next_tag + 1) % TAG_MOD
+            self.unpushed[cls].append(self.writing)
+        packet = self.writing
+        if packet is not None and (packet.written == 0 or self.rng.random() >= self.p_gap):
+            packet.written += 1
+            if packet.written == packet.count:
+                packet.complete_cycle = cycle
+                packet.final = packet.count
+                self.last_done = packet
+                self.writing = None
+
+        if self.writing is not None:
+            self.export_next = (1, self.writing.tag, self.writing.written) + self.export_next[3:]
+        else:
+            self.export_next = (0, self.export_next[1], 0) + self.export_next[3:]
+        if self.last_done is not None:
+            self.export_next = self.export_next[:3] + (self.last_done.tag, self.last_done.final)
+        return push
+
+    def pick_push(self, cycle):
+        for cls in range(CLASSES):
+            if self.credits[cls] == 0 or not self.unpushed[cls]:
+                continue
+            packet = self.unpushed[cls][0]
+            complete = packet.complete_cycle is not None
+            if complete and packet.complete_cycle <= cycle - XP_DESC_DELAY:
+                push_complete = 1
+            elif (
+                self.ct_enable
+                and not complete
+                and not packet.mark
+                and packet.written >= self.threshold
+            ):
+                push_complete = 0
+            else:
+                continue
+            self.unpushed[cls].popleft()
+            self.credits[cls] -= 1
+            packet.push_cycle = cycle
+            packet.push_complete = push_complete
+            if push_complete:
+                packet.show(cycle, packet.count)
+            return packet
+        return None
+
+
+class OschedChecker:
+    """Checks the command stream of the column against the pushed packets."""
+
+    def __init__(self, bench, rows):
+        self.bench = bench
+        self.rows = rows
+        self.queues = {(row, cls): deque() for row in range(rows) for cls in range(CLASSES)}
+        self.current = None
+        self.reads = 0
+        self.returned_before = 0
+        self.waiting_class0 = []
+        self.starts = [0] * rows
+        self.units_served = [0] * CLASSES
+        self.packets_done = 0
+        self.discards = 0
+        self.commands = 0
+        self.incomplete = 0
+        self.fairness = False
+        self.rotation = None
+        self.last_row = None
+        self.class_rotation = None
+        self.last_class = None
+
+    def error(self, text):
+        self.bench.error(text)
+
+    def pushed(self, packet):
+        self.incomplete += 0 if packet.push_complete else 1
+        self.queues[(packet.row, packet.cls)].append(packet)
+        if packet.cls == 0 and not packet.mark:
+            self.waiting_class0.append(packet)
+
+    def credits_returned(self, count):
+        self.returned_before += count
+
+    def pending(self):
+        return sum(len(queue) for queue in self.queues.values())
+
+    def command(self, cycle, sel, op, cls, first, last, words, meta, discard_event):
+        meta_valid, meta_first, meta_last, meta_row, meta_class = meta
+        if sel == 0:
+            if meta_valid or discard_event:
+                self.error(f"meta valid {meta_valid} or discard event {discard_event} with no command")
+            return None
+        if sel & (sel - 1):
+            self.error(f"command select {sel:#x} is not one-hot")
+            return None
+        row = sel.bit_length() - 1
+        self.commands += 1
+        queue = self.queues[(row, cls)]
+        seen = f"row {row} class {cls} op {op} first {first} last {last} words {words}"
+        if not queue:
+            self.error(f"command with nothing pushed: {seen}")
+            return None
+        packet = queue[0]
+        if packet.push_cycle >= cycle:
+            self.error(f"command in the cycle of its push: {seen}")
+        if op == OP_DISCARD:
+            if not discard_event:
+                self.error(f"discard without m_evt_discard: {seen}")
+            if meta_valid:
+                self.error(f"meta valid on a discard: {seen}")
+            if not packet.mark:
+                self.error(f"discard of unmarked {packet}")
+            if packet.read_next:
+                self.error(f"discard of {packet} after {packet.read_next} reads")
+            if words != packet.count:
+                self.error(f"discard of {packet} with {words} words")
+            queue.popleft()
+            self.discards += 1
+            return packet
+        if discard_event:
+            self.error(f"discard event on a read: {seen}")
+        if packet.mark:
+            self.error(f"read of marked {packet}: {seen}")
+        if self.current is not None and self.current is not packet:
+            self.error(f"read of {packet} inside {self.current}")
+        index = packet.read_next
+        final = packet.final if packet.final is not None else packet.declared
+        expected_last = int(index == final - 1)
+        if index >= len(packet.shown) or packet.shown[index] > cycle - 1:
+            self.error(f"read of word {index} of {packet} before the crosspoint showed it written")
+        if first != int(index == 0) or last != expected_last:
+            self.error(
+                f"read {seen} of word {index} of {packet}: expected first {int(index == 0)} "
+                f"last {expected_last}"
+            )
+        if (meta_valid, meta_first, meta_last, meta_row, meta_class) != (1, first, last, row, cls):
+            self.error(f"meta {meta} does not match {seen}")
+        self.reads += 1
+        if self.reads > EG_DEPTH + self.returned_before:
+            self.error(
+                f"read with no egress credit: {self.reads} reads, "
+                f"{self.returned_before} credits returned"
+            )
+        if index == 0:
+            self.start(cycle, packet)
+        packet.read_next += 1
+        self.current = packet
+        if expected_last:
+            queue.popleft()
+            self.current = None
+            self.packets_done += 1
+            self.units_served[cls] += packet.units
+            return packet
+        return None
+
+    def start(self, cycle, packet):
+        packet.started = cycle
+        self.starts[packet.row] += 1
+        if packet.cls == 0:
+            if packet in self.waiting_class0:
+                self.waiting_class0.remove(packet)
+        else:
+            for waiting in self.waiting_class0:
+                if waiting.push_cycle <= cycle - PRIORITY_SLACK:
+                    waiting.later_starts += 1
+                    if waiting.later_starts == 2:
+                        self.error(
+                            f"{packet} started while class 0 {waiting} waited since "
+                            f"cycle {waiting.push_cycle}"
+                        )
+        if self.rotation is not None and self.last_row is not None:
+            later = [row for row in self.rotation if row > self.last_row]
+            expected = later[0] if later else self.rotation[0]
+            if packet.row != expected:
+                self.error(f"row {packet.row} served after row {self.last_row}, expected {expected}")
+        self.last_row = packet.row
+        if self.class_rotation is not None and self.last_class is not None:
+            later = [cls for cls in self.class_rotation if cls > self.last_class]
+            expected = later[0] if later else self.class_rotation[0]
+            if packet.cls != expected:
+                self.error(f"class {packet.cls} served after class {self.last_class}, expected {expected}")
+        self.last_class = packet.cls
+        if self.fairness:
+            spread = max(self.starts) - min(self.starts)
+            if spread > 1:
+                self.error(f"round robin spread {spread} packets over rows: {self.starts}")

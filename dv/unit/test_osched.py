@@ -1,0 +1,504 @@
+# Output scheduler unit tests
+
+import os
+from collections import deque
+
+import cocotb
+
+from osched_model import CLASSES, OschedChecker, OsPacket, RowStub
+from unit_bench import Bench, get
+from unit_defs import D, pack
+
+MAX_WORDS = D["MAX_WORDS"]
+DEFAULT_QUANTUM = 40
+
+
+class Egress:
+    """Egress FIFO stand-in that frees entries at a given rate."""
+
+    def __init__(self, rng, delay=8, p_drain=1.0, burst=2):
+        self.rng = rng
+        self.delay = delay
+        self.p_drain = p_drain
+        self.burst = burst
+        self.entries = deque()
+
+    def add(self, cycle):
+        self.entries.append(cycle + self.delay)
+
+    def step(self, cycle):
+        count = 0
+        while (
+            count < self.burst
+            and self.entries
+            and self.entries[0] <= cycle
+            and self.rng.random() < self.p_drain
+        ):
+            self.entries.popleft()
+            count += 1
+        return count
+
+
+def random_length(rng, words):
+    if words == 1:
+        return D["MIN_BYTES"] // 4
+    return rng.randrange(32 * (words - 1) + 4, 32 * words + 1, 4) // 4
+
+
+class OschedBench(Bench):
+    def __init__(self, dut, seed, max_cycles, ct_enable=0, threshold=1, quanta=None, p_gap=0.0):
+        super().__init__(dut, seed, max_cycles)
+        self.rows = len(dut.m_cmd_sel)
+        self.ct_enable = ct_enable
+        self.threshold = threshold
+        self.quanta = quanta or [DEFAULT_QUANTUM] * CLASSES
+        self.stubs = [RowStub(row, self.rng, ct_enable, threshold, p_gap) for row in range(self.rows)]
+        self.checker = OschedChecker(self, self.rows)
+        self.egress = Egress(self.rng)
+        self.feed = None
+        self.in_reset = False
+        self.read_cycles = []
+        window = os.environ.get("UNIT_TRACE", "")
+        self.trace_window = tuple(int(x) for x in window.split(":")) if window else (0, -1)
+
+    def trace(self, text):
+        if self.trace_window[0] <= self.cycle <= self.trace_window[1]:
+            self.log.info("trace %d: %s", self.cycle, text)
+
+    def configure(self):
+        dut = self.dut
+        dut.cfg_ct_enable.value = self.ct_enable
+        dut.cfg_ct_threshold.value = self.threshold
+        dut.cfg_quanta.value = pack(self.quanta, D["QUANTUM_W"])
+        dut.cfg_out_enable.value = 1
+
+    def drive_idle(self):
+        dut = self.dut
+        rows = self.rows
+        rng = self.rng
+        dut.s_push_valid.value = 0
+        for name, width in (
+            ("s_push_class", D["CLASS_W"]),
+            ("s_push_tag", D["TAG_W"]),
+            ("s_push_words", D["WORDS_W"]),
+            ("s_push_units", D["UNITS_W"]),
+            ("s_push_mark", 1),
+            ("s_push_complete", 1),
+        ):
+            getattr(dut, name).value = rng.getrandbits(rows * width)
+        dut.s_prog_open_valid.value = 0
+        dut.s_prog_open_tag.value = 0
+        dut.s_prog_open_words.value = 0
+        dut.s_prog_done_tag.value = 0
+        dut.s_prog_done_words.value = 0
+        dut.s_eg_credit_return.value = 0
+
+    def drive(self, pushes):
+        dut = self.dut
+        rng = self.rng
+        valid = 0
+        fields = {
+            "class": [],
+            "tag": [],
+            "words": [],
+            "units": [],
+            "mark": [],
+            "complete": [],
+        }
+        for row, packet in enumerate(pushes):
+            if packet is None:
+                fields["class"].append(rng.getrandbits(D["CLASS_W"]))
+                fields["tag"].append(rng.getrandbits(D["TAG_W"]))
+                fields["words"].append(rng.getrandbits(D["WORDS_W"]))
+                fields["units"].append(rng.getrandbits(D["UNITS_W"]))
+                fields["mark"].append(rng.getrandbits(1))
+                fields["complete"].append(rng.getrandbits(1))
+                continue
+            valid |= 1 << row
+            words = packet.count if packet.push_complete else packet.declared
+            fields["class"].append(packet.cls)
+            fields["tag"].append(packet.tag)
+            fields["words"].append(words)
+            fields["units"].append(packet.units)
+            fields["mark"].append(packet.mark)
+            fields["complete"].append(packet.push_complete)
+            self.trace(f"push {packet} complete={packet.push_complete}")
+        dut.s_push_valid.value = valid
+        dut.s_push_class.value = pack(fields["class"], D["CLASS_W"])
+        dut.s_push_tag.value = pack(fields["tag"], D["TAG_W"])
+        dut.s_push_words.value = pack(fields["words"], D["WORDS_W"])
+        dut.s_push_units.value = pack(fields["units"], D["UNITS_W"])
+        dut.s_push_mark.value = pack(fields["mark"], 1)
+        dut.s_push_complete.value = pack(fields["complete"], 1)
+        exports = [stub.export for stub in self.stubs]
+        dut.s_prog_open_valid.value = pack([item[0] for item in exports], 1)
+        dut.s_prog_open_tag.value = pack([item[1] for item in exports], D["TAG_W"])
+        dut.s_prog_open_words.value = pack([item[2] for item in exports], D["WORDS_W"])
+        dut.s_prog_done_tag.value = pack([item[3] for item in exports], D["TAG_W"])
+        dut.s_prog_done_words.value = pack([item[4] for item in exports], D["WORDS_W"])
+
+    def sample(self):
+        dut = self.dut
+        cycle = self.cycle
+        sel = get(dut.m_cmd_sel)
+        op = get(dut.m_cmd_op)
+        cls = get(dut.m_cmd_class)
+        first = get(dut.m_cmd_first)
+        last = get(dut.m_cmd_last)
+        words = get(dut.m_cmd_words)
+        meta = (
+            get(dut.m_meta_valid),
+            get(dut.m_meta_first),
+            get(dut.m_meta_last),
+            get(dut.m_meta_row),
+            get(dut.m_meta_class),
+        )
+        discard = get(dut.m_evt_discard)
+        if sel:
+            self.trace(
+                f"command sel={sel:#x} op={op} class={cls} first={first} last={last} words={words}"
+            )
+        if self.in_reset:
+            if sel or meta[0] or discard:
+                self.error("command issued during reset")
+            return
+        reads_before = self.checker.reads
+        ended = self.checker.command(cycle, sel, op, cls, first, last, words, meta, discard)
+        if self.checker.reads > reads_before:
+            self.egress.add(cycle)
+            self.read_cycles.append(cycle)
+        if ended is not None:
+            self.stubs[ended.row].credit_back(cycle, ended.cls)
+
+    async def run(self, cycles, feeding=True):
+        for _ in range(cycles):
+            self.sample()
+            returned = self.egress.step(self.cycle)
+            self.checker.credits_returned(returned)
+            if feeding and self.feed is not None:
+                self.feed(self)
+            pushes = [stub.step(self.cycle) for stub in self.stubs]
+            for packet in pushes:
+                if packet is not None:
+                    self.checker.pushed(packet)
+            self.drive(pushes)
+            self.dut.s_eg_credit_return.value = returned
+            await self.step()
+
+    async def reset(self, cycles=4):
+        self.in_reset = True
+        self.dut.rst.value = 1
+        for _ in range(cycles):
+            self.drive_idle()
+            await self.step()
+            self.sample()
+        self.dut.rst.value = 0
+        self.in_reset = False
+
+    def stubs_idle(self):
+        return all(
+            stub.writing is None and not stub.incoming and not any(stub.unpushed)
+            for stub in self.stubs
+        )
+
+    async def drain(self, limit=12000):
+        self.log.info("draining at cycle %d", self.cycle)
+        self.egress.p_drain = 1.0
+        for _ in range(limit):
+            await self.run(1, feeding=False)
+            if self.stubs_idle() and self.checker.pending() == 0:
+                break
+        await self.run(10, feeding=False)
+        if self.checker.pending():
+            heads = [
+                f"{queue[0]} pushed at {queue[0].push_cycle} read {queue[0].read_next}"
+                for queue in self.checker.queues.values()
+                if queue
+            ]
+            self.error(f"{self.checker.pending()} pushed packets never served, heads {heads[:6]}")
+        if not self.stubs_idle():
+            self.error("crosspoint stand-ins still hold packets")
+        self.log.info(
+            "served %d packets, %d discards, %d reads",
+            self.checker.packets_done,
+            self.checker.discards,
+            self.checker.reads,
+        )
+
+    def rate(self, start, cycles):
+        reads = sum(1 for cycle in self.read_cycles if start < cycle <= start + cycles)
+        return reads / cycles
+
+
+def random_feed(classes, load=0.9, p_mark=0.1, p_short=0.0, min_words=1, max_words=MAX_WORDS,
+                limit=6, rows=None, per_packet=False):
+    """Offer packets at a load in words (or packets) per cycle over the column."""
+
+    def feed(bench):
+        rng = bench.rng
+        sources = len(rows) if rows is not None else bench.rows
+        mean = 1 if per_packet else (min_words + max_words) / 2
+        p_load = load / (sources * mean)
+        for stub in bench.stubs:
+            if rows is not None and stub.row not in rows:
+                continue
+            if rng.random() >= p_load:
+                continue
+            cls = rng.choice(classes)
+            if stub.backlog(cls) >= limit:
+                continue
+            declared = rng.randint(min_words, max_words)
+            count = declared
+            if declared > 1 and rng.random() < p_short:
+                count = rng.randint(1, declared - 1)
+            mark = int(rng.random() < p_mark)
+            stub.offer(cls, declared, random_length(rng, declared), mark, count)
+
+    return feed
+
+
+def saturate_feed(classes, words, rows=None, depth=3, units=None):
+    def feed(bench):
+        rng = bench.rng
+        for stub in bench.stubs:
+            if rows is not None and stub.row not in rows:
+                continue
+            for cls in classes:
+                while stub.backlog(cls) < depth:
+                    count = words if isinstance(words, int) else rng.randint(*words)
+                    stub.offer(cls, count, units or random_length(rng, count), 0)
+
+    return feed
+
+
+async def start_bench(dut, seed, max_cycles, **options):
+    bench = OschedBench(dut, seed, max_cycles, **options)
+    bench.configure()
+    await bench.start()
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def os_random_one_class(dut):
+    bench = await start_bench(dut, 11, 30000)
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
+    bench.feed = random_feed([0], load=0.95)
+    bench.log.info("random one-class traffic at link-rate egress")
+    await bench.run(5000)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_random_four_class(dut):
+    bench = await start_bench(dut, 12, 30000, quanta=[40, 20, 60, 100])
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.85)
+    bench.feed = random_feed([0, 1, 2, 3], load=0.95)
+    bench.log.info("random four-class traffic at link-rate egress")
+    await bench.run(5000)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_round_robin(dut):
+    bench = await start_bench(dut, 13, 20000)
+    bench.feed = saturate_feed([0], 2)
+    bench.log.info("every row backlogged with two-word packets")
+    await bench.run(300)
+    bench.checker.starts = [0] * bench.rows
+    bench.checker.fairness = True
+    bench.checker.rotation = list(range(bench.rows))
+    await bench.run(3000)
+    bench.log.info("starts per row %s", bench.checker.starts)
+    bench.checker.fairness = False
+    bench.checker.rotation = None
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_round_robin_sparse(dut):
+    bench = await start_bench(dut, 22, 20000)
+    rows = sorted(bench.rng.sample(range(bench.rows), 5))
+    bench.feed = saturate_feed([0], (1, 4), rows=rows)
+    bench.log.info("rows %s backlogged with one- to four-word packets", rows)
+    await bench.run(200)
+    bench.checker.rotation = rows
+    await bench.run(2000)
+    bench.checker.rotation = None
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_class0_priority(dut):
+    bench = await start_bench(dut, 14, 30000)
+    low = saturate_feed([1, 2, 3], (6, 10), depth=2)
+    high = random_feed([0], load=0.1, p_mark=0.0, max_words=4, limit=2)
+
+    def feed(bench):
+        low(bench)
+        high(bench)
+
+    bench.feed = feed
+    bench.log.info("classes 1 to 3 backlogged, class 0 arriving sparsely")
+    await bench.run(5000)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_drr_weights(dut):
+    quanta = [40, 40, 80, 120]
+    bench = await start_bench(dut, 15, 30000, quanta=quanta)
+    bench.feed = saturate_feed([1, 2, 3], (1, MAX_WORDS), depth=2)
+    bench.log.info("classes 1 to 3 backlogged with quanta %s", quanta[1:])
+    await bench.run(500)
+    before = list(bench.checker.units_served)
+    await bench.run(5000)
+    served = [after - start for after, start in zip(bench.checker.units_served, before)]
+    total = sum(served[1:])
+    share = [served[cls] / total for cls in (1, 2, 3)]
+    weight = [quanta[cls] / sum(quanta[1:]) for cls in (1, 2, 3)]
+    bench.log.info("unit shares %s, quanta shares %s", share, weight)
+    for cls, got, want in zip((1, 2, 3), share, weight):
+        if abs(got - want) > 0.1 * want:
+            bench.error(f"class {cls} got {got:.3f} of the units, quanta give {want:.3f}")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_drr_rotation(dut):
+    quanta = [80, 80, 80, 80]
+    bench = await start_bench(dut, 23, 20000, quanta=quanta)
+    bench.feed = saturate_feed([1, 2, 3], MAX_WORDS, depth=2, units=D["MAX_BYTES"] // 4)
+    bench.log.info("classes 1 to 3 backlogged with maximum packets, one quantum each")
+    await bench.run(300)
+    bench.checker.class_rotation = [1, 2, 3]
+    await bench.run(3000)
+    bench.checker.class_rotation = None
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_back_to_back_rows(dut):
+    bench = await start_bench(dut, 16, 20000)
+    bench.feed = saturate_feed([0], 1, depth=4)
+    bench.log.info("one-word packets from every row")
+    await bench.run(300)
+    start = bench.cycle
+    await bench.run(1000)
+    rate = bench.rate(start, 1000)
+    bench.log.info("read rate %.3f per cycle", rate)
+    if rate < 0.95:
+        bench.error(f"read rate {rate:.3f} per cycle from all rows, expected at least 0.95")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_back_to_back_one_row(dut):
+    bench = await start_bench(dut, 17, 20000)
+    bench.feed = saturate_feed([0], 1, rows=[5], depth=12)
+    bench.log.info("one-word packets from row 5, class 0")
+    await bench.run(300)
+    start = bench.cycle
+    await bench.run(1000)
+    rate = bench.rate(start, 1000)
+    bench.log.info("read rate %.3f per cycle", rate)
+    if rate < 0.95:
+        bench.error(f"read rate {rate:.3f} per cycle from one row, expected at least 0.95")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_egress_credit(dut):
+    bench = await start_bench(dut, 18, 20000)
+    bench.egress = Egress(bench.rng, delay=6, p_drain=0.0)
+    bench.feed = random_feed([0], load=1.0, p_mark=0.0)
+    bench.log.info("egress held off")
+    await bench.run(400)
+    if bench.checker.reads != D["EG_FIFO_DEPTH"]:
+        bench.error(f"{bench.checker.reads} reads with egress held, expected {D['EG_FIFO_DEPTH']}")
+    bench.log.info("egress at link rate")
+    bench.egress.p_drain = 0.87
+    bench.egress.burst = 1
+    await bench.run(1500)
+    bench.egress.p_drain = 0.0
+    bench.log.info("egress held again")
+    await bench.run(300)
+    outstanding = bench.checker.reads - bench.checker.returned_before
+    if outstanding != D["EG_FIFO_DEPTH"]:
+        bench.error(f"{outstanding} reads outstanding with egress held, expected {D['EG_FIFO_DEPTH']}")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_discard_without_credit(dut):
+    bench = await start_bench(dut, 19, 20000)
+    bench.egress = Egress(bench.rng, delay=6, p_drain=0.0)
+    bench.feed = random_feed([0, 1, 2, 3], load=0.9, p_mark=1.0, per_packet=True)
+    bench.log.info("marked packets only, egress held off")
+    await bench.run(1500)
+    bench.feed = None
+    await bench.run(200)
+    if bench.checker.pending():
+        heads = [
+            f"{queue[0]} pushed at {queue[0].push_cycle}"
+            for queue in bench.checker.queues.values()
+            if queue
+        ]
+        bench.error(f"{bench.checker.pending()} marked packets not discarded, heads {heads[:6]}")
+    if bench.checker.reads:
+        bench.error(f"{bench.checker.reads} reads of marked packets")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_cut_through(dut):
+    bench = await start_bench(dut, 20, 30000, ct_enable=1, threshold=3, p_gap=0.4)
+    bench.feed = random_feed([0, 1, 2, 3], load=0.9, p_mark=0.1, p_short=0.15, min_words=2)
+    bench.log.info("cut-through at threshold 3 with slow writes")
+    await bench.run(5000)
+    await bench.drain()
+    bench.log.info("%d cut-through pushes", bench.checker.incomplete)
+    if bench.checker.incomplete < 50:
+        bench.error(f"only {bench.checker.incomplete} cut-through pushes")
+    bench.finish()
+
+
+@cocotb.test()
+async def os_reset_mid_traffic(dut):
+    bench = await start_bench(dut, 21, 30000)
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
+    bench.feed = random_feed([0, 1, 2, 3], load=1.0)
+    bench.log.info("random traffic, then reset in mid-traffic")
+    await bench.run(1500)
+    await bench.reset(3)
+    for stub in bench.stubs:
+        stub.reset()
+    bench.checker = OschedChecker(bench, bench.rows)
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
+    bench.log.info("pushing in the first cycle after reset")
+    stub = bench.stubs[3]
+    packet = OsPacket(3, 0, 0, 1, random_length(bench.rng, 1), 0, 1)
+    packet.written = 1
+    packet.final = 1
+    packet.complete_cycle = bench.cycle - 10
+    stub.unpushed[0].append(packet)
+    stub.next_tag = 1
+    stub.last_done = packet
+    stub.export_next = (0, 0, 0, packet.tag, 1)
+    await bench.run(1)
+    if packet.push_cycle is None:
+        bench.error("no push in the first cycle after reset")
+    await bench.run(2000)
+    await bench.drain()
+    bench.finish()

@@ -1,0 +1,733 @@
+# Crosspoint unit tests
+
+import os
+from collections import deque
+
+import cocotb
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
+
+from unit_bench import Bench, get
+from unit_defs import D, encode_descriptor, encode_word, pack
+from xpoint_model import WIN_DEPTH, XpointModel
+
+CLASSES = D["CLASSES"]
+MAX_WORDS = D["MAX_WORDS"]
+OP_READ = D["OP_READ"]
+OP_DISCARD = D["OP_DISCARD"]
+MODE_ONE = D["MODE_ONE"]
+MODE_FOUR = D["MODE_FOUR"]
+ZERO_CODE = encode_word(0)
+
+# Cycles from a departure pulse to the adapter's next use of the space
+CREDIT_RETURN_DELAY = D["DEP_STAGES"] + D["ROW_STAGES"]
+
+
+class RowPacket:
+    def __init__(self, cls, declared, units, mark, stamp, words):
+        self.cls = cls
+        self.declared = declared
+        self.units = units
+        self.mark = mark
+        self.stamp = stamp
+        self.words = words
+
+
+class RowSource:
+    """Fabric adapter and ingress stand-in: sends only what the region can take."""
+
+    def __init__(self, bench, sizes, classes, **options):
+        self.bench = bench
+        self.rng = bench.rng
+        self.free = list(sizes)
+        self.classes = classes
+        self.p_packet = options.get("p_packet", 0.6)
+        self.p_gap = options.get("p_gap", 0.15)
+        self.p_sel = options.get("p_sel", 0.85)
+        self.p_mark = options.get("p_mark", 0.08)
+        self.p_error = options.get("p_error", 0.08)
+        self.p_short = options.get("p_short", 0.05)
+        self.min_words = options.get("min_words", 1)
+        self.max_words = options.get("max_words", MAX_WORDS)
+        self.enabled = True
+        self.queue = deque()
+        self.returns = deque()
+        self.sent = 0
+
+    def random_packet(self):
+        rng = self.rng
+        declared = rng.randint(self.min_words, self.max_words)
+        if declared == 1:
+            length = D["MIN_BYTES"]
+        else:
+            length = rng.randrange(32 * (declared - 1) + 4, 32 * declared + 1, 4)
+        units = length // 4
+        mark = int(rng.random() < self.p_mark)
+        cls = rng.choice(self.classes)
+        count = declared
+        error = int(rng.random() < self.p_error)
+        filler = False
+        if declared > 1 and rng.random() < self.p_short:
+            count = rng.randint(1, declared - 1)
+            error = 1
+            filler = rng.random() < 0.5
+        words = []
+        for index in range(count):
+            code = encode_word(rng.getrandbits(D["WORD_W"]))
+            last = index == count - 1
+            if last and filler:
+                code = ZERO_CODE
+            words.append((index == 0, last, code, error if last else rng.getrandbits(1)))
+        return RowPacket(cls, declared, units, mark, rng.getrandbits(D["STAMP_W"]), words)
+
+    def refill(self):
+        while self.returns and self.returns[0][0] <= self.bench.cycle:
+            packet = self.returns.popleft()[1]
+            self.free[packet.cls] += packet.declared
+        if self.queue or not self.enabled or self.rng.random() >= self.p_packet:
+            return
+        packet = self.random_packet()
+        selected = self.rng.random() < self.p_sel
+        if selected:
+            if packet.declared > self.free[packet.cls]:
+                return
+            self.free[packet.cls] -= packet.declared
+        self.sent += 1
+        for word in packet.words:
+            self.queue.append((packet, selected, word))
+
+    def next_word(self):
+        self.refill()
+        if not self.queue:
+            return None
+        packet, selected, word = self.queue[0]
+        if not word[0] and self.rng.random() < self.p_gap:
+            return None
+        self.queue.popleft()
+        return packet, selected, word
+
+    def departed(self, packet):
+        self.returns.append((self.bench.cycle + CREDIT_RETURN_DELAY, packet))
+
+    def idle(self):
+        return not self.queue
+
+
+class TbColumn:
+    """Column stand-in that reads and discards what the crosspoint pushes."""
+
+    def __init__(self, bench, p_command=0.7):
+        self.bench = bench
+        self.rng = bench.rng
+        self.p_command = p_command
+        self.queues = [deque() for _ in range(CLASSES)]
+        self.export = (0, 0, 0, 0, 0)
+
+    def pushed(self, packet, words, mark, complete):
+        entry = {
+            "packet": packet,
+            "tag": packet.tag,
+            "words": words,
+            "mark": mark,
+            "final": words if complete else None,
+            "seen": words if complete else 0,
+            "next": 0,
+        }
+        self.queues[packet.cls].append(entry)
+
+    def observe_export(self, open_valid, open_tag, open_words, done_tag, done_words):
+        for queue in self.queues:
+            for entry in queue:
+                if entry["final"] is not None:
+                    continue
+                if done_words and done_tag == entry["tag"]:
+                    entry["final"] = done_words
+                    entry["seen"] = done_words
+                    if entry["next"] >= done_words:
+                        self.bench.error(
+                            f"tag {entry['tag']} ended at {done_words} words after "
+                            f"{entry['next']} were shown open and read without last"
+                        )
+                elif open_valid and open_tag == entry["tag"]:
+                    entry["seen"] = max(entry["seen"], open_words)
+
+    def ready(self, entry):
+        return entry["mark"] or entry["next"] < entry["seen"]
+
+    def next_command(self):
+        if self.rng.random() >= self.p_command:
+            return None
+        choices = [cls for cls in range(CLASSES) if self.queues[cls] and self.ready(self.queues[cls][0])]
+        if not choices:
+            return None
+        cls = self.rng.choice(choices)
+        entry = self.queues[cls][0]
+        if entry["mark"]:
+            self.queues[cls].popleft()
+            return (OP_DISCARD, cls, 1, 1, entry["words"])
+        index = entry["next"]
+        entry["next"] += 1
+        last = entry["final"] is not None and entry["next"] == entry["final"]
+        if last:
+            self.queues[cls].popleft()
+        return (OP_READ, cls, int(index == 0), int(last), entry["words"])
+
+    def idle(self):
+        return not any(self.queues)
+
+
+class XpointBench(Bench):
+    def __init__(self, dut, seed, max_cycles, mode, bases, sizes, ct_enable=0, threshold=1):
+        super().__init__(dut, seed, max_cycles)
+        self.model = XpointModel(self)
+        self.model.bases = list(bases)
+        self.model.sizes = list(sizes)
+        self.model.ct_enable = ct_enable
+        self.model.ct_threshold = threshold
+        self.mode = mode
+        self.ct_enable = ct_enable
+        self.threshold = threshold
+        self.source = None
+        self.column = None
+        self.in_reset = False
+        self.check_reads = True
+        self.stored_history = deque(maxlen=6)
+        self.push_cycles = []
+        self.incomplete_pushes = 0
+        self.ecc_events = None
+        self.extra_row = None
+        self.extra_command = None
+        window = os.environ.get("UNIT_TRACE", "")
+        self.trace_window = tuple(int(x) for x in window.split(":")) if window else (0, -1)
+
+    def trace(self, text):
+        if self.trace_window[0] <= self.cycle <= self.trace_window[1]:
+            self.log.info("trace %d: %s", self.cycle, text)
+
+    def configure(self):
+        dut = self.dut
+        dut.cfg_mode.value = self.mode
+        dut.cfg_base.value = pack(self.model.bases, D["XP_ADDR_W"])
+        dut.cfg_size.value = pack(self.model.sizes, D["XP_USED_W"])
+        dut.cfg_ct_enable.value = self.ct_enable
+        dut.cfg_ct_threshold.value = self.threshold
+
+    def drive_row_idle(self):
+        dut = self.dut
+        rng = self.rng
+        dut.s_row_valid.value = 0
+        dut.s_row_sel.value = rng.getrandbits(1)
+        dut.s_row_first.value = rng.getrandbits(1)
+        dut.s_row_last.value = rng.getrandbits(1)
+        dut.s_row_data.value = rng.getrandbits(D["CODE_W"])
+        dut.s_row_class.value = rng.getrandbits(D["CLASS_W"])
+        dut.s_row_words.value = rng.getrandbits(D["WORDS_W"])
+        dut.s_row_units.value = rng.getrandbits(D["UNITS_W"])
+        dut.s_row_mark.value = rng.getrandbits(1)
+        dut.s_row_error.value = rng.getrandbits(1)
+        dut.s_row_stamp.value = rng.getrandbits(D["STAMP_W"])
+
+    def drive_row(self, packet, selected, word):
+        dut = self.dut
+        first, last, code, error = word
+        self.trace(
+            f"row sel={int(selected)} first={int(first)} last={int(last)} class={packet.cls} "
+            f"words={packet.declared} mark={packet.mark} error={error}"
+        )
+        dut.s_row_valid.value = 1
+        dut.s_row_sel.value = int(selected)
+        dut.s_row_first.value = int(first)
+        dut.s_row_last.value = int(last)
+        dut.s_row_data.value = code
+        dut.s_row_class.value = packet.cls
+        dut.s_row_words.value = packet.declared
+        dut.s_row_units.value = packet.units
+        dut.s_row_mark.value = packet.mark
+        dut.s_row_error.value = error
+        dut.s_row_stamp.value = packet.stamp if first else self.rng.getrandbits(D["STAMP_W"])
+        if selected and not self.in_reset:
+            return self.model.row_word(
+                self.cycle,
+                first,
+                last,
+                code,
+                packet.cls,
+                packet.declared,
+                packet.units,
+                packet.mark,
+                error,
+                packet.stamp,
+            )
+        return None
+
+    def drive_command(self, command):
+        dut = self.dut
+        if command is None:
+            dut.s_cmd_valid.value = 0
+            dut.s_cmd_op.value = self.rng.getrandbits(1)
+            dut.s_cmd_class.value = self.rng.getrandbits(D["CLASS_W"])
+            dut.s_cmd_first.value = self.rng.getrandbits(1)
+            dut.s_cmd_last.value = self.rng.getrandbits(1)
+            dut.s_cmd_words.value = self.rng.getrandbits(D["WORDS_W"])
+            return
+        op, cls, first, last, words = command
+        self.trace(f"command op={op} class={cls} first={first} last={last} words={words}")
+        dut.s_cmd_valid.value = 1
+        dut.s_cmd_op.value = op
+        dut.s_cmd_class.value = cls
+        dut.s_cmd_first.value = first
+        dut.s_cmd_last.value = last
+        dut.s_cmd_words.value = words
+        if not self.in_reset:
+            self.model.command(self.cycle, op, cls, first, last, words)
+
+    async def reset(self, cycles=4):
+        self.in_reset = True
+        self.dut.rst.value = 1
+        for _ in range(cycles):
+            self.drive_row_idle()
+            self.drive_command(None)
+            await self.step()
+        self.dut.rst.value = 0
+        self.in_reset = False
+
+    def sample(self):
+        dut = self.dut
+        model = self.model
+        cycle = self.cycle
+        if self.check_reads:
+            model.check_read(cycle, get(dut.m_rd_valid), get(dut.m_rd_data))
+
+        dep_valid = get(dut.m_dep_valid)
+        if dep_valid:
+            self.trace(f"departure class={get(dut.m_dep_class)}")
+        if get(dut.m_evt_credit_viol):
+            self.trace("credit violation")
+        before = len(model.expect_dep)
+        head = model.expect_dep[0][2] if model.expect_dep else None
+        model.check_departure(cycle, dep_valid, get(dut.m_dep_class))
+        if dep_valid and head is not None and len(model.expect_dep) < before and self.source:
+            self.source.departed(head)
+
+        model.check_violation(cycle, get(dut.m_evt_credit_viol))
+        corrected = get(dut.m_evt_desc_corr)
+        uncorrectable = get(dut.m_evt_desc_uncorr)
+        if corrected or uncorrectable:
+            if self.ecc_events is None:
+                self.error("descriptor ECC event with no error injected")
+            else:
+                self.ecc_events.append((cycle, corrected, uncorrectable))
+
+        if get(dut.m_push_valid):
+            cls = get(dut.m_push_class)
+            words = get(dut.m_push_words)
+            mark = get(dut.m_push_mark)
+            complete = get(dut.m_push_complete)
+            self.trace(
+                f"push class={cls} tag={get(dut.m_push_tag)} words={words} mark={mark} "
+                f"complete={complete}"
+            )
+            packet = model.push(
+                cycle, cls, get(dut.m_push_tag), words, get(dut.m_push_units), mark, complete
+            )
+            self.push_cycles.append(cycle)
+            self.incomplete_pushes += 0 if complete else 1
+            if packet is not None and self.column is not None:
+                self.column.pushed(packet, words, mark, complete)
+
+        export = (
+            get(dut.m_prog_open_valid),
+            get(dut.m_prog_open_tag),
+            get(dut.m_prog_open_words),
+            get(dut.m_prog_done_tag),
+            get(dut.m_prog_done_words),
+        )
+        model.check_export(cycle, *export)
+        if self.column is not None:
+            self.column.observe_export(*export)
+
+        self.stored_history.append(model.stored())
+        empty = get(dut.m_empty)
+        if len(self.stored_history) == self.stored_history.maxlen:
+            if min(self.stored_history) > 0 and empty:
+                self.error(f"m_empty asserted with {model.stored()} words stored")
+            if max(self.stored_history) == 0 and not empty:
+                self.error("m_empty low with nothing stored")
+
+    async def run(self, cycles, source_on=True):
+        for _ in range(cycles):
+            self.sample()
+            self.source.enabled = source_on
+            if self.extra_row is not None:
+                item, self.extra_row = self.extra_row, None
+            else:
+                item = self.source.next_word()
+            if item is None:
+                self.drive_row_idle()
+            else:
+                self.drive_row(*item)
+            if self.extra_command is not None:
+                command, self.extra_command = self.extra_command, None
+            else:
+                command = self.column.next_command()
+            self.drive_command(command)
+            await self.step()
+
+    async def drain(self, limit=3000):
+        self.log.info("draining at cycle %d", self.cycle)
+        for _ in range(limit):
+            await self.run(1, source_on=False)
+            if self.source.idle() and self.column.idle() and self.model.stored() == 0:
+                break
+        await self.run(12, source_on=False)
+        model = self.model
+        if model.stored():
+            self.error(f"{model.stored()} words still stored after drain")
+        for cls, state in enumerate(model.classes):
+            if state.packets:
+                self.error(f"class {cls} still holds {list(state.packets)}")
+        if model.expect_rd or model.expect_dep or model.expect_viol:
+            self.error("expected reads, departures or violations left over")
+        if not get(self.dut.m_empty):
+            self.error("m_empty low after drain")
+
+
+async def start_bench(dut, seed, max_cycles, mode, bases, sizes, **options):
+    bench = XpointBench(dut, seed, max_cycles, mode, bases, sizes, **options)
+    bench.configure()
+    await bench.start()
+    await bench.reset()
+    return bench
+
+
+FOUR_BASES = [0, 40, 64, 100]
+FOUR_SIZES = [40, 24, 36, 28]
+
+
+@cocotb.test()
+async def xp_random_one_class(dut):
+    bench = await start_bench(dut, 101, 30000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(bench, bench.model.sizes, [0])
+    bench.column = TbColumn(bench, p_command=0.6)
+    bench.log.info("running random one-class traffic")
+    await bench.run(20000)
+    await bench.drain()
+    bench.log.info(
+        "pushes %d departures %d packets sent %d",
+        bench.model.pushes,
+        bench.model.departures,
+        bench.source.sent,
+    )
+    if bench.model.pushes < 300:
+        bench.error(f"only {bench.model.pushes} pushes")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_random_four_class(dut):
+    bench = await start_bench(dut, 202, 30000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3])
+    bench.column = TbColumn(bench, p_command=0.5)
+    bench.log.info("running random four-class traffic")
+    await bench.run(20000)
+    await bench.drain()
+    bench.log.info("pushes %d departures %d", bench.model.pushes, bench.model.departures)
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_cut_through(dut):
+    bench = await start_bench(
+        dut, 303, 30000, MODE_FOUR, FOUR_BASES, FOUR_SIZES, ct_enable=1, threshold=3
+    )
+    bench.source = RowSource(
+        bench, FOUR_SIZES, [0, 1, 2, 3], p_gap=0.4, p_short=0.1, min_words=2, p_sel=0.95
+    )
+    bench.column = TbColumn(bench, p_command=0.9)
+    bench.log.info("running cut-through traffic, threshold 3")
+    await bench.run(15000)
+    await bench.drain()
+    bench.log.info("pushes %d, of them incomplete %d", bench.model.pushes, bench.incomplete_pushes)
+    if bench.incomplete_pushes < 50:
+        bench.error(f"only {bench.incomplete_pushes} cut-through pushes")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_cut_through_threshold_one(dut):
+    bench = await start_bench(
+        dut, 304, 20000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0], ct_enable=1, threshold=1
+    )
+    bench.source = RowSource(bench, bench.model.sizes, [0], p_gap=0.5, p_short=0.1, p_sel=1.0)
+    bench.column = TbColumn(bench, p_command=1.0)
+    bench.log.info("running cut-through traffic, threshold 1")
+    await bench.run(4000)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_window_credit(dut):
+    bench = await start_bench(dut, 404, 5000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.source = RowSource(
+        bench, FOUR_SIZES, [0, 2], max_words=1, p_mark=0, p_error=0, p_sel=1.0, p_packet=1.0
+    )
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.log.info("writing one-word packets with the column stalled")
+    await bench.run(120)
+    bench.source.enabled = False
+    await bench.run(30, source_on=False)
+    for cls in (0, 2):
+        out = bench.model.classes[cls].outstanding
+        if out != WIN_DEPTH:
+            bench.error(f"class {cls}: {out} pushes outstanding, expected {WIN_DEPTH}")
+    bench.log.info("returning credits one at a time")
+    for _ in range(6):
+        before = bench.model.pushes
+        entry = bench.column.queues[0].popleft()
+        bench.extra_command = (OP_READ, 0, 1, 1, entry["words"])
+        await bench.run(20, source_on=False)
+        if bench.model.pushes != before + 1:
+            bench.error(f"{bench.model.pushes - before} pushes after one ending command")
+    bench.column.p_command = 0.8
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_credit_violation(dut):
+    bench = await start_bench(dut, 505, 5000, MODE_ONE, [0, 0, 0, 0], [32, 0, 0, 0])
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+
+    async def send(declared):
+        source.min_words = source.max_words = declared
+        packet = source.random_packet()
+        for word in packet.words:
+            bench.extra_row = (packet, True, word)
+            await bench.run(1, source_on=False)
+        await bench.run(12, source_on=False)
+
+    bench.log.info("filling a 32-word region with three 10-word packets")
+    for _ in range(3):
+        await send(10)
+    bench.log.info("sending 3 words into 2 free words")
+    await send(3)
+    if bench.model.violations != 1:
+        bench.error(f"{bench.model.violations} violation pulses, expected 1")
+    bench.log.info("sending 2 words into 2 free words")
+    await send(2)
+    if bench.model.violations != 1:
+        bench.error("a fitting packet raised a violation")
+    if bench.model.next_tag != 4:
+        bench.error("tag count off after a rejected packet")
+    bench.column.p_command = 1.0
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_discard_frees(dut):
+    bench = await start_bench(dut, 606, 8000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=1.0, p_error=0, p_short=0)
+
+    async def send(declared, mark):
+        source.min_words = source.max_words = declared
+        source.p_mark = mark
+        packet = source.random_packet()
+        for word in packet.words:
+            bench.extra_row = (packet, True, word)
+            await bench.run(1, source_on=False)
+
+    bench.log.info("filling 128 words with marked and plain packets")
+    for index in range(16):
+        await send(8, 1.0 if index % 2 else 0.0)
+    await bench.run(20, source_on=False)
+    if bench.model.violations:
+        bench.error("violation while filling exactly")
+    bench.log.info("discarding and reading everything")
+    bench.column.p_command = 1.0
+    await bench.drain()
+    bench.log.info("filling 128 words again, then one word more")
+    bench.column.p_command = 0.0
+    for _ in range(16):
+        await send(8, 1.0)
+    await bench.run(10, source_on=False)
+    await send(1, 0.0)
+    await bench.run(10, source_on=False)
+    if bench.model.violations != 1:
+        bench.error(f"{bench.model.violations} violations, expected 1 for the extra word")
+    bench.column.p_command = 1.0
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_one_word_back_to_back(dut):
+    bench = await start_bench(dut, 707, 5000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(
+        bench, [128, 0, 0, 0], [0], max_words=1, p_mark=0, p_error=0, p_sel=1.0, p_packet=1.0
+    )
+    bench.column = TbColumn(bench, p_command=1.0)
+    bench.log.info("streaming one-word packets with the column always ready")
+    await bench.run(200)
+    start = bench.cycle
+    await bench.run(600)
+    pushes = sum(1 for cycle in bench.push_cycles if cycle > start)
+    rate = pushes / 600
+    bench.log.info("push rate %.3f per cycle over 600 cycles", rate)
+    if rate < 0.9:
+        bench.error(f"push rate {rate:.3f} per cycle, expected at least 0.9")
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_reset_mid_traffic(dut):
+    bench = await start_bench(dut, 808, 20000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3])
+    bench.column = TbColumn(bench, p_command=0.4)
+    bench.log.info("random traffic, then reset in mid-traffic")
+    await bench.run(1500)
+
+    bench.in_reset = True
+    bench.check_reads = False
+    bench.dut.rst.value = 1
+    for index in range(5):
+        item = bench.source.next_word()
+        if item is None:
+            bench.drive_row_idle()
+        else:
+            bench.drive_row(*item)
+        bench.drive_command((OP_READ, 0, 1, 1, 1))
+        await bench.step()
+        if index > 0:
+            for name in ("m_push_valid", "m_dep_valid", "m_rd_valid", "m_evt_credit_viol"):
+                if get(getattr(bench.dut, name)):
+                    bench.error(f"{name} high during reset")
+    bench.dut.rst.value = 0
+    bench.model.reset()
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3], p_packet=1.0, p_sel=1.0)
+    bench.column = TbColumn(bench, p_command=0.4)
+    bench.in_reset = False
+    bench.stored_history.clear()
+    bench.log.info("sending a first word in the first cycle after reset")
+    await bench.run(1)
+    bench.check_reads = True
+    if bench.model.next_tag != 1:
+        bench.error("no packet started in the first cycle after reset")
+    await bench.run(2000)
+    await bench.drain()
+    bench.finish()
+
+
+def find_descriptor_ram(dut):
+    """Return the storage array of the RAM wrapper that is not the data RAM."""
+    for child in dut:
+        if not isinstance(child, HierarchyObject) or isinstance(child, HierarchyArrayObject):
+            continue
+        try:
+            width = get(child.WIDTH)
+            memory = child.mem
+        except AttributeError:
+            continue
+        if width != D["RAM_W"] and len(memory) == D["XP_DEPTH"]:
+            return memory
+    return None
+
+
+@cocotb.test()
+async def xp_descriptor_ecc(dut):
+    bench = await start_bench(dut, 909, 8000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.ecc_events = []
+    memory = find_descriptor_ram(dut)
+    if memory is None:
+        bench.error("descriptor RAM storage not reachable from the testbench")
+        bench.finish()
+    bench.log.info("descriptor RAM entries are %d bits wide", len(memory[0]))
+    for index in range(len(memory)):
+        memory[index].value = bench.rng.getrandbits(len(memory[0]))
+    await bench.run(2, source_on=False)
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+
+    async def send(declared):
+        source.min_words = source.max_words = declared
+        packet = source.random_packet()
+        before = [get(memory[index]) for index in range(len(memory))]
+        for word in packet.words:
+            bench.extra_row = (packet, True, word)
+            await bench.run(1, source_on=False)
+        await bench.run(6, source_on=False)
+        changed = [index for index in range(len(memory)) if get(memory[index]) != before[index]]
+        if len(changed) != 1:
+            bench.error(f"{len(changed)} descriptor entries changed by one packet")
+            return None, packet
+        value = get(memory[changed[0]])
+        expected = encode_descriptor(packet.units, 0, 0)
+        data_mask = (1 << D["DESC_DATA_W"]) - 1
+        if value & data_mask != expected & data_mask:
+            bench.error(f"descriptor entry {value:#x}, expected data {expected & data_mask:#x}")
+        return changed[0], packet
+
+    async def end_one():
+        entry = bench.column.queues[0].popleft()
+        for index in range(entry["words"]):
+            bench.extra_command = (OP_READ, 0, int(index == 0), int(index == entry["words"] - 1),
+                                   entry["words"])
+            await bench.run(1, source_on=False)
+        await bench.run(12, source_on=False)
+
+    bench.log.info("filling the window with eight two-word packets")
+    for _ in range(WIN_DEPTH):
+        await send(2)
+    await bench.run(10, source_on=False)
+    bench.log.info("flipping one bit of the ninth descriptor, two of the tenth")
+    single, _ = await send(3)
+    double, _ = await send(4)
+    if single is None or double is None:
+        bench.finish()
+    memory[single].value = get(memory[single]) ^ (1 << 3)
+    memory[double].value = get(memory[double]) ^ 0b100010
+    await bench.run(2, source_on=False)
+
+    pushes = bench.model.pushes
+    await end_one()
+    corrected = sum(event[1] for event in bench.ecc_events)
+    if bench.model.pushes != pushes + 1:
+        bench.error("no push of the descriptor with one flipped bit")
+    if corrected != 1:
+        bench.error(f"{corrected} corrected-error events, expected 1")
+
+    bench.model.sizes = [128, 0, 0, 0]
+    await end_one()
+    uncorrectable = sum(event[2] for event in bench.ecc_events)
+    corrected = sum(event[1] for event in bench.ecc_events)
+    if corrected != 1:
+        bench.error(f"{corrected} corrected-error events after a double-bit error, expected 1")
+    if uncorrectable != 1:
+        bench.error(f"{uncorrectable} uncorrectable-error events, expected 1")
+    if bench.model.pushes != pushes + 1:
+        bench.error("push of the descriptor with two flipped bits")
+
+    bench.log.info("serving the packets already pushed")
+    while bench.column.queues[0]:
+        await end_one()
+    await send(1)
+    await bench.run(20, source_on=False)
+    if bench.model.pushes != pushes + 1:
+        bench.error("push after an uncorrectable descriptor error")
+
+    bench.log.info("core reset clears the stop")
+    await bench.reset()
+    bench.model.reset()
+    bench.ecc_events = None
+    bench.stored_history.clear()
+    bench.source = RowSource(bench, [128, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.7)
+    await bench.run(1000)
+    await bench.drain()
+    bench.finish()

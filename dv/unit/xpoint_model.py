@@ -1,0 +1,304 @@
+# Crosspoint reference model
+
+from collections import deque
+
+from unit_defs import D, side_word
+
+CLASSES = D["CLASSES"]
+WIN_DEPTH = D["WIN_DEPTH"]
+TAG_MOD = 1 << D["TAG_W"]
+RD_LAT = D["XP_RD_LAT"]
+CODE_W = D["CODE_W"]
+
+# Cycles a ready class 0 packet may wait behind a push of a later class
+PRIORITY_SLACK = 6
+# Cycles from an ending command to its departure pulse
+DEPARTURE_SLACK = 4
+# Cycles from a rejected first word to the violation pulse
+VIOLATION_SLACK = 4
+# Cycles from a completed last word to the export showing it
+EXPORT_SLACK = 3
+
+
+class XpPacket:
+    def __init__(self, tag, cls, declared, units, mark, stamp, cycle):
+        self.tag = tag
+        self.cls = cls
+        self.declared = declared
+        self.units_declared = units
+        self.mark = mark
+        self.stamp = stamp
+        self.open_cycle = cycle
+        self.words = []
+        self.write_cycles = []
+        self.complete_cycle = None
+        self.error = 0
+        self.pushed = False
+        self.push_cycle = None
+        self.push_complete = None
+        self.read_count = 0
+
+    @property
+    def written(self):
+        return len(self.words)
+
+    @property
+    def complete(self):
+        return self.complete_cycle is not None
+
+    @property
+    def final_units(self):
+        if self.written == self.declared:
+            return self.units_declared
+        return self.written * 8
+
+    def written_by(self, cycle):
+        return sum(1 for written_cycle in self.write_cycles if written_cycle <= cycle)
+
+    def __repr__(self):
+        return (
+            f"packet(tag={self.tag} class={self.cls} words={self.written}/{self.declared} "
+            f"units={self.units_declared} mark={self.mark} error={self.error})"
+        )
+
+
+class XpClass:
+    def __init__(self):
+        self.used = 0
+        self.packets = deque()
+        self.outstanding = 0
+        self.pushed = 0
+        self.end_cycles = deque()
+        self.ended_before = 0
+
+
+class XpointModel:
+    """Transaction model of one crosspoint, advanced once per core cycle."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.bases = [0] * CLASSES
+        self.sizes = [D["XP_DEPTH"], 0, 0, 0]
+        self.ct_enable = 0
+        self.ct_threshold = 1
+        self.reset()
+
+    def reset(self):
+        self.classes = [XpClass() for _ in range(CLASSES)]
+        self.next_tag = 0
+        self.open = None
+        self.dropping = False
+        self.expect_rd = {}
+        self.expect_dep = deque()
+        self.expect_viol = deque()
+        self.accepted = deque(maxlen=64)
+        self.last_complete = None
+        self.pushes = 0
+        self.departures = 0
+        self.violations = 0
+
+    def error(self, text):
+        self.bench.error(text)
+
+    # Row bus word
+    def row_word(self, cycle, first, last, code, cls, words, units, mark, error, stamp):
+        if first:
+            if self.open is not None:
+                self.error(f"first word while {self.open} is open (stimulus)")
+            state = self.classes[cls]
+            if words > self.sizes[cls] - state.used:
+                self.expect_viol.append(cycle)
+                self.dropping = not last
+                return None
+            self.dropping = False
+            packet = XpPacket(self.next_tag, cls, words, units, mark, stamp, cycle)
+            self.next_tag = (self.next_tag + 1) % TAG_MOD
+            state.packets.append(packet)
+            self.accepted.append(packet)
+            self.open = packet
+        elif self.dropping:
+            self.dropping = not last
+            return None
+        packet = self.open
+        if packet is None:
+            return None
+        index = packet.written
+        side = side_word(packet.stamp, index == 0, last, error)
+        packet.words.append((side << CODE_W) | code)
+        packet.write_cycles.append(cycle)
+        self.classes[packet.cls].used += 1
+        if last:
+            packet.error = error
+            packet.complete_cycle = cycle
+            self.last_complete = packet
+            self.open = None
+        return packet
+
+    # Column command
+    def command(self, cycle, op, cls, first, last, words):
+        state = self.classes[cls]
+        if not state.packets or not state.packets[0].pushed:
+            self.error(f"command to class {cls} with no pushed packet (stimulus)")
+            return
+        packet = state.packets[0]
+        if op == D["OP_READ"]:
+            index = packet.read_count
+            if index >= packet.written_by(cycle - 1):
+                self.error(f"read of unwritten word {index} of {packet} (stimulus)")
+                return
+            self.expect_rd[cycle + RD_LAT] = packet.words[index]
+            packet.read_count += 1
+            state.used -= 1
+            if last:
+                self._free(cycle, state, packet)
+        else:
+            state.used -= words
+            self._free(cycle, state, packet)
+
+    def _free(self, cycle, state, packet):
+        state.packets.popleft()
+        state.outstanding -= 1
+        state.end_cycles.append(cycle)
+        self.expect_dep.append((packet.cls, cycle, packet))
+
+    # Push from the crosspoint
+    def push(self, cycle, cls, tag, words, units, mark, complete):
+        state = self.classes[cls]
+        candidates = [packet for packet in state.packets if not packet.pushed]
+        if not candidates:
+            self.error(f"push class {cls} tag {tag} with nothing to push")
+            return None
+        packet = candidates[0]
+        seen = f"tag={tag} words={words} units={units} mark={mark} complete={complete}"
+        if tag != packet.tag:
+            self.error(f"push class {cls}: expected tag {packet.tag}, seen {seen} for {packet}")
+        if complete:
+            if not packet.complete or packet.complete_cycle >= cycle:
+                self.error(f"complete push of an incomplete {packet}: {seen}")
+            else:
+                expected = (packet.written, packet.final_units, packet.error | packet.mark)
+                if (words, units, mark) != expected:
+                    self.error(
+                        f"push class {cls}: expected words/units/mark {expected}, seen {seen}"
+                    )
+        else:
+            if not self.ct_enable:
+                self.error(f"incomplete push with cut-through off: {seen} for {packet}")
+            if packet.mark:
+                self.error(f"incomplete push of a marked {packet}")
+            if packet.written_by(cycle) < self.ct_threshold:
+                self.error(
+                    f"incomplete push of {packet} with {packet.written_by(cycle)} words "
+                    f"written, threshold {self.ct_threshold}"
+                )
+            if packet.complete and packet.complete_cycle < cycle - EXPORT_SLACK:
+                self.error(f"incomplete push of {packet} completed at {packet.complete_cycle}")
+            expected = (packet.declared, packet.units_declared, 0)
+            if (words, units, mark) != expected:
+                self.error(f"cut-through push class {cls}: expected {expected}, seen {seen}")
+        if state.outstanding >= WIN_DEPTH:
+            self.error(f"push class {cls} with no window credit ({state.outstanding} out)")
+        for other in range(cls):
+            self.check_priority(cycle, other, cls)
+        packet.pushed = True
+        packet.push_cycle = cycle
+        packet.push_complete = complete
+        state.outstanding += 1
+        state.pushed += 1
+        self.pushes += 1
+        return packet
+
+    def check_priority(self, cycle, other, cls):
+        state = self.classes[other]
+        horizon = cycle - PRIORITY_SLACK
+        while state.end_cycles and state.end_cycles[0] <= horizon:
+            state.end_cycles.popleft()
+            state.ended_before += 1
+        if state.pushed - state.ended_before >= WIN_DEPTH:
+            return
+        waiting = [packet for packet in state.packets if not packet.pushed]
+        if not waiting or not waiting[0].complete or waiting[0].complete_cycle > horizon:
+            return
+        self.error(
+            f"class {cls} pushed while class {other} {waiting[0]} waited with credit since "
+            f"cycle {horizon} or earlier"
+        )
+
+    # Per-cycle output checks
+    def check_read(self, cycle, valid, data):
+        expected = self.expect_rd.pop(cycle, None)
+        if expected is None:
+            if valid or data:
+                self.error(f"read data valid={valid} data={data:#x} with no read due")
+        elif not valid or data != expected:
+            self.error(f"read data: expected {expected:#x}, seen valid={valid} data={data:#x}")
+
+    def check_departure(self, cycle, valid, cls):
+        if valid:
+            if not self.expect_dep:
+                self.error(f"departure class {cls} with no ending command")
+            else:
+                expected_cls, command_cycle, packet = self.expect_dep.popleft()
+                if cls != expected_cls:
+                    self.error(f"departure class {cls}, expected {expected_cls} for {packet}")
+                self.departures += 1
+        if self.expect_dep and self.expect_dep[0][1] < cycle - DEPARTURE_SLACK:
+            expected_cls, command_cycle, packet = self.expect_dep.popleft()
+            self.error(f"no departure for ending command at {command_cycle} on {packet}")
+
+    def check_violation(self, cycle, pulse):
+        if pulse:
+            if not self.expect_viol:
+                self.error("credit violation pulse with no rejected packet")
+            else:
+                self.expect_viol.popleft()
+                self.violations += 1
+        if self.expect_viol and self.expect_viol[0] < cycle - VIOLATION_SLACK:
+            self.error(f"no credit violation pulse for the first word at {self.expect_viol[0]}")
+            self.expect_viol.popleft()
+
+    def check_export(self, cycle, open_valid, open_tag, open_words, done_tag, done_words):
+        if open_valid:
+            owners = [
+                packet
+                for packet in self.accepted
+                if packet.tag == open_tag
+                and packet.open_cycle <= cycle - 1
+                and (not packet.complete or packet.complete_cycle >= cycle - EXPORT_SLACK)
+            ]
+            if not owners:
+                self.error(f"export names open tag {open_tag}, which is not open")
+            elif open_words > owners[-1].written_by(cycle - 1):
+                self.error(
+                    f"export shows {open_words} words of {owners[-1]}, "
+                    f"written {owners[-1].written_by(cycle - 1)}"
+                )
+        if done_words:
+            owners = [
+                packet
+                for packet in self.accepted
+                if packet.tag == done_tag
+                and packet.complete
+                and packet.complete_cycle <= cycle - 1
+            ]
+            if not owners:
+                self.error(f"export names done tag {done_tag}, which is not complete")
+            elif done_words != owners[-1].written:
+                self.error(f"export done words {done_words}, expected {owners[-1].written}")
+        packet = self.open
+        if packet is not None and packet.write_cycles[-1] <= cycle - EXPORT_SLACK:
+            if (open_valid, open_tag, open_words) != (1, packet.tag, packet.written):
+                self.error(
+                    f"export open valid/tag/words ({open_valid}, {open_tag}, {open_words}), "
+                    f"expected (1, {packet.tag}, {packet.written}) for {packet}"
+                )
+        last = self.last_complete
+        if last is not None and last.complete_cycle <= cycle - EXPORT_SLACK:
+            if (done_tag, done_words) != (last.tag, last.written):
+                self.error(
+                    f"export done tag/words ({done_tag}, {done_words}), expected "
+                    f"({last.tag}, {last.written}) for {last}"
+                )
+
+    def stored(self):
+        return sum(state.used for state in self.classes) + (1 if self.open else 0)
