@@ -1,0 +1,384 @@
+"""Top-level testbench environment: clocks, resets, streams, adapters and scoreboard."""
+
+import logging
+import os
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge, Timer
+from cocotbext.apb import Apb4Bus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from adapter import Adapter, decode_credit
+from mcq_defs import D, MODE_ONE, XP_DEPTH
+from model import (DELIVER, DROP_PROTOCOL, FabricModel, OutputQueuedReference, build_packet,
+                   class_count, ident_of)
+from scoreboard import Scoreboard
+
+CORE_PERIOD_PS = 2222
+LINK_PERIOD_PS = 2560
+
+
+class WatchdogError(Exception):
+    pass
+
+
+def knob(name, default):
+    """Integer test setting from the environment, so make can shorten long runs."""
+    return int(os.environ.get(name, default))
+
+
+class FabricEnv:
+
+    def __init__(self, dut, seed, mode=MODE_ONE, region_sizes=None, credit_delay=0,
+                 egress_ready=1.0, credit_ready=1.0, cycle_limit=20000, out_enable=None):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.env")
+        self.num_ports = int(os.environ.get("MCQ_NUM_PORTS", "32"))
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.mode = mode
+        if region_sizes is None:
+            region_sizes = [XP_DEPTH // class_count(mode)] * class_count(mode)
+        self.region_sizes = region_sizes
+        self.model = FabricModel(self.num_ports, mode=mode, out_enable=out_enable)
+        self.scoreboard = Scoreboard(self.num_ports)
+        self.reference = OutputQueuedReference(self.num_ports)
+        self.adapters = [Adapter(port, self.num_ports, self.model, region_sizes, credit_delay)
+                         for port in range(self.num_ports)]
+        self.egress_ready = egress_ready
+        self.credit_ready = credit_ready
+        self.cycle = 0
+        self.cycle_limit = cycle_limit
+        self.errors = []
+        self.next_ident = 1
+        self.generators = [None] * self.num_ports
+        self.next_arrival = [None] * self.num_ports
+        self.feeding = True
+
+        # Link monitors
+        self.in_packet = [False] * self.num_ports
+        self.in_words = [0] * self.num_ports
+        self.inflight = [deque() for _ in range(self.num_ports)]
+        self.unpause_at = [None] * self.num_ports
+        self.eg_in_packet = [False] * self.num_ports
+        self.eg_words = [0] * self.num_ports
+        self.window = None
+        self.window_words = [0] * self.num_ports
+        self.trace_egress = set()
+        self.egress_cycles = {}
+        self.credit_tap = None
+        self.credit_words = [0] * self.num_ports
+        self.egress_gaps = 0
+        self.credit_open = True
+        self.in_reset = True
+        self.credit_held = {}
+
+        # Hold both resets before the drivers start, so a stream left running by
+        # an earlier test in the same simulation is not stalled outside reset
+        dut.core_rst_n.value = 0
+        dut.link_rst_n.value = 0
+        self._build_streams()
+
+    # Create the stream drivers and the APB master
+    def _build_streams(self):
+        dut = self.dut
+        for name in ("cocotb.mcq_tb", "cocotb.apb_host"):
+            logging.getLogger(name).setLevel(logging.WARNING)
+        self.sources = []
+        self.sinks = []
+        self.credit_sinks = []
+        for port in range(self.num_ports):
+            self.sources.append(AxiStreamSource(
+                AxiStreamBus.from_prefix(dut, f"s_axis_p{port}"), dut.link_clk, byte_lanes=1))
+            self.sinks.append(AxiStreamSink(
+                AxiStreamBus.from_prefix(dut, f"m_axis_p{port}"), dut.link_clk, byte_lanes=1))
+            self.credit_sinks.append(AxiStreamSink(
+                AxiStreamBus.from_prefix(dut, f"m_credit_p{port}"), dut.link_clk, byte_lanes=1))
+        # Start every sink ready, so nothing is stalled when the reset arrives
+        for sink in self.sinks + self.credit_sinks:
+            sink.bus.tready.value = 1
+        self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "s_apb"), dut.core_clk)
+
+    def error(self, text):
+        if len(self.errors) < 50:
+            self.log.error("cycle %d: %s", self.cycle, text)
+        self.errors.append(text)
+
+    # Start both clocks with a random phase between them
+    async def start(self):
+        dut = self.dut
+        dut.core_rst_n.value = 0
+        dut.link_rst_n.value = 0
+        for port in range(self.num_ports):
+            getattr(dut, f"s_axis_p{port}_tuser").value = 0
+        Clock(dut.core_clk, CORE_PERIOD_PS, unit="ps").start()
+        await Timer(self.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
+        Clock(dut.link_clk, LINK_PERIOD_PS, unit="ps").start()
+        cocotb.start_soon(self._link_loop())
+        if self.egress_ready < 1.0 or self.credit_ready < 1.0:
+            cocotb.start_soon(self._backpressure())
+        await self.reset()
+
+    # Apply both resets, release them, and wait for every ingress port to open
+    async def reset(self, cycles=16):
+        dut = self.dut
+        self.credit_open = False
+        dut.core_rst_n.value = 0
+        dut.link_rst_n.value = 0
+        await self.cycles(cycles)
+        dut.core_rst_n.value = 1
+        dut.link_rst_n.value = 1
+        await self.wait_ready()
+
+        # Drop sideband words sent before the counts restarted at zero
+        for sink in self.credit_sinks:
+            while not sink.empty():
+                sink.recv_nowait()
+        self.credit_open = True
+        self.credit_held = {}
+        self.eg_in_packet = [False] * self.num_ports
+        self.in_reset = False
+
+    async def wait_ready(self, limit=500):
+        everyone = (1 << self.num_ports) - 1
+        start = self.cycle
+        while int(self.dut.s_axis_tready.value) != everyone:
+            if self.cycle - start > limit:
+                raise WatchdogError(f"ingress tready not high on every port {limit} link cycles "
+                                    f"after reset (seen {int(self.dut.s_axis_tready.value):#x})")
+            await RisingEdge(self.dut.link_clk)
+        self.log.info("reset done at link cycle %d", self.cycle)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.link_clk)
+
+    # Randomize tready of every egress and credit sink
+    async def _backpressure(self):
+        edge = RisingEdge(self.dut.link_clk)
+        rng = random.Random(self.seed + 1)
+        while True:
+            await edge
+            if self.egress_ready < 1.0:
+                for sink in self.sinks:
+                    sink.pause = rng.random() >= self.egress_ready
+            if self.credit_ready < 1.0:
+                for sink in self.credit_sinks:
+                    sink.pause = rng.random() >= self.credit_ready
+
+    # Traffic
+    def new_packet(self, src, mask, cls, length, **kwargs):
+        packet = build_packet(self.rng, self.next_ident, src, mask, cls, length, **kwargs)
+        self.next_ident += 1
+        return packet
+
+    def offer(self, packet):
+        """Hand a packet to its adapter; the ideal reference sees the same arrival."""
+        if self.model.predict(packet) == DELIVER:
+            self.reference.arrive(packet, self.num_ports)
+        self.adapters[packet.src].enqueue(packet)
+
+    def attach(self, port, generator):
+        self.generators[port] = generator
+        self.next_arrival[port] = next(generator, None)
+
+    def _arrivals(self):
+        for port, generator in enumerate(self.generators):
+            if generator is None:
+                continue
+            packet = self.next_arrival[port]
+            while packet is not None and packet.arrival <= self.cycle:
+                self.offer(packet)
+                packet = next(generator, None)
+            self.next_arrival[port] = packet
+            if packet is None:
+                self.generators[port] = None
+
+    def _feed(self):
+        if not self.feeding:
+            return
+        for port, adapter in enumerate(self.adapters):
+            if adapter.blocked or not adapter.order:
+                continue
+            source = self.sources[port]
+            if source.count():
+                continue
+            packet = adapter.pick(self.cycle)
+            if packet is None:
+                continue
+            packet.sent_cycle = self.cycle
+            self.scoreboard.expect(packet)
+            self.inflight[port].append(packet)
+            source.send_nowait(AxiStreamFrame(tdata=list(packet.words), tuser=list(packet.tuser)))
+
+    # Per-cycle work on the link clock
+    async def _link_loop(self):
+        edge = RisingEdge(self.dut.link_clk)
+        while True:
+            await edge
+            self.cycle += 1
+            if self.cycle > self.cycle_limit:
+                raise WatchdogError(f"watchdog expired at link cycle {self.cycle}")
+            self._monitor_ingress()
+            self._monitor_egress()
+            self._monitor_credit_hold()
+            self._collect_credits()
+            self._collect_egress()
+            self._arrivals()
+            self._feed()
+
+    def _monitor_ingress(self):
+        dut = self.dut
+        for port, when in enumerate(self.unpause_at):
+            if when is not None and self.cycle >= when:
+                self.sources[port].pause = False
+                self.unpause_at[port] = None
+        accepted = int(dut.s_axis_tvalid.value) & int(dut.s_axis_tready.value)
+        if not accepted:
+            return
+        last = int(dut.s_axis_tlast.value)
+        for port in range(self.num_ports):
+            if not (accepted >> port) & 1:
+                continue
+            self.in_words[port] += 1
+            self.in_packet[port] = True
+            packet = self.inflight[port][0] if self.inflight[port] else None
+            if (last >> port) & 1:
+                self.in_packet[port] = False
+                self.in_words[port] = 0
+                if packet is not None:
+                    packet.in_cycle = self.cycle
+                    self.inflight[port].popleft()
+            elif packet is not None and packet.gap_after == self.in_words[port]:
+                self.sources[port].pause = True
+                self.unpause_at[port] = self.cycle + packet.gap_cycles
+
+    def _monitor_egress(self):
+        dut = self.dut
+        valid = int(dut.m_axis_tvalid.value)
+        if not valid and not any(self.eg_in_packet):
+            return
+        ready = int(dut.m_axis_tready.value)
+        last = int(dut.m_axis_tlast.value)
+        moved = valid & ready
+        if self.in_reset:
+            moved = 0
+        for port in range(self.num_ports):
+            if self.in_reset:
+                break
+            if self.eg_in_packet[port] and not (valid >> port) & 1:
+                self.egress_gaps += 1
+                self.error(f"egress port {port}: tvalid low inside a packet")
+            if (moved >> port) & 1:
+                self.eg_in_packet[port] = not (last >> port) & 1
+                self.eg_words[port] += 1
+                if self.window and self.window[0] <= self.cycle < self.window[1]:
+                    self.window_words[port] += 1
+                if port in self.trace_egress:
+                    self.egress_cycles.setdefault(port, []).append(self.cycle)
+
+    def _monitor_credit_hold(self):
+        """A stalled sideband word must stay valid and unchanged until it moves."""
+        dut = self.dut
+        valid = int(dut.m_credit_tvalid.value)
+        stalled = valid & ~int(dut.m_credit_tready.value)
+        if not stalled and not self.credit_held:
+            return
+        held = {}
+        for port in range(self.num_ports):
+            was = self.credit_held.get(port)
+            if not (stalled >> port) & 1 and was is None:
+                continue
+            word = int(getattr(dut, f"m_credit_p{port}_tdata").value)
+            if was is not None and not self.in_reset:
+                if not (valid >> port) & 1:
+                    self.error(f"credit port {port}: tvalid dropped while a word was stalled")
+                elif word != was:
+                    self.error(f"credit port {port}: stalled word {was:#018x} changed to {word:#018x}")
+            if (stalled >> port) & 1:
+                held[port] = word
+        self.credit_held = held
+
+    def _collect_credits(self):
+        for port, sink in enumerate(self.credit_sinks):
+            adapter = self.adapters[port]
+            while not sink.empty():
+                word = sink.recv_nowait().tdata[0]
+                self.credit_words[port] += 1
+                if not self.credit_open:
+                    continue
+                if self.credit_tap is not None:
+                    word = self.credit_tap(port, word, self.cycle)
+                    if word is None:
+                        continue
+                adapter.receive_credit(word, self.cycle)
+            if adapter.delay_line:
+                adapter.tick(self.cycle)
+
+    def _collect_egress(self):
+        for port, sink in enumerate(self.sinks):
+            while not sink.empty():
+                self.scoreboard.egress(port, sink.recv_nowait(compact=False), self.cycle)
+
+    # Wait for every offered packet to leave and every credit to come home
+    def quiet(self):
+        if any(generator is not None for generator in self.generators):
+            return False
+        if any(adapter.pending() for adapter in self.adapters):
+            return False
+        if any(self.inflight[port] or not self.sources[port].idle() for port in range(self.num_ports)):
+            return False
+        return self.scoreboard.outstanding() == 0
+
+    async def drain(self, limit=6000):
+        start = self.cycle
+        while not self.quiet():
+            if self.cycle - start > limit:
+                self.error(f"traffic not drained after {limit} link cycles: "
+                           f"{self.scoreboard.outstanding()} packets outstanding, "
+                           f"{sum(a.pending() for a in self.adapters)} queued in adapters")
+                return False
+            await RisingEdge(self.dut.link_clk)
+        while not all(adapter.settled() for adapter in self.adapters):
+            if self.cycle - start > limit:
+                for adapter in self.adapters:
+                    for line in adapter.shortfall()[:4]:
+                        self.error(f"adapter {adapter.port}: free space not returned, {line}")
+                return False
+            await RisingEdge(self.dut.link_clk)
+        self.log.info("drained at link cycle %d", self.cycle)
+        return True
+
+    def finish(self):
+        """Close the scoreboard, print the summary and fail on any error."""
+        self.scoreboard.finish()
+        for adapter in self.adapters:
+            self.errors.extend(adapter.errors)
+        self.errors.extend(self.scoreboard.errors)
+        board = self.scoreboard
+        ignored = sum(adapter.words_ignored for adapter in self.adapters)
+        self.log.info("packets sent %d, delivered %d copies, dropped %s, credit words %d "
+                      "(%d ignored), link cycles %d",
+                      board.sent, board.delivered, dict(board.dropped),
+                      sum(self.credit_words), ignored, self.cycle)
+        for text in self.errors[:20]:
+            self.log.error("%s", text)
+        assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+    # Registers
+    async def read_reg(self, address):
+        data = await self.apb.read(address)
+        return int.from_bytes(data, "little")
+
+    async def write_reg(self, address, value):
+        await self.apb.write(address, value)
+
+
+def settle_count(rng, count):
+    return [rng.random() for _ in range(count)]
+
+
+__all__ = ["FabricEnv", "WatchdogError", "knob", "D", "DROP_PROTOCOL", "Counter", "decode_credit"]

@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Build the Verilator model once per port count and run top-level test modules."""
+
+import argparse
+import os
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+
+import cocotb_tools.config
+from cocotb_tools import runner as cocotb_runner
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+DV = os.path.join(ROOT, "dv")
+TOPLEVEL = "mcq_tb"
+
+
+def expand(path, sources, includes):
+    """Read a Verilator file list, relative to the repository root."""
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("+incdir+"):
+                includes.append(os.path.join(ROOT, line[len("+incdir+"):]))
+            elif line.startswith("-f "):
+                expand(line[3:].strip(), sources, includes)
+            else:
+                sources.append(os.path.join(ROOT, line))
+
+
+def build(ports, build_root, jobs, skip_missing=False):
+    sources = []
+    includes = []
+    expand("rtl/mcq.f", sources, includes)
+    expand("rtl/check/check.f", sources, includes)
+    missing = [path for path in sources if not os.path.exists(path)]
+    for path in missing:
+        print(f"run: listed file {os.path.relpath(path, ROOT)} does not exist", flush=True)
+    if missing and not skip_missing:
+        raise SystemExit("run: file lists name missing files")
+    sources = [path for path in sources if path not in missing]
+    sources.append(os.path.join(DV, "tb", "mcq_tb.sv"))
+    build_dir = os.path.join(build_root, f"p{ports}")
+    binary = os.path.join(build_dir, TOPLEVEL)
+    newest = max(os.path.getmtime(path) for path in sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh")])
+    if os.path.exists(binary) and os.path.getmtime(binary) > newest:
+        print(f"run: model for {ports} ports is up to date in {build_dir}", flush=True)
+        return build_dir
+    # Build without --public-flat-rw, so only the harness signals stay visible
+    # and Verilator can optimize the design itself.
+    share = cocotb_tools.config.share_dir
+    libs = cocotb_tools.config.libs_dir
+    os.makedirs(build_dir, exist_ok=True)
+    verilate = [
+        "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", build_dir, "--top-module", TOPLEVEL,
+        "--vpi", "--prefix", "Vtop", "-o", TOPLEVEL,
+        "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+        "--assert", "--x-assign", "unique", "--x-initial", "unique",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style",
+        "-CFLAGS", "-O1", "--output-split", "20000", "--timescale", "1ns/1ps",
+        "--unroll-count", "256",
+        f"+define+MCQ_NUM_PORTS={ports}",
+    ] + [f"+incdir+{path}" for path in includes] + [
+        os.path.join(DV, "tb", "mcq_tb.vlt"),
+        os.path.join(DV, "tb", "mcq_hier.vlt"),
+        os.path.join(str(share), "lib", "verilator", "verilator.cpp"),
+    ] + sources
+    print(f"run: building the {ports}-port model in {build_dir}", flush=True)
+    start = time.time()
+    subprocess.run(verilate, check=True, cwd=ROOT)
+    middle = time.time()
+    print(f"run: verilated in {middle - start:.0f} s", flush=True)
+    subprocess.run(["make", "-j", str(jobs), "-C", build_dir, "-f", "Vtop.mk"], check=True,
+                   stdout=subprocess.DEVNULL)
+    print(f"run: built the {ports}-port model in {time.time() - start:.0f} s "
+          f"(C++ {time.time() - middle:.0f} s)", flush=True)
+    return build_dir
+
+
+def results(path):
+    passed, failed, xfail = [], [], []
+    if not os.path.exists(path):
+        return passed, failed, xfail
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        name = f"{case.get('classname')}.{case.get('name')}"
+        if case.find("failure") is not None or case.find("error") is not None:
+            failed.append(name)
+        elif case.find("skipped") is not None:
+            failed.append(name + " (skipped)")
+        else:
+            passed.append(name)
+    return passed, failed, xfail
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="+", help="module or module:ports")
+    parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "dv"))
+    parser.add_argument("--ports", type=int, default=32)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--skip-missing", action="store_true",
+                        help="build without listed files that do not exist yet")
+    args = parser.parse_args()
+    args.build_root = os.path.abspath(args.build_root)
+
+    plan = []
+    for item in args.tests:
+        module, _, ports = item.partition(":")
+        plan.append((module, int(ports) if ports else args.ports))
+
+    os.environ["PYTHONPATH"] = os.pathsep.join(
+        [os.path.join(DV, "env"), os.path.join(DV, "tests")] + sys.path[1:])
+    sys.path[0:0] = [os.path.join(DV, "env"), os.path.join(DV, "tests")]
+    from expected_failures import EXPECTED_FAILURES
+
+    builds = {}
+    passed, failed, xfail = [], [], []
+    for module, ports in plan:
+        if ports not in builds:
+            builds[ports] = build(ports, args.build_root, args.jobs, args.skip_missing)
+        build_dir = builds[ports]
+        test_dir = os.path.join(build_dir, "run", module)
+        os.makedirs(test_dir, exist_ok=True)
+        xml = os.path.join(test_dir, "results.xml")
+        if os.path.exists(xml):
+            os.remove(xml)
+        print(f"run: {module} at {ports} ports, seed {args.seed}", flush=True)
+        start = time.time()
+        sim = cocotb_runner.get_runner("verilator")
+        try:
+            sim.test(
+                test_module=module,
+                hdl_toplevel=TOPLEVEL,
+                hdl_toplevel_lang="verilog",
+                build_dir=build_dir,
+                test_dir=test_dir,
+                results_xml=xml,
+                seed=args.seed,
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
+                extra_env={"MCQ_NUM_PORTS": str(ports)},
+            )
+        except SystemExit:
+            pass
+        except Exception as exc:
+            print(f"run: {module} stopped: {exc}", flush=True)
+        good, bad, _ = results(xml)
+        if not good and not bad:
+            bad = [f"{module} (no results)"]
+        for name in good:
+            short = name.split(".")[-1]
+            (xfail if short in EXPECTED_FAILURES else passed).append(f"{name}@{ports}")
+        failed.extend(f"{name}@{ports}" for name in bad)
+        print(f"run: {module} took {time.time() - start:.0f} s", flush=True)
+
+    print("run: ---- top-level results ----")
+    for name in passed:
+        print(f"run: PASS  {name}")
+    for name in xfail:
+        print(f"run: XFAIL {name} ({EXPECTED_FAILURES[name.split('@')[0].split('.')[-1]]})")
+    for name in failed:
+        print(f"run: FAIL  {name}")
+    print(f"run: {len(passed)} passed, {len(failed)} failed, {len(xfail)} expected failures")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,132 @@
+"""Scoreboard for in-order, exactly-once delivery per input, output and class."""
+
+from collections import Counter, defaultdict, deque
+
+from model import DELIVER, DROP_PROTOCOL, ident_of
+
+
+class Scoreboard:
+
+    def __init__(self, num_ports):
+        self.num_ports = num_ports
+        self.flows = defaultdict(deque)
+        self.packets = {}
+        self.errors = []
+        self.sent = 0
+        self.delivered = 0
+        self.dropped = Counter()
+        self.lost_to_reset = 0
+        self.cut_by_reset = 0
+        self.late = 0
+        self.before_reset = {}
+        self.grace = [0] * num_ports
+
+    def error(self, text):
+        self.errors.append(text)
+
+    # Record a packet in the order its adapter sent it
+    def expect(self, packet):
+        self.sent += 1
+        self.packets[packet.ident] = packet
+        if packet.outcome == DROP_PROTOCOL:
+            self.dropped[DROP_PROTOCOL] += 1
+            return
+        for port in packet.outputs(self.num_ports):
+            self.flows[(packet.src, port, packet.cls)].append(packet)
+
+    def outstanding(self):
+        return sum(1 for flow in self.flows.values() for packet in flow if packet.outcome == DELIVER)
+
+    # Match one egress frame against the head of its flow
+    def egress(self, port, frame, cycle):
+        words = list(frame.tdata)
+        tuser = frame.tuser if isinstance(frame.tuser, list) else [frame.tuser] * len(words)
+        if not words:
+            self.error(f"output {port}: empty frame")
+            return
+        packet = self.packets.get(ident_of(words[0]))
+        if packet is None:
+            self.error(f"output {port}: unknown packet, first word {words[0]:#066x}")
+            return
+        where = f"output {port}: packet {packet.ident} from input {packet.src} class {packet.cls}"
+        if packet.ident in self.before_reset:
+            self._after_core_reset(port, packet, words, tuser, where)
+            return
+        if not (packet.mask >> port) & 1:
+            self.error(f"{where} is outside its mask {packet.mask:#x}")
+            return
+        flow = self.flows[(packet.src, port, packet.cls)]
+        while flow and flow[0] is not packet and flow[0].outcome != DELIVER:
+            self.dropped[flow.popleft().outcome] += 1
+        while flow and flow[0] is not packet and self.grace[port] and packet in flow:
+            # A link reset cut the packet this output had started
+            lost = flow.popleft()
+            if lost.outcome == DELIVER:
+                self.grace[port] -= 1
+                self.lost_to_reset += 1
+            else:
+                self.dropped[lost.outcome] += 1
+        if not flow or flow[0] is not packet:
+            if port in packet.delivered:
+                self.error(f"{where} delivered twice")
+            elif packet in flow:
+                self.error(f"{where} out of order, expected packet {flow[0].ident} first")
+                flow.remove(packet)
+            else:
+                self.error(f"{where} not expected on this flow")
+            return
+        flow.popleft()
+        packet.delivered[port] = cycle
+        self.delivered += 1
+        if packet.outcome != DELIVER:
+            self.error(f"{where} delivered, model predicts drop ({packet.outcome})")
+            return
+        expected = packet.words[:packet.declared_words]
+        if len(words) != len(expected):
+            self.error(f"{where}: {len(words)} words, expected {len(expected)}")
+        for index, (seen, want) in enumerate(zip(words, expected)):
+            if seen != want:
+                self.error(f"{where}: word {index} is {seen:#066x}, expected {want:#066x}")
+                break
+        if any(tuser):
+            self.error(f"{where}: tuser {tuser}, expected all zero")
+
+    def core_reset(self):
+        """A core reset loses every packet still in the switch, or cuts it at egress."""
+        for flow in self.flows.values():
+            while flow:
+                packet = flow.popleft()
+                self.before_reset[packet.ident] = packet
+                if packet.outcome == DELIVER:
+                    self.lost_to_reset += 1
+
+    def _after_core_reset(self, port, packet, words, tuser, where):
+        expected = packet.words[:packet.declared_words]
+        if packet.outcome != DELIVER:
+            self.error(f"{where} delivered across a core reset, model predicts drop")
+        elif words == expected and not any(tuser):
+            self.late += 1
+            self.lost_to_reset -= 1
+        elif (len(words) <= len(expected) and words[-1] == 0 and tuser[-1]
+              and words[:-1] == expected[:len(words) - 1] and not any(tuser[:-1])):
+            self.cut_by_reset += 1
+        else:
+            self.error(f"{where} across a core reset is neither whole nor ended by a filler word")
+
+    def link_reset(self, ports):
+        """Each output in `ports` had started a packet that a link reset cuts."""
+        for port in ports:
+            self.grace[port] += 1
+
+    def finish(self):
+        for key, flow in self.flows.items():
+            while flow:
+                packet = flow.popleft()
+                if packet.outcome == DELIVER and self.grace[key[1]]:
+                    self.grace[key[1]] -= 1
+                    self.lost_to_reset += 1
+                elif packet.outcome == DELIVER:
+                    self.error(f"packet {packet.ident} from input {key[0]} class {key[2]} "
+                               f"never reached output {key[1]}")
+                else:
+                    self.dropped[packet.outcome] += 1

@@ -1,0 +1,46 @@
+"""Traffic generators with load counted in word slots."""
+
+from mcq_defs import MAX_BYTES, MIN_BYTES
+from model import words_of
+
+
+def random_length(rng, sizes):
+    if sizes == "min":
+        return MIN_BYTES
+    if sizes == "max":
+        return MAX_BYTES
+    if sizes == "one":
+        return MIN_BYTES
+    if isinstance(sizes, int):
+        return sizes
+    return rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)
+
+
+def stream(env, rng, src, destinations, sizes, load=1.0, count=None, start=0, stop=None,
+           classes=1, masks=None):
+    """Packets for one input with arrivals that fill `load` of the word slots.
+
+    `destinations` is a list of outputs drawn uniformly per packet; `masks`, when
+    given, replaces it with a list of multicast masks.
+    """
+    time = float(start)
+    made = 0
+    while count is None or made < count:
+        length = random_length(rng, sizes)
+        if masks is not None:
+            mask = rng.choice(masks)
+        else:
+            mask = 1 << rng.choice(destinations)
+        cls = rng.randrange(classes)
+        arrival = int(time)
+        if stop is not None and arrival >= stop:
+            return
+        yield env.new_packet(src, mask, cls, length, arrival=arrival)
+        made += 1
+        slots = words_of(length)
+        if load >= 1.0:
+            time += slots
+        else:
+            # Geometric idle time keeps the mean load at `load`
+            mean_idle = slots * (1.0 / load - 1.0)
+            time += slots + rng.expovariate(1.0 / mean_idle)

@@ -1,0 +1,85 @@
+"""Throughput against the ideal output-queued reference."""
+
+import cocotb
+
+from fabric_env import FabricEnv, knob
+from mcq_defs import D, MAX_BYTES
+from traffic import stream
+
+TARGET = 0.99
+CREDIT_DELAY = 72
+
+
+async def measure(dut, seed, name, destinations_of, sizes, load):
+    window = knob("MCQ_WINDOW", 20000)
+    warmup = knob("MCQ_WARMUP", 2000)
+    end = warmup + window
+    env = FabricEnv(dut, seed=seed, credit_delay=CREDIT_DELAY, cycle_limit=end + 20000)
+    await env.start()
+    start = env.cycle
+    env.window = (start + warmup, start + end)
+    for src in range(env.num_ports):
+        env.attach(src, stream(env, env.rng, src, destinations_of(src, env.num_ports), sizes, load=load,
+                               start=start, stop=start + end))
+    env.log.info("%s: %d link cycles of warm-up, window of %d link cycles", name, warmup, window)
+    while env.cycle < start + end:
+        await env.cycles(1000)
+        env.log.info("%s: link cycle %d of %d", name, env.cycle - start, end)
+
+    # Compare every output with the ideal output-queued switch
+    ratios = []
+    for port in range(env.num_ports):
+        offered = env.reference.words_in(port, *env.window)
+        if offered:
+            ratios.append((env.window_words[port] / offered, port, env.window_words[port], offered))
+    worst = min(ratios)
+    mean = sum(ratio for ratio, *_ in ratios) / len(ratios)
+    env.log.info("%s: worst output %d delivered %d of %d offered words (%.4f), mean %.4f, "
+                 "target %.2f", name, worst[1], worst[2], worst[3], worst[0], mean, TARGET)
+    for ratio, port, seen, offered in sorted(ratios)[:4]:
+        env.log.info("%s: output %d %.4f (%d of %d)", name, port, ratio, seen, offered)
+    if worst[0] < TARGET:
+        env.error(f"{name}: output {worst[1]} delivered {worst[0]:.4f} of offered load, "
+                  f"target {TARGET}")
+    await env.drain(limit=20000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_permutation_max(dut):
+    def destinations(src, ports):
+        return [(src + 7) % ports]
+    await measure(dut, 401, "permutation 10-word", destinations, MAX_BYTES, 1.0)
+
+
+@cocotb.test()
+async def test_permutation_random(dut):
+    def destinations(src, ports):
+        return [(src + 13) % ports]
+    await measure(dut, 402, "permutation random", destinations, "random", 1.0)
+
+
+@cocotb.test()
+async def test_uniform(dut):
+    def destinations(src, ports):
+        return list(range(ports))
+    await measure(dut, 403, "uniform 95%", destinations, "random", 0.95)
+
+
+@cocotb.test(expect_fail=True)
+async def test_uniform_four_classes(dut):
+    env = FabricEnv(dut, seed=404, cycle_limit=4000)
+    await env.start()
+
+    # Ask every row for four classes of 32 words, then wait for the commit
+    for row in range(env.num_ports):
+        base = D["REG_ROW_BASE"] + row * D["REG_ROW_STRIDE"]
+        await env.write_reg(base + D["REG_ROW_MODE"], D["MODE_FOUR"])
+        await env.write_reg(base + D["REG_ROW_REGION"], 0x20202020)
+        await env.write_reg(D["REG_ROW_COMMIT"], row | (1 << D["COMMIT_GO"]))
+    for _ in range(200):
+        if not await env.read_reg(D["REG_ROW_PENDING"]):
+            break
+        await env.cycles(10)
+    pending = await env.read_reg(D["REG_ROW_PENDING"])
+    assert pending == 0, f"row commits still pending ({pending:#x}), four-class mode not applied"
