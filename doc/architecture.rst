@@ -263,8 +263,11 @@ synchronous resets from the two reset inputs:
      - Resets
    * - ``core_rst``
      - Core
-     - All core logic. Released only after ``link_core_rst`` is released,
-       so the core half of every FIFO leaves reset last
+     - All core logic. Asserted only after ``link_core_rst`` is asserted and
+       released only after it is released, so the link half of every FIFO
+       enters reset first and leaves it first. An egress FIFO would otherwise
+       show its link half stale entries once the core half had cleared its
+       write pointer
    * - ``link_core_rst``
      - Link
      - The core reset in the link domain: link-side FIFO pointers and
@@ -274,7 +277,10 @@ synchronous resets from the two reset inputs:
      - Link-side framing and handshakes only, never FIFO pointers
 
 Every port holds ``tready`` or ``tvalid`` low while ``link_rst`` or
-``link_core_rst`` is asserted.
+``link_core_rst`` is asserted. ``mcq_top`` also gates both halves of every
+port handshake with the two reset pins, so no word moves in the cycles before
+the synchronized resets arrive, and the logic inside never takes a word as
+moved that the port did not show.
 
 Budgets
 -------

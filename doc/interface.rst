@@ -554,7 +554,9 @@ Registers
 ---------
 
 The registers sit on APB4 in the core clock domain. Every access completes
-with no wait state (``s_apb_pready`` is always high). Writes honour
+with no wait state, except one made while the core domain is still in reset.
+Such an access is held with ``s_apb_pready`` low until the reset has ended,
+so the first access after a core reset always reaches the registers. Writes honour
 ``s_apb_pstrb`` byte by byte, and a command acts only when the byte that holds
 its go bit is written. Reserved bits read as zero and ignore writes.
 ``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
@@ -960,10 +962,12 @@ Core reset
 A core reset loses every buffered packet and the contents of every FIFO,
 restarts every count at zero, returns every register to its reset value and
 clears the epochs. It keeps every ingress ``tready`` low and the sideband
-silent until it ends. An egress port that was inside a packet ends it with
-one filler word (zero data, ``tlast`` and ``tuser`` high). The filler is the
-next word the port sends, and whether it leaves during the reset or just
-after it is free. The ingress
+silent until it ends. An egress port that was inside a packet (its first word
+had moved and its last word had not) ends it with one filler word (zero data,
+``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
+it replaces a word that was offered and had not moved. Whether it leaves
+during the reset or just after it is free. A first word that had not moved is
+lost with its packet. The ingress
 framing is cleared, so the first word accepted after the reset starts a
 packet.
 
@@ -979,8 +983,10 @@ time, so every port restarts at a packet boundary. It resets the port-side
 framing and handshakes only. Words already in an ingress FIFO are kept and
 written, and an ingress packet left open is closed as for link loss once its
 FIFO has drained to it. The first word accepted after the reset starts a
-packet. An egress port that had started a packet discards the rest of it, up
-to the next first word. Counts, egress credits and the words in the credit
+packet. An egress port whose first word of a packet had moved discards the
+rest of that packet, up to the next first word. A first word that was offered
+and had not moved is offered again after the reset, and its packet is sent
+whole. Counts, egress credits and the words in the credit
 FIFO survive, and the refresh sweep resends every count.
 
 Not built yet

@@ -84,8 +84,9 @@ module mcq_colread_check #(
       m_axis_tvalid && m_axis_tready && !m_axis_tlast |=> m_axis_tvalid);
 
   // Hold the word until it is taken
+  // A core reset replaces a held word with the filler, so it is exempt.
   a_axis_stable :
-  assert property (@(posedge link_clk) disable iff (link_rst || !armed_2_reg)
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_2_reg)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(

@@ -265,15 +265,42 @@ module mcq_colread #(
   reg               out_last_next;
   reg               out_user_reg;
   reg               out_user_next;
+  reg               out_first_reg;
+  reg               out_first_next;
   reg               pop;
 
+  wire              out_shown;
+  wire              out_moved;
   wire              out_free;
+  wire              keep_first;
+  reg               port_inside;
   wire              head_first;
   wire              head_last;
   wire              head_error;
   wire              head_startable;
 
-  assign out_free       = !out_valid_reg || m_axis_tready;
+  // Offer the port register
+  // The register is hidden while the link reset is in effect, so a first
+  // word that has not moved can be kept through the reset and offered after
+  // it. A port that has sent only part of a packet drops the rest instead.
+  assign out_shown  = out_valid_reg && !link_rst;
+  assign out_moved  = out_shown && m_axis_tready;
+  assign out_free   = !out_valid_reg || out_moved;
+  assign keep_first = out_valid_reg && out_first_reg && !link_core_rst;
+
+  // Find whether the port is inside a packet after this cycle
+  // A word held in the port register has not moved, so a held first word
+  // leaves the port outside its packet and a held last word leaves it inside.
+  always @(*) begin
+    if (out_moved) begin
+      port_inside = !out_last_reg;
+    end else if (state_reg == STATE_SEND) begin
+      port_inside = !(out_valid_reg && out_first_reg);
+    end else begin
+      port_inside = out_valid_reg && out_last_reg && !out_first_reg;
+    end
+  end
+
   assign head_first     = fifo_rd_data[ENTRY_FIRST];
   assign head_last      = fifo_rd_data[ENTRY_LAST];
   assign head_error     = fifo_rd_data[ENTRY_ERROR];
@@ -281,26 +308,29 @@ module mcq_colread #(
 
   always @(*) begin
     state_next     = state_reg;
-    out_valid_next = out_valid_reg && !m_axis_tready;
+    out_valid_next = out_valid_reg && !out_moved;
     out_data_next  = out_data_reg;
     out_last_next  = out_last_reg;
     out_user_next  = out_user_reg;
+    out_first_next = out_first_reg;
     pop            = 1'b0;
 
     if (link_rst) begin
-      state_next = STATE_DISCARD;
+      if (!keep_first) begin
+        state_next     = STATE_DISCARD;
+        out_valid_next = 1'b0;
+      end
     end else if (link_core_rst) begin
       // End a started packet with an errored filler word
-      // The FIFO is being cleared, so the rest of the packet is lost.
-      if (out_free) begin
-        if (state_reg == STATE_SEND) begin
-          out_valid_next = 1'b1;
-          out_data_next  = {WORD_W{1'b0}};
-          out_last_next  = 1'b1;
-          out_user_next  = 1'b1;
-        end
-        state_next = STATE_DISCARD;
-      end
+      // The FIFO is being cleared, so the rest of the packet is lost. The
+      // filler replaces a word held in the port register, because it must be
+      // the next word the port sends.
+      out_valid_next = port_inside;
+      out_data_next  = {WORD_W{1'b0}};
+      out_last_next  = 1'b1;
+      out_user_next  = 1'b1;
+      out_first_next = 1'b0;
+      state_next     = STATE_DISCARD;
     end else begin
       case (state_reg)
         STATE_SEND: begin
@@ -310,6 +340,7 @@ module mcq_colread #(
             out_data_next  = fifo_rd_data[WORD_W-1:0];
             out_last_next  = head_last;
             out_user_next  = head_last && head_error;
+            out_first_next = 1'b0;
             if (head_last) begin
               state_next = STATE_IDLE;
             end
@@ -325,6 +356,7 @@ module mcq_colread #(
             out_data_next  = fifo_rd_data[WORD_W-1:0];
             out_last_next  = head_last;
             out_user_next  = head_last && head_error;
+            out_first_next = 1'b1;
             if (!head_last) begin
               state_next = STATE_SEND;
             end
@@ -346,16 +378,18 @@ module mcq_colread #(
   end
 
   always @(posedge link_clk) begin
-    if (link_rst) begin
+    if (link_rst && !keep_first) begin
       state_reg     <= STATE_DISCARD;
       out_valid_reg <= 1'b0;
       out_last_reg  <= 1'b0;
       out_user_reg  <= 1'b0;
+      out_first_reg <= 1'b0;
     end else begin
       state_reg     <= state_next;
       out_valid_reg <= out_valid_next;
       out_last_reg  <= out_last_next;
       out_user_reg  <= out_user_next;
+      out_first_reg <= out_first_next;
     end
   end
 
@@ -365,7 +399,7 @@ module mcq_colread #(
 
   assign fifo_rd_en    = pop;
   assign m_axis_tdata  = out_data_reg;
-  assign m_axis_tvalid = out_valid_reg;
+  assign m_axis_tvalid = out_shown;
   assign m_axis_tlast  = out_last_reg;
   assign m_axis_tuser  = out_user_reg;
 

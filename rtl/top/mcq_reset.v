@@ -66,9 +66,13 @@ module mcq_reset (
       .q  (link_core_rst_core)
   );
 
-  // Hold the core in reset until the link side has left it
+  // Enter the core reset after the link side, leave it after the link side
+  // The core half of an egress FIFO must not reset its write pointer while
+  // the link half still reads, or the link half would take stale entries as
+  // new words. A core reset therefore starts only once the link copy has
+  // come back, and ends only when both the pin and the link copy are clear.
   always @(posedge core_clk) begin
-    core_rst_reg <= !core_run_core || link_core_rst_core;
+    core_rst_reg <= link_core_rst_core || (core_rst_reg && !core_run_core);
   end
 
   assign core_rst      = core_rst_reg;

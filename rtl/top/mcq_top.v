@@ -145,15 +145,23 @@ module mcq_top (
   // The synchronized resets reach the port registers a few cycles after the
   // pins, and the registers are unknown until then at power-up. Gating with
   // the pins keeps every port quiet from the first cycle of either reset.
+  // Both halves of each handshake are gated, so the logic inside never
+  // takes a word as moved that the port did not show.
   wire                 ports_live;
+  wire [NUM_PORTS-1:0] port_tvalid;
   wire [NUM_PORTS-1:0] port_tready;
   wire [NUM_PORTS-1:0] port_credit_tvalid;
+  wire [NUM_PORTS-1:0] port_credit_tready;
   wire [NUM_PORTS-1:0] column_tvalid;
+  wire [NUM_PORTS-1:0] column_tready;
 
   assign ports_live = core_rst_n && link_rst_n;
+  assign port_tvalid = s_axis_tvalid & {NUM_PORTS{ports_live}};
   assign s_axis_tready = port_tready & {NUM_PORTS{ports_live}};
   assign m_credit_tvalid = port_credit_tvalid & {NUM_PORTS{ports_live}};
+  assign port_credit_tready = m_credit_tready & {NUM_PORTS{ports_live}};
   assign m_axis_tvalid = column_tvalid & {NUM_PORTS{ports_live}};
+  assign column_tready = m_axis_tready & {NUM_PORTS{ports_live}};
 
   genvar port;
   genvar other;
@@ -169,7 +177,7 @@ module mcq_top (
           .core_clk       (core_clk),
           .core_rst       (core_rst),
           .s_axis_tdata   (s_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
-          .s_axis_tvalid  (s_axis_tvalid[port]),
+          .s_axis_tvalid  (port_tvalid[port]),
           .s_axis_tready  (port_tready[port]),
           .s_axis_tlast   (s_axis_tlast[port]),
           .s_axis_tuser   (s_axis_tuser[port]),
@@ -197,7 +205,7 @@ module mcq_top (
           .s_dep_class    (credit_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
           .m_credit_tdata (m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W]),
           .m_credit_tvalid(port_credit_tvalid[port]),
-          .m_credit_tready(m_credit_tready[port])
+          .m_credit_tready(port_credit_tready[port])
       );
 
       // Transpose the mask bits and the departures
@@ -246,7 +254,7 @@ module mcq_top (
           .m_evt_packet_out (evt_packet_out[port]),
           .m_axis_tdata     (m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
           .m_axis_tvalid    (column_tvalid[port]),
-          .m_axis_tready    (m_axis_tready[port]),
+          .m_axis_tready    (column_tready[port]),
           .m_axis_tlast     (m_axis_tlast[port]),
           .m_axis_tuser     (m_axis_tuser[port])
       );
