@@ -64,6 +64,7 @@ class FabricEnv:
         self.inflight = [deque() for _ in range(self.num_ports)]
         self.unpause_at = [None] * self.num_ports
         self.eg_in_packet = [False] * self.num_ports
+        self.eg_ident = [None] * self.num_ports
         self.eg_words = [0] * self.num_ports
         self.window = None
         self.window_words = [0] * self.num_ports
@@ -273,6 +274,9 @@ class FabricEnv:
                 self.egress_gaps += 1
                 self.error(f"egress port {port}: tvalid low inside a packet")
             if (moved >> port) & 1:
+                if not self.eg_in_packet[port]:
+                    word = int(getattr(dut, f"m_axis_p{port}_tdata").value)
+                    self.eg_ident[port] = ident_of(word)
                 self.eg_in_packet[port] = not (last >> port) & 1
                 self.eg_words[port] += 1
                 if self.window and self.window[0] <= self.cycle < self.window[1]:

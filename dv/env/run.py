@@ -31,7 +31,7 @@ def expand(path, sources, includes):
                 sources.append(os.path.join(ROOT, line))
 
 
-def build(ports, build_root, jobs, skip_missing=False):
+def build(ports, build_root, jobs):
     sources = []
     includes = []
     expand("rtl/mcq.f", sources, includes)
@@ -39,13 +39,14 @@ def build(ports, build_root, jobs, skip_missing=False):
     missing = [path for path in sources if not os.path.exists(path)]
     for path in missing:
         print(f"run: listed file {os.path.relpath(path, ROOT)} does not exist", flush=True)
-    if missing and not skip_missing:
+    if missing:
         raise SystemExit("run: file lists name missing files")
-    sources = [path for path in sources if path not in missing]
     sources.append(os.path.join(DV, "tb", "mcq_tb.sv"))
     build_dir = os.path.join(build_root, f"p{ports}")
     binary = os.path.join(build_dir, TOPLEVEL)
-    newest = max(os.path.getmtime(path) for path in sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh")])
+    inputs = sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh"),
+                        os.path.join(DV, "tb", "mcq_tb.vlt"), os.path.join(DV, "tb", "mcq_hier.vlt")]
+    newest = max(os.path.getmtime(path) for path in inputs)
     if os.path.exists(binary) and os.path.getmtime(binary) > newest:
         print(f"run: model for {ports} ports is up to date in {build_dir}", flush=True)
         return build_dir
@@ -95,15 +96,32 @@ def results(path):
     return passed, failed, xfail
 
 
+def run_one(module, ports, build_dir, seed):
+    """Run one test module in this process and leave its results file."""
+    test_dir = os.path.join(build_dir, "run", module)
+    sim = cocotb_runner.get_runner("verilator")
+    sim.test(
+        test_module=module,
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        build_dir=build_dir,
+        test_dir=test_dir,
+        results_xml=os.path.join(test_dir, "results.xml"),
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={"MCQ_NUM_PORTS": str(ports)},
+    )
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="+", help="module or module:ports")
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--ports", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--skip-missing", action="store_true",
-                        help="build without listed files that do not exist yet")
+    parser.add_argument("--jobs", type=int, default=2, help="compile jobs")
+    parser.add_argument("--parallel", type=int, default=1, help="test modules run at once")
+    parser.add_argument("--one", action="store_true", help=argparse.SUPPRESS)
     args = parser.parse_args()
     args.build_root = os.path.abspath(args.build_root)
 
@@ -115,46 +133,60 @@ def main():
     os.environ["PYTHONPATH"] = os.pathsep.join(
         [os.path.join(DV, "env"), os.path.join(DV, "tests")] + sys.path[1:])
     sys.path[0:0] = [os.path.join(DV, "env"), os.path.join(DV, "tests")]
+
+    if args.one:
+        module, ports = plan[0]
+        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed)
+        return 0
+
     from expected_failures import EXPECTED_FAILURES
 
+    # Build each size once
     builds = {}
-    passed, failed, xfail = [], [], []
-    for module, ports in plan:
+    for _, ports in plan:
         if ports not in builds:
-            builds[ports] = build(ports, args.build_root, args.jobs, args.skip_missing)
-        build_dir = builds[ports]
-        test_dir = os.path.join(build_dir, "run", module)
-        os.makedirs(test_dir, exist_ok=True)
-        xml = os.path.join(test_dir, "results.xml")
-        if os.path.exists(xml):
-            os.remove(xml)
-        print(f"run: {module} at {ports} ports, seed {args.seed}", flush=True)
-        start = time.time()
-        sim = cocotb_runner.get_runner("verilator")
-        try:
-            sim.test(
-                test_module=module,
-                hdl_toplevel=TOPLEVEL,
-                hdl_toplevel_lang="verilog",
-                build_dir=build_dir,
-                test_dir=test_dir,
-                results_xml=xml,
-                seed=args.seed,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"],
-                extra_env={"MCQ_NUM_PORTS": str(ports)},
-            )
-        except SystemExit:
-            pass
-        except Exception as exc:
-            print(f"run: {module} stopped: {exc}", flush=True)
-        good, bad, _ = results(xml)
-        if not good and not bad:
-            bad = [f"{module} (no results)"]
+            builds[ports] = build(ports, args.build_root, args.jobs)
+
+    # Start the modules, each in its own process with its own log
+    pending = list(plan)
+    running = []
+    finished = []
+    while pending or running:
+        while pending and len(running) < args.parallel:
+            module, ports = pending.pop(0)
+            test_dir = os.path.join(builds[ports], "run", module)
+            os.makedirs(test_dir, exist_ok=True)
+            xml = os.path.join(test_dir, "results.xml")
+            if os.path.exists(xml):
+                os.remove(xml)
+            log_path = os.path.join(test_dir, "log.txt")
+            log = open(log_path, "w")
+            command = [sys.executable, os.path.abspath(__file__), "--one", "--build-root",
+                       args.build_root, "--seed", str(args.seed), f"{module}:{ports}"]
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
+            print(f"run: {module} at {ports} ports, seed {args.seed}, log in "
+                  f"{os.path.relpath(log_path, ROOT)}", flush=True)
+            running.append((process, module, ports, xml, log, time.time()))
+        time.sleep(1)
+        for entry in list(running):
+            process, module, ports, xml, log, start = entry
+            if process.poll() is None:
+                continue
+            log.close()
+            running.remove(entry)
+            good, bad, _ = results(xml)
+            if not good and not bad:
+                bad = [f"{module} (no results, exit {process.returncode})"]
+            finished.append((module, ports, good, bad))
+            print(f"run: {module} at {ports} ports took {time.time() - start:.0f} s, "
+                  f"{len(good)} passed, {len(bad)} failed", flush=True)
+
+    passed, failed, xfail = [], [], []
+    for module, ports, good, bad in finished:
         for name in good:
             short = name.split(".")[-1]
             (xfail if short in EXPECTED_FAILURES else passed).append(f"{name}@{ports}")
         failed.extend(f"{name}@{ports}" for name in bad)
-        print(f"run: {module} took {time.time() - start:.0f} s", flush=True)
 
     print("run: ---- top-level results ----")
     for name in passed:

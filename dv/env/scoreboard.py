@@ -19,7 +19,6 @@ class Scoreboard:
         self.cut_by_reset = 0
         self.late = 0
         self.before_reset = {}
-        self.grace = [0] * num_ports
 
     def error(self, text):
         self.errors.append(text)
@@ -58,14 +57,6 @@ class Scoreboard:
         flow = self.flows[(packet.src, port, packet.cls)]
         while flow and flow[0] is not packet and flow[0].outcome != DELIVER:
             self.dropped[flow.popleft().outcome] += 1
-        while flow and flow[0] is not packet and self.grace[port] and packet in flow:
-            # A link reset cut the packet this output had started
-            lost = flow.popleft()
-            if lost.outcome == DELIVER:
-                self.grace[port] -= 1
-                self.lost_to_reset += 1
-            else:
-                self.dropped[lost.outcome] += 1
         if not flow or flow[0] is not packet:
             if port in packet.delivered:
                 self.error(f"{where} delivered twice")
@@ -113,19 +104,25 @@ class Scoreboard:
         else:
             self.error(f"{where} across a core reset is neither whole nor ended by a filler word")
 
-    def link_reset(self, ports):
-        """Each output in `ports` had started a packet that a link reset cuts."""
-        for port in ports:
-            self.grace[port] += 1
+    def link_reset(self, cuts):
+        """A link reset cuts the packet that each output had started, by output and ident."""
+        for port, ident in cuts.items():
+            packet = self.packets.get(ident)
+            flow = self.flows[(packet.src, port, packet.cls)] if packet else None
+            if packet is None or packet not in flow:
+                self.error(f"output {port}: packet {ident} cut by a link reset was not expected")
+                continue
+            flow.remove(packet)
+            if packet.outcome == DELIVER:
+                self.lost_to_reset += 1
+            else:
+                self.dropped[packet.outcome] += 1
 
     def finish(self):
         for key, flow in self.flows.items():
             while flow:
                 packet = flow.popleft()
-                if packet.outcome == DELIVER and self.grace[key[1]]:
-                    self.grace[key[1]] -= 1
-                    self.lost_to_reset += 1
-                elif packet.outcome == DELIVER:
+                if packet.outcome == DELIVER:
                     self.error(f"packet {packet.ident} from input {key[0]} class {key[2]} "
                                f"never reached output {key[1]}")
                 else:
