@@ -48,14 +48,16 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Egress gap, hang
      - The disable takes effect at the column's next packet boundary. The
        column drain is not built yet.
-     - Not written yet
+     - ``test_stuck_output_drain``, an expected failure until the drain is
+       built
    * - 5
      - After a credit violation or an input disable, nothing short of a core
        reset brings a row and its adapter back in step.
      - Row outage
      - The row drain is the one quiesce operation, shared with repartition.
        Not built yet.
-     - Not written yet
+     - ``test_repartition_drain``, an expected failure until the drain is
+       built
    * - 6
      - An untagged progress value makes the scheduler gate an older
        cut-through packet on a newer packet's progress, so it waits forever
@@ -99,13 +101,15 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Target miss
      - The round trip runs from free to the next write, 96 link cycles, with
        a switch share budget of 24 and an adapter delay of 72 in the tests.
-     - ``test_credit_loop``, ``test_permutation``
+     - ``test_credit_loop``, ``test_permutation_max``,
+       ``test_permutation_random``
    * - 12
      - With load counted in bytes, random 32 to 320 byte packets at 95% fill
        more than 100% of the word slots, so no switch meets the target.
      - Target unmeasurable
      - Load and line rate are counted in word slots.
-     - ``test_uniform``, ``test_permutation``
+     - ``test_uniform``, ``test_permutation_max``,
+       ``test_permutation_random``
    * - 13
      - An 8-bit check code passes about one corrupted word in 256, so bad
        counts are accepted and the adapter frees space that is not free.
@@ -135,7 +139,7 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - A header CRC is checked before the row broadcast. A failed check drops
        the packet unwritten as a protocol error and raises the interrupt.
        Recovery is a row drain (not built yet) and an adapter reset.
-     - ``test_header_checks``
+     - ``test_header_checks``, ``test_header_crc_corruption``
    * - 17
      - An output is disabled while its egress is stuck. The packet in
        progress never finishes, packets behind it never free, and a drain
@@ -145,7 +149,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        egress credit, the reader drops the words, and the packet is freed
        and counted. The egress port ends its open packet with an errored
        filler word when ``tready`` returns. Not built yet.
-     - Not written yet
+     - ``test_stuck_output_drain``, an expected failure until the drain is
+       built
    * - 18
      - A double-bit descriptor error stops a crosspoint that has a packet
        half sent, so egress sees a gap and the whole output hangs.
@@ -162,7 +167,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        drain reports empty only when the ingress FIFO, row bus, every
        crosspoint of the row and the departure path are empty, and the
        ingress restarts only on a resume command. Not built yet.
-     - Not written yet
+     - ``test_repartition_drain``, an expected failure until the drain is
+       built
    * - 20
      - A core reset hits an ingress inside a packet. The reset adapter never
        sends the tail, so the next packet it sends is discarded as that tail
@@ -171,7 +177,7 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - The core reset clears the ingress framing, and the first word
        accepted after it starts a packet. The adapter and its link transmit
        path are flushed with the core reset.
-     - ``test_resets``
+     - ``test_resets``, ``test_core_reset_mid_packet``
    * - 21
      - After a class mode change, old credit words still in flight are read
        in the new packing, and the adapter frees packets that are still
@@ -181,7 +187,9 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        toggles when new row settings are applied. The adapter ignores words
        that do not match its setting. The epoch stays 0 until the drain is
        built.
-     - ``test_credit_loss`` (mode field). Epoch test not written yet
+     - ``test_credit_word_fields`` (mode and epoch fields),
+       ``test_repartition_drain`` (epoch change, an expected failure until
+       the drain is built)
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound

@@ -3,7 +3,8 @@
 PYTHON ?= python3
 BUILD_DIR ?= $(abspath ../build/dv)
 SEED ?= 1
-JOBS ?= 2
+JOBS ?= 4
+PARALLEL ?= 4
 
 # Throughput window in link cycles after warm-up
 WINDOW ?= 20000
@@ -11,17 +12,23 @@ WARMUP ?= 2000
 export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
 
+# Top-level test modules, at 32 ports unless a size follows the name. The
+# reset and review tests also run at 4 ports, where a directed case is
+# easier to reason about, and the review tests name ports that exist there.
 TOP_TESTS ?= \
-	test_smoke:4 \
-	test_smoke:32 \
+	test_uniform \
+	test_permutation \
+	test_credit \
 	test_traffic_set \
 	test_multicast \
+	test_resets \
 	test_back_to_back \
 	test_errors \
+	test_smoke \
+	test_smoke:4 \
 	test_errors:4 \
-	test_credit \
-	test_resets \
-	test_throughput
+	test_resets:4 \
+	test_review:4
 
 .PHONY: test unit top mutants
 
@@ -32,7 +39,8 @@ unit:
 	$(MAKE) -C unit test
 
 top:
-	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) $(TOP_TESTS)
+	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) \
+	  --parallel $(PARALLEL) $(TOP_TESTS)
 
 mutants:
 	$(MAKE) -C mutants run
