@@ -24,10 +24,10 @@ flist = $(addprefix $(REPO)/,$(filter %.v %.sv,$(shell cat $(1))))
 
 SOURCES_xpoint := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/xpoint/xpoint.f)
-CHECKERS_xpoint := mcq_ram_1r1w_check.sv mcq_xpoint_check.sv
+CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv
 SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/osched/osched.f)
-CHECKERS_osched := mcq_osched_check.sv
+CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv
 
 # Bind every checker of the bench; a missing one fails the build
 CHECK_SOURCES := $(addprefix $(REPO)/rtl/check/,$(CHECKERS_$(BENCH)))

@@ -1,3 +1,4 @@
+rtl/check/mcq_check_arm.sv
 rtl/check/mcq_ram_1r1w_check.sv
 rtl/check/mcq_async_fifo_check.sv
 rtl/check/mcq_ingress_check.sv

@@ -25,68 +25,58 @@ module mcq_colread_check #(
     input wire                           head_first
 );
 
-  // Hold the checks off until a first reset has been seen
-  // The synchronized resets are unknown for their first few cycles, so a
-  // check is armed only after its reset has been high for four cycles in a
-  // row. The flags start at zero because this checker only runs in
-  // simulation.
-  /* verilator lint_off PROCASSINIT */
-  logic armed_0_reg = 1'b0;
-  logic [3:0] reset_seen_0_reg = 4'b0;
-  logic armed_1_reg = 1'b0;
-  logic [3:0] reset_seen_1_reg = 4'b0;
-  logic armed_2_reg = 1'b0;
-  logic [3:0] reset_seen_2_reg = 4'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Arm the checks after the first reset
+  wire armed_0;
 
-  always_ff @(posedge core_clk) begin
-    reset_seen_0_reg <= {reset_seen_0_reg[2:0], core_rst};
-    if (&reset_seen_0_reg) begin
-      armed_0_reg <= 1'b1;
-    end
-  end
+  mcq_check_arm u_arm_0 (
+      .clk  (core_clk),
+      .rst  (core_rst),
+      .armed(armed_0)
+  );
 
-  always_ff @(posedge link_clk) begin
-    reset_seen_1_reg <= {reset_seen_1_reg[2:0], link_rst || link_core_rst};
-    if (&reset_seen_1_reg) begin
-      armed_1_reg <= 1'b1;
-    end
-  end
+  wire armed_1;
 
-  always_ff @(posedge link_clk) begin
-    reset_seen_2_reg <= {reset_seen_2_reg[2:0], link_rst};
-    if (&reset_seen_2_reg) begin
-      armed_2_reg <= 1'b1;
-    end
-  end
+  mcq_check_arm u_arm_1 (
+      .clk  (link_clk),
+      .rst  (link_rst || link_core_rst),
+      .armed(armed_1)
+  );
+
+  wire armed_2;
+
+  mcq_check_arm u_arm_2 (
+      .clk  (link_clk),
+      .rst  (link_rst),
+      .armed(armed_2)
+  );
 
 
   localparam [1:0] STATE_IDLE = 2'd0;
 
   // One crosspoint answers per cycle
   a_read_onehot :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) $onehot0(s_rd_valid));
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) $onehot0(s_rd_valid));
 
   // Read data arrives with its delayed metadata
   a_read_aligned :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) (s_rd_valid != '0) == meta_rd_valid);
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) (s_rd_valid != '0) == meta_rd_valid);
 
   // The scheduler's credits keep the egress FIFO from overflowing
   a_no_write_full :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) write_reg |-> !fifo_full);
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) write_reg |-> !fifo_full);
 
   a_return_range :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) freed <= 3);
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) freed <= 3);
 
   // No gap inside an egress packet
   a_no_gap :
-  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1_reg)
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1)
       m_axis_tvalid && m_axis_tready && !m_axis_tlast |=> m_axis_tvalid);
 
   // Hold the word until it is taken
   // A core reset replaces a held word with the filler, so it is exempt.
   a_axis_stable :
-  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_2_reg)
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_2)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -97,11 +87,11 @@ module mcq_colread_check #(
 
   // Packets start at a first word
   a_idle_first :
-  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1_reg)
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1)
       state_reg == STATE_IDLE && !fifo_empty |-> head_first);
 
   c_tready_low :
-  cover property (@(posedge link_clk) disable iff (link_rst || !armed_2_reg) m_axis_tvalid && !m_axis_tready);
+  cover property (@(posedge link_clk) disable iff (link_rst || !armed_2) m_axis_tvalid && !m_axis_tready);
 
 endmodule
 

@@ -18,31 +18,22 @@ module mcq_credit_check (
     input wire                           m_credit_tready
 );
 
-  // Hold the checks off until a first reset has been seen
-  // The synchronized resets are unknown for their first few cycles, so a
-  // check is armed only after its reset has been high for four cycles in a
-  // row. The flags start at zero because this checker only runs in
-  // simulation.
-  /* verilator lint_off PROCASSINIT */
-  logic armed_0_reg = 1'b0;
-  logic [3:0] reset_seen_0_reg = 4'b0;
-  logic armed_1_reg = 1'b0;
-  logic [3:0] reset_seen_1_reg = 4'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Arm the checks after the first reset
+  wire armed_0;
 
-  always_ff @(posedge core_clk) begin
-    reset_seen_0_reg <= {reset_seen_0_reg[2:0], core_rst};
-    if (&reset_seen_0_reg) begin
-      armed_0_reg <= 1'b1;
-    end
-  end
+  mcq_check_arm u_arm_0 (
+      .clk  (core_clk),
+      .rst  (core_rst),
+      .armed(armed_0)
+  );
 
-  always_ff @(posedge link_clk) begin
-    reset_seen_1_reg <= {reset_seen_1_reg[2:0], link_rst || link_core_rst};
-    if (&reset_seen_1_reg) begin
-      armed_1_reg <= 1'b1;
-    end
-  end
+  wire armed_1;
+
+  mcq_check_arm u_arm_1 (
+      .clk  (link_clk),
+      .rst  (link_rst || link_core_rst),
+      .armed(armed_1)
+  );
 
 
   // Remember whether the last word was a changed pick
@@ -58,16 +49,16 @@ module mcq_credit_check (
 
   // No write when full
   a_no_write_full :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) build_now |-> !fifo_full);
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) build_now |-> !fifo_full);
 
   // Sweep word at least every other word
   a_sweep_every_other :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
       build_now && last_changed_reg |-> pick_sweep_reg);
 
   // Only groups of the current mode are sent
   a_group_in_range :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
       build_now |-> pick_group_reg <= last_group);
 
   // Keep the previous sideband word
@@ -83,14 +74,14 @@ module mcq_credit_check (
 
   // Sideband word held until taken
   a_credit_stable :
-  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1_reg)
+  assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1)
       credit_stall_reg |-> m_credit_tvalid && m_credit_tdata == credit_data_reg);
 
   c_changed_pick :
-  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) build_now && !pick_sweep_reg);
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0) build_now && !pick_sweep_reg);
 
   c_full :
-  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0_reg) fifo_full);
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0) fifo_full);
 
 endmodule
 

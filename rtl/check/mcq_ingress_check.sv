@@ -21,22 +21,14 @@ module mcq_ingress_check #(
     input wire                    m_row_mark
 );
 
-  // Hold the checks off until a first reset has been seen
-  // The synchronized resets are unknown for their first few cycles, so a
-  // check is armed only after its reset has been high for four cycles in a
-  // row. The flags start at zero because this checker only runs in
-  // simulation.
-  /* verilator lint_off PROCASSINIT */
-  logic armed_reg = 1'b0;
-  logic [3:0] reset_seen_reg = 4'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Arm the checks after the first reset
+  wire armed;
 
-  always_ff @(posedge core_clk) begin
-    reset_seen_reg <= {reset_seen_reg[2:0], core_rst};
-    if (&reset_seen_reg) begin
-      armed_reg <= 1'b1;
-    end
-  end
+  mcq_check_arm u_arm (
+      .clk  (core_clk),
+      .rst  (core_rst),
+      .armed(armed)
+  );
 
 
   // Track the packet on the row bus
@@ -74,36 +66,36 @@ module mcq_ingress_check #(
 
   // First word only at a packet start
   a_first_at_start :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid && open_reg |-> !m_row_first);
 
   // No word between packets without first
   a_start_has_first :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid && !open_reg |-> m_row_first);
 
   // Declared words in range
   a_words_range :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid && m_row_first |-> m_row_words >= 1 && m_row_words <= `MCQ_MAX_WORDS);
 
   // Never longer than declared, closed by last
   a_not_longer :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid |-> beat_count <= m_row_words);
 
   a_last_at_declared :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid && beat_count == m_row_words |-> m_row_last);
 
   // Packet fields hold for the whole packet
   a_fields_stable :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_reg)
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid && !m_row_first |-> m_row_mask == mask_reg && m_row_class == class_reg
       && m_row_words == words_reg && m_row_units == units_reg && m_row_mark == mark_reg);
 
   c_packet_short :
-  cover property (@(posedge core_clk) disable iff (core_rst || !armed_reg)
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid && m_row_last && beat_count < m_row_words);
 
 endmodule

@@ -24,22 +24,14 @@ module mcq_osched_check #(
     input wire [          `MCQ_WORDS_W-1:0] cur_index_reg
 );
 
-  // Hold the checks off until a first reset has been seen
-  // The synchronized resets are unknown for their first few cycles, so a
-  // check is armed only after its reset has been high for four cycles in a
-  // row. The flags start at zero because this checker only runs in
-  // simulation.
-  /* verilator lint_off PROCASSINIT */
-  logic armed_reg = 1'b0;
-  logic [3:0] reset_seen_reg = 4'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Arm the checks after the first reset
+  wire armed;
 
-  always_ff @(posedge clk) begin
-    reset_seen_reg <= {reset_seen_reg[2:0], rst};
-    if (&reset_seen_reg) begin
-      armed_reg <= 1'b1;
-    end
-  end
+  mcq_check_arm u_arm (
+      .clk  (clk),
+      .rst  (rst),
+      .armed(armed)
+  );
 
 
   localparam WINDOWS = `MCQ_CLASSES * NUM_PORTS;
@@ -49,27 +41,27 @@ module mcq_osched_check #(
 
   // One command per cycle
   a_cmd_onehot :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg) $onehot0(m_cmd_sel));
+  assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(m_cmd_sel));
 
   // Metadata goes with read commands only
   a_meta_read :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+  assert property (@(posedge clk) disable iff (rst || !armed)
       m_meta_valid == (m_cmd_sel != '0 && m_cmd_op == `MCQ_OP_READ));
 
   // Egress credit stays in range
   a_credit_max :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg) credit_reg <= CREDIT_MAX);
+  assert property (@(posedge clk) disable iff (rst || !armed) credit_reg <= CREDIT_MAX);
 
   a_credit_used :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg) read_fire |-> credit_reg != '0);
+  assert property (@(posedge clk) disable iff (rst || !armed) read_fire |-> credit_reg != '0);
 
   // The class pick names a filled next register
   a_choice_filled :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg) choice_valid |-> next_valid_reg[choice_class]);
+  assert property (@(posedge clk) disable iff (rst || !armed) choice_valid |-> next_valid_reg[choice_class]);
 
   // A packet that ends short ends after the words already read
   a_close_ahead :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+  assert property (@(posedge clk) disable iff (rst || !armed)
       cur_valid_reg && !cur_complete_reg && cur_close |-> cur_close_words > cur_index_reg);
 
   // Count window occupancy independently
@@ -88,16 +80,16 @@ module mcq_osched_check #(
       end
 
       a_window_overflow :
-      assert property (@(posedge clk) disable iff (rst || !armed_reg)
+      assert property (@(posedge clk) disable iff (rst || !armed)
           window_push[window] && !pop[window] |-> occupancy_reg < WIN_DEPTH);
 
       a_window_underflow :
-      assert property (@(posedge clk) disable iff (rst || !armed_reg) pop[window] |-> occupancy_reg != '0);
+      assert property (@(posedge clk) disable iff (rst || !armed) pop[window] |-> occupancy_reg != '0);
     end
   endgenerate
 
   c_credit_empty :
-  cover property (@(posedge clk) disable iff (rst || !armed_reg) credit_reg == '0);
+  cover property (@(posedge clk) disable iff (rst || !armed) credit_reg == '0);
 
 endmodule
 

@@ -26,22 +26,14 @@ module mcq_top_check #(
 
   wire link_hold = link_rst || link_core_rst || !ports_live;
 
-  // Hold the checks off until a first reset has been seen
-  // The synchronized resets are unknown for their first few cycles, so a
-  // check is armed only after its reset has been high for four cycles in a
-  // row. The flags start at zero because this checker only runs in
-  // simulation.
-  /* verilator lint_off PROCASSINIT */
-  logic armed_reg = 1'b0;
-  logic [3:0] reset_seen_reg = 4'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Arm the checks after the first reset
+  wire armed;
 
-  always_ff @(posedge link_clk) begin
-    reset_seen_reg <= {reset_seen_reg[2:0], link_hold};
-    if (&reset_seen_reg) begin
-      armed_reg <= 1'b1;
-    end
-  end
+  mcq_check_arm u_arm (
+      .clk  (link_clk),
+      .rst  (link_hold),
+      .armed(armed)
+  );
 
   genvar port;
 
@@ -80,26 +72,26 @@ module mcq_top_check #(
 
       // Egress word held until taken
       a_egress_stable :
-      assert property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+      assert property (@(posedge link_clk) disable iff (link_hold || !armed)
           egress_stall_reg |-> m_axis_tvalid[port] && m_data == egress_data_reg &&
           m_axis_tlast[port] == egress_last_reg && m_axis_tuser[port] == egress_user_reg);
 
       // Credit word held until taken
       a_credit_stable :
-      assert property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+      assert property (@(posedge link_clk) disable iff (link_hold || !armed)
           credit_stall_reg |-> m_credit_tvalid[port] && credit_data == credit_data_reg);
 
       // Flag a sender that drops or changes a word not yet taken
       // Holding the ingress word is the sender's duty, so a breach is
       // reported as a warning and not as a design failure.
       c_ingress_unstable :
-      cover property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+      cover property (@(posedge link_clk) disable iff (link_hold || !armed)
           ingress_stall_reg && !(s_axis_tvalid[port] && s_data == ingress_data_reg &&
           s_axis_tlast[port] == ingress_last_reg && s_axis_tuser[port] == ingress_user_reg))
         $warning("ingress port %0d changed a word before it was taken", port);
 
       c_egress_stall :
-      cover property (@(posedge link_clk) disable iff (link_hold || !armed_reg)
+      cover property (@(posedge link_clk) disable iff (link_hold || !armed)
           m_axis_tvalid[port] && !m_axis_tready[port]);
     end
   endgenerate

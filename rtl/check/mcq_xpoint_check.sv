@@ -33,22 +33,14 @@ module mcq_xpoint_check (
     input wire [                  `MCQ_CLASS_W-1:0] m_dep_class
 );
 
-  // Hold the checks off until a first reset has been seen
-  // The synchronized resets are unknown for their first few cycles, so a
-  // check is armed only after its reset has been high for four cycles in a
-  // row. The flags start at zero because this checker only runs in
-  // simulation.
-  /* verilator lint_off PROCASSINIT */
-  logic armed_reg = 1'b0;
-  logic [3:0] reset_seen_reg = 4'b0;
-  /* verilator lint_on PROCASSINIT */
+  // Arm the checks after the first reset
+  wire armed;
 
-  always_ff @(posedge clk) begin
-    reset_seen_reg <= {reset_seen_reg[2:0], rst};
-    if (&reset_seen_reg) begin
-      armed_reg <= 1'b1;
-    end
-  end
+  mcq_check_arm u_arm (
+      .clk  (clk),
+      .rst  (rst),
+      .armed(armed)
+  );
 
 
   localparam CLASSES = `MCQ_CLASSES;
@@ -62,25 +54,25 @@ module mcq_xpoint_check (
 
   // Row protocol, one packet open at a time
   a_first_while_open :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+  assert property (@(posedge clk) disable iff (rst || !armed)
       s_row_valid && s_row_sel && s_row_first |-> !open_valid_reg);
 
   // Reads only reach written words
   a_read_written :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg) read_apply |-> cmd_used != '0);
+  assert property (@(posedge clk) disable iff (rst || !armed) read_apply |-> cmd_used != '0);
 
   // Discards free words in order
   a_discard_used :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+  assert property (@(posedge clk) disable iff (rst || !armed)
       discard_apply |-> cmd_used >= {{(USED_W - `MCQ_WORDS_W) {1'b0}}, cmd_words_reg});
 
   // No read and write of one address
   a_data_collision :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+  assert property (@(posedge clk) disable iff (rst || !armed)
       word_write && read_apply |-> data_wr_addr != data_rd_addr);
 
   a_desc_collision :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg)
+  assert property (@(posedge clk) disable iff (rst || !armed)
       desc_write && desc_rd_en |-> desc_wr_addr != desc_rd_addr);
 
   // Window credit bounds and outstanding packets per class
@@ -108,37 +100,37 @@ module mcq_xpoint_check (
       end
 
       a_credit_max :
-      assert property (@(posedge clk) disable iff (rst || !armed_reg) credit <= `MCQ_WIN_DEPTH);
+      assert property (@(posedge clk) disable iff (rst || !armed) credit <= `MCQ_WIN_DEPTH);
 
       a_credit_take :
-      assert property (@(posedge clk) disable iff (rst || !armed_reg) push_take[class_index] |-> credit != '0);
+      assert property (@(posedge clk) disable iff (rst || !armed) push_take[class_index] |-> credit != '0);
 
       a_credit_return :
-      assert property (@(posedge clk) disable iff (rst || !armed_reg)
+      assert property (@(posedge clk) disable iff (rst || !armed)
           end_here && !push_take[class_index] |-> credit < `MCQ_WIN_DEPTH);
 
       a_dep_after_push :
-      assert property (@(posedge clk) disable iff (rst || !armed_reg)
+      assert property (@(posedge clk) disable iff (rst || !armed)
           dep_here |-> outstanding_reg != '0 || push_here);
 
       c_credit_empty :
-      cover property (@(posedge clk) disable iff (rst || !armed_reg) credit == '0);
+      cover property (@(posedge clk) disable iff (rst || !armed) credit == '0);
     end
   endgenerate
 
   // One push pick per cycle
   a_push_onehot :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg) $onehot0(push_take));
+  assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(push_take));
 
   // Read data is zero between reads
   a_rd_data_zero :
-  assert property (@(posedge clk) disable iff (rst || !armed_reg) !m_rd_valid |-> m_rd_data == '0);
+  assert property (@(posedge clk) disable iff (rst || !armed) !m_rd_valid |-> m_rd_data == '0);
 
   c_open_push :
-  cover property (@(posedge clk) disable iff (rst || !armed_reg) push_open);
+  cover property (@(posedge clk) disable iff (rst || !armed) push_open);
 
   c_desc_push :
-  cover property (@(posedge clk) disable iff (rst || !armed_reg) desc_rd_en);
+  cover property (@(posedge clk) disable iff (rst || !armed) desc_rd_en);
 
 endmodule
 
