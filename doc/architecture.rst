@@ -212,13 +212,31 @@ The scheduler keeps a window of 8 pushed descriptors for every crosspoint and
 class of its column. Stage one picks a crosspoint per class by round robin
 over the eligible window heads and moves the head into a per-class next
 register. Stage two picks the class: class 0 strictly first, then classes 1
-to 3 by byte-deficit round robin. The final choice is made in the cycle
-before the current packet's last word command.
+to 3 by byte-deficit round robin. The final choice is made in the cycle of
+the current packet's last word command, and the next packet's first command
+follows in the next cycle, so packets leave back to back.
 
 A read command is issued only with an egress credit (16, one per egress FIFO
 entry) and, for an open packet, only when the progress export shows the word
 written, so a cut-through read never passes the write pointer. A marked
 packet becomes one discard command, which takes no egress credit.
+
+The scheduler follows an open packet by its tag. The crosspoint delays the
+export by two cycles so that it lines up with the push path, and the done tag
+resets to all ones so that it never matches the first packet after a reset
+(tag 0). Every place that holds an unfinished packet (a window entry, a next
+register, the current packet and a push arriving in that cycle) compares its
+tag with the done export every cycle. Otherwise a packet pushed early whose
+completion is exported while its push is still in flight would never be seen
+complete.
+
+A head-of-line timeout request carries the head's tag. The scheduler honours
+it only when its window head of that crosspoint and class has that tag and no
+packet of that crosspoint and class sits in a next register, the current
+packet or the command of the previous cycle. The tag counts the packets of all
+classes, so two packets of one class can share a tag, and the tag alone would
+let a request for a chosen packet discard the packet behind it. The timeout
+is not built yet.
 
 The window depth covers the push loop: a pop in the scheduler, the window
 credit down the column, the descriptor read and the push back up take about
@@ -348,6 +366,45 @@ port to crosspoint write):
 A flow of 10-word packets needs 12 packets outstanding over the 96-cycle
 round trip, and 120 words cover 96 plus 9 plus the free delay, so a
 crosspoint of 128 words sustains the permutation target in one-class mode.
+
+Protocol models
+---------------
+
+Two Murphi models in ``model/`` check the credit protocol and the column
+pipeline that reads and writes it (``make model``, about five minutes).
+
+``credit_protocol.m`` has one adapter, one crosspoint with two classes of
+3 words, packets of 1 or 2 words, 2-bit cumulative counts (3 outstanding
+packets against 4 count values), a sideband with one word in flight that can
+be lost or corrupted, and up to two row drains. Departures, discards,
+truncation, header drops, credit violations and the adapter's sends
+interleave freely. It checks that the adapter never overfills a region,
+never frees space that is not free, agrees with the crosspoint when quiet,
+never sees counts alias, and never deadlocks. The check code is taken as
+perfect, so a corrupted word is a dropped word.
+
+``column_pipeline.m`` runs cycle by cycle with two crosspoints (or one with
+two classes), windows of 2, packets of 1 or 2 words in cut-through at
+threshold 1, the push with window credits, tags and the registered export,
+the scheduler's windows, next registers and current packet, egress credits,
+and timeout requests. It checks that no read passes the write pointer, no
+packet is both read and discarded, frees stay in order, an open packet is
+never discarded, and the column never deadlocks.
+
+The models found three rules that the RTL or this specification now follows:
+the held-packet condition on a timeout request above, the done tag reset to
+all ones, and the done-export compare on every unfinished packet including a
+push in flight. They also found that with a one-bit epoch a second row drain
+must wait until the adapter has taken its base count in the current epoch, or
+a stale word from two drains earlier is accepted. The drain is not built, and
+this rule is part of its specification.
+
+The models leave out the credit unit's group choice and sweep (one group at
+this size), four classes and multicast, byte-deficit arbitration, output
+disable (the same path as a marked discard), store-and-forward columns,
+descriptor ECC, the read tree and egress timing, truncation inside a packet
+of more than two words, and two rows with two classes each. The last two did
+not finish within five minutes.
 
 Area
 ----

@@ -191,6 +191,51 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        ``test_repartition_drain`` (epoch change, an expected failure until
        the drain is built)
 
+Rows 22 to 25 were found by the protocol models in ``model/`` before the
+crosspoint and scheduler RTL was final.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - A class 1 packet is chosen while its timeout request is in flight.
+       Fifteen packets of other classes later, the next class 1 packet has
+       the same tag, sits at the window head and is discarded in its place.
+     - Loss
+     - A request is honoured only when no packet of that crosspoint and
+       class is in a next register, the current packet or the previous
+       command. The timeout is not built yet.
+     - Pipeline model (``make model``). Directed test not written yet
+   * - 23
+     - The done tag resets to 0, so the first packet after a reset, pushed
+       early in cut-through, is taken as complete with no words.
+     - Column hang
+     - The done tag resets to all ones.
+     - Pipeline model, ``test_xpoint``, ``test_ct_first_packet``
+   * - 24
+     - A packet pushed early completes while its push is still on the bus.
+       The done export moves on to the next packet before the scheduler
+       holds an entry to match it, and the packet is never seen complete.
+     - Column hang
+     - The export is delayed to line up with the push path, and every
+       unfinished entry, including a push arriving that cycle, compares its
+       tag with the done export every cycle.
+     - Pipeline model, ``test_osched``, ``test_ct_short_after_long``
+   * - 25
+     - Two row drains run back to back while the sideband is held off. A
+       credit word from two drains earlier carries the current one-bit epoch
+       and is taken as the adapter's base.
+     - Credit error
+     - The next drain of a row starts only after the adapter has accepted a
+       word of the current epoch. The drain is not built yet.
+     - Credit model (``make model``). Directed test not written yet
+
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound
 (about 47 core cycles), 8-bit counts against 128 packets per crosspoint,

@@ -896,6 +896,11 @@ departure is on its way to the row's credit unit. The switch then holds
 epoch if it did, and sets the status bit. The ingress stays stopped until you
 write resume, which clears the status bit. Other rows run on untouched.
 
+Start the next drain of a row only after the adapter has accepted a credit
+word of the current epoch. The epoch is one bit, so a word still in flight
+from two drains earlier would otherwise carry the current epoch and be taken
+as the base.
+
 Requests that meet
 ------------------
 

@@ -13,8 +13,9 @@ export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
 
 # Top-level test modules, at 32 ports unless a size follows the name. The
-# reset and review tests also run at 4 ports, where a directed case is
-# easier to reason about, and the review tests name ports that exist there.
+# reset tests also run at 4 ports, where a directed case is easier to follow.
+# The review and cut-through tests are directed cases on a few ports, so they
+# run at 4 ports only to keep the suite short.
 TOP_TESTS ?= \
 	test_uniform \
 	test_permutation \
@@ -28,7 +29,8 @@ TOP_TESTS ?= \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \
-	test_review:4
+	test_review:4 \
+	test_cut_through:4
 
 .PHONY: test unit top mutants
 

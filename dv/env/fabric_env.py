@@ -44,7 +44,7 @@ class FabricEnv:
             region_sizes = [XP_DEPTH // class_count(mode)] * class_count(mode)
         self.region_sizes = region_sizes
         self.model = FabricModel(self.num_ports, mode=mode, out_enable=out_enable)
-        self.scoreboard = Scoreboard(self.num_ports)
+        self.scoreboard = Scoreboard(self.num_ports, self.model)
         self.reference = OutputQueuedReference(self.num_ports)
         self.adapters = [Adapter(port, self.num_ports, self.model, region_sizes, credit_delay)
                          for port in range(self.num_ports)]

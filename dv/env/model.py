@@ -10,6 +10,7 @@ DELIVER = "deliver"
 DROP_PROTOCOL = "protocol"
 DROP_MARKED = "marked"
 DROP_ERROR = "error"
+DELIVER_ERRORED = "errored"
 
 # Header fields
 MASK_LSB = D["HDR_MASK_LSB"]
@@ -92,6 +93,13 @@ def ident_of(word):
     return (word >> IDENT_LSB) & IDENT_BITS
 
 
+def errored_frame(packet):
+    """Words an errored packet leaves in its crosspoint, the error on the last one."""
+    if packet.gap_after is not None:
+        return packet.words[:packet.gap_after] + [0]
+    return packet.words[:min(len(packet.words), packet.declared_words)]
+
+
 class FabricModel:
     """Predicts what the switch does with each packet as an adapter sent it."""
 
@@ -100,6 +108,7 @@ class FabricModel:
         self.mode = D["MODE_ONE"] if mode is None else mode
         self.out_enable = (1 << num_ports) - 1 if out_enable is None else out_enable
         self.cut_through = cut_through
+        self.thresholds = {}
 
     def predict(self, packet):
         if (not packet.crc_ok
@@ -119,6 +128,26 @@ class FabricModel:
         if errored:
             return DROP_ERROR
         return DELIVER
+
+    def set_column(self, column, cut_through, threshold):
+        if cut_through:
+            self.thresholds[column] = threshold
+        else:
+            self.thresholds.pop(column, None)
+
+    # Predict the outcome at one output
+    # A cut-through push before the packet is complete delivers it errored. The push
+    # is taken to come when the threshold is reached, which holds only if the packet is
+    # then at the head of its crosspoint, so a test that expects an errored delivery
+    # must send it to an empty crosspoint.
+    def outcome_at(self, packet, port):
+        outcome = packet.outcome if packet.outcome is not None else self.predict(packet)
+        threshold = self.thresholds.get(port)
+        if outcome != DROP_ERROR or threshold is None:
+            return outcome
+        if max(threshold, 1) < len(errored_frame(packet)):
+            return DELIVER_ERRORED
+        return outcome
 
     def charge(self, packet):
         """Words the adapter charges in every crosspoint of the mask."""

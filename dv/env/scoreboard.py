@@ -2,13 +2,16 @@
 
 from collections import Counter, defaultdict, deque
 
-from model import DELIVER, DROP_PROTOCOL, ident_of
+from model import DELIVER, DELIVER_ERRORED, DROP_PROTOCOL, errored_frame, ident_of
+
+DELIVERED = (DELIVER, DELIVER_ERRORED)
 
 
 class Scoreboard:
 
-    def __init__(self, num_ports):
+    def __init__(self, num_ports, model=None):
         self.num_ports = num_ports
+        self.model = model
         self.flows = defaultdict(deque)
         self.packets = {}
         self.errors = []
@@ -33,8 +36,12 @@ class Scoreboard:
         for port in packet.outputs(self.num_ports):
             self.flows[(packet.src, port, packet.cls)].append(packet)
 
+    def outcome_at(self, packet, port):
+        return self.model.outcome_at(packet, port) if self.model else packet.outcome
+
     def outstanding(self):
-        return sum(1 for flow in self.flows.values() for packet in flow if packet.outcome == DELIVER)
+        return sum(1 for key, flow in self.flows.items() for packet in flow
+                   if self.outcome_at(packet, key[1]) in DELIVERED)
 
     # Match one egress frame against the head of its flow
     def egress(self, port, frame, cycle):
@@ -55,7 +62,7 @@ class Scoreboard:
             self.error(f"{where} is outside its mask {packet.mask:#x}")
             return
         flow = self.flows[(packet.src, port, packet.cls)]
-        while flow and flow[0] is not packet and flow[0].outcome != DELIVER:
+        while flow and flow[0] is not packet and self.outcome_at(flow[0], port) not in DELIVERED:
             self.dropped[flow.popleft().outcome] += 1
         if not flow or flow[0] is not packet:
             if port in packet.delivered:
@@ -69,8 +76,12 @@ class Scoreboard:
         flow.popleft()
         packet.delivered[port] = cycle
         self.delivered += 1
-        if packet.outcome != DELIVER:
-            self.error(f"{where} delivered, model predicts drop ({packet.outcome})")
+        outcome = self.outcome_at(packet, port)
+        if outcome == DELIVER_ERRORED:
+            self._errored(words, tuser, errored_frame(packet), where)
+            return
+        if outcome != DELIVER:
+            self.error(f"{where} delivered, model predicts drop ({outcome})")
             return
         expected = packet.words[:packet.declared_words]
         if len(words) != len(expected):
@@ -81,6 +92,13 @@ class Scoreboard:
                 break
         if any(tuser):
             self.error(f"{where}: tuser {tuser}, expected all zero")
+
+    def _errored(self, words, tuser, expected, where):
+        if words != expected:
+            self.error(f"{where}: errored packet of {len(words)} words differs from the "
+                       f"{len(expected)} words expected")
+        if not tuser[-1] or any(tuser[:-1]):
+            self.error(f"{where}: tuser {tuser}, expected high on the last word only")
 
     def core_reset(self):
         """A core reset loses every packet still in the switch, or cuts it at egress."""
@@ -122,7 +140,7 @@ class Scoreboard:
         for key, flow in self.flows.items():
             while flow:
                 packet = flow.popleft()
-                if packet.outcome == DELIVER:
+                if self.outcome_at(packet, key[1]) in DELIVERED:
                     self.error(f"packet {packet.ident} from input {key[0]} class {key[2]} "
                                f"never reached output {key[1]}")
                 else:
