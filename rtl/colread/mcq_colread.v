@@ -152,6 +152,11 @@ module mcq_colread #(
 
   assign side_error = level3_reg[CODE_W+`MCQ_SIDE_ERROR];
 
+  // Check the side bits against their parity
+  wire side_parity_bad;
+
+  assign side_parity_bad = ^level3_reg[CODE_W+:`MCQ_SIDE_PARITY+1];
+
   // Mark the packet on its last word
   wire tree_first;
   wire tree_last;
@@ -161,7 +166,7 @@ module mcq_colread #(
 
   assign tree_first = meta_tree_data[0];
   assign tree_last = meta_tree_data[1];
-  assign word_uncorrectable = lane_uncorrectable != {LANES{1'b0}};
+  assign word_uncorrectable = lane_uncorrectable != {LANES{1'b0}} || side_parity_bad;
   assign poison = (poison_reg && !tree_first) || word_uncorrectable;
 
   always @(posedge core_clk) begin
