@@ -195,7 +195,8 @@ def main():
         print(f"run: XFAIL {name} ({EXPECTED_FAILURES[name.split('@')[0].split('.')[-1]]})")
     for name in failed:
         print(f"run: FAIL  {name}")
-    print(f"run: {len(passed)} passed, {len(failed)} failed, {len(xfail)} expected failures")
+    print(f"run: {len(xfail)} expected failures, listed in the known issues")
+    print(f"run: {len(passed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 
