@@ -2,25 +2,38 @@
 # One-line RTL mutants
 
 import argparse
+import concurrent.futures
 import os
 import random
 import re
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 REPO = os.path.abspath(os.path.join(HERE, "..", ".."))
 TABLE = os.path.join(HERE, "mutants.tsv")
+WAIVERS = os.path.join(HERE, "waivers.tsv")
+PROOFS = os.path.join(HERE, "eqy")
+OUT = os.path.join(REPO, "build", "mutants")
 UNITS = ["common", "ingress", "xpoint", "osched", "colread", "credit", "cfg", "top"]
 HEADER = [
     "# Deliberate test bugs. Each row is applied to a copy of the RTL under",
     "# build/mutants/<id>/ and run against its test, never to the product RTL.",
 ]
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test"]
+COPIED = ("rtl", "dv", "Makefile")
+SKIPPED = ("__pycache__", "sim_build")
+MAX_JOBS = 3
+
+# Lines either side of the recorded line searched for the old text
+SEARCH_LINES = 100
 
 # Fixed operator list, tried in this order of kinds
 OPERATORS = [
@@ -43,11 +56,31 @@ OPERATORS = [
 
 DECLARATION = re.compile(r"^\s*(input|output|inout|wire|reg|integer|genvar|parameter|localparam|module|endmodule|`|//)")
 
+# Top-level test module per unit, at the small build
+TOP_TESTS = {
+    "common": "test_traffic_set",
+    "ingress": "test_errors",
+    "colread": "test_traffic_set",
+    "credit": "test_credit",
+    "cfg": "test_smoke",
+    "top": "test_traffic_set",
+}
+
+# Results that leave the run failed
+FAILING = ("survived", "timeout", "no build", "error")
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
 
 def test_for(unit):
     if unit in ("xpoint", "osched"):
         return f"make -C dv/unit {unit}"
-    return "make -C dv test"
+    return f"python3 dv/env/run.py --jobs 2 {TOP_TESTS[unit]}:4"
 
 
 def classify(lines):
@@ -123,6 +156,13 @@ def read_table():
     return rows
 
 
+def read_notes():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, encoding="utf-8") as handle:
+        return [line.rstrip("\n") for line in handle if line.startswith("# Draw")]
+
+
 def write_table(rows, notes):
     with open(TABLE, "w", encoding="utf-8") as handle:
         for line in HEADER + notes:
@@ -132,34 +172,59 @@ def write_table(rows, notes):
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS, encoding="utf-8") as handle:
+            for line in handle:
+                if line.startswith("#") or not line.strip():
+                    continue
+                mutant, reason = line.rstrip("\n").split("\t", 1)
+                waivers[mutant] = reason
+    return waivers
+
+
+def candidates_of(unit, taken):
+    found = {"control": [], "other": []}
+    folder = os.path.join(REPO, "rtl", unit)
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".v"):
+            continue
+        path = os.path.join("rtl", unit, name)
+        with open(os.path.join(REPO, path), encoding="utf-8") as handle:
+            lines = handle.read().splitlines()
+        for index, kind in classify(lines):
+            if (path, str(index + 1)) in taken or not mutations(lines[index].strip()):
+                continue
+            found[kind].append(f"{path}:{index + 1}")
+    return found
+
+
 def draw(args):
     rows = read_table()
-    notes = []
-    if os.path.exists(TABLE):
-        with open(TABLE, encoding="utf-8") as handle:
-            notes = [line.rstrip("\n") for line in handle if line.startswith("# Draw")]
+    notes = read_notes()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
-    added = []
     for unit in args.units:
         if unit not in UNITS:
             sys.exit(f"unknown unit {unit}")
-        candidates = {"control": [], "other": []}
-        folder = os.path.join(REPO, "rtl", unit)
-        for name in sorted(os.listdir(folder)):
-            if not name.endswith(".v"):
-                continue
-            path = os.path.join("rtl", unit, name)
-            with open(os.path.join(REPO, path), encoding="utf-8") as handle:
-                lines = handle.read().splitlines()
-            for index, kind in classify(lines):
-                if (path, str(index + 1)) in taken or not mutations(lines[index].strip()):
-                    continue
-                candidates[kind].append(f"{path}:{index + 1}")
-        quota = {"control": (args.count + 1) // 2, "other": args.count // 2}
+
+    # Draw per unit, or from all named units at once with --total
+    if args.total:
+        pool = {"control": [], "other": []}
+        for unit in args.units:
+            for kind, entries in candidates_of(unit, taken).items():
+                pool[kind].extend(entries)
+        groups = [("+".join(args.units), pool, args.total)]
+    else:
+        groups = [(unit, candidates_of(unit, taken), args.count) for unit in args.units]
+
+    added = []
+    for label, candidates, count in groups:
+        quota = {"control": (count + 1) // 2, "other": count // 2}
         for kind in ("control", "other"):
             picked = 0
-            for entry in shuffled(candidates[kind], f"{args.seed}:{unit}:{kind}"):
+            for entry in shuffled(candidates[kind], f"{args.seed}:{label}:{kind}"):
                 if picked == quota[kind]:
                     break
                 path, number = entry.rsplit(":", 1)
@@ -174,98 +239,404 @@ def draw(args):
                     "kind": f"{kind}/{name}",
                     "old": old,
                     "new": new,
-                    "test": args.test or test_for(unit),
+                    "test": args.test or test_for(path.split("/")[1]),
                 }
                 next_id += 1
                 picked += 1
                 rows.append(row)
                 added.append(row)
-    notes.append(f"# Draw of {len(added)} rows, seed {args.seed}, units {' '.join(args.units)}")
+    total = f", {args.total} in all" if args.total else ""
+    units = " ".join(args.units)
+    notes.append(f"# Draw of {len(added)} rows, seed {args.seed}, units {units}{total}")
     write_table(rows, notes)
     for row in added:
         print(f"{row['id']} {row['file']}:{row['line']} {row['kind']}")
     print(f"added {len(added)} rows to {os.path.relpath(TABLE, REPO)}")
 
 
-def copy_tree(target):
-    if os.path.exists(target):
-        shutil.rmtree(target)
-    os.makedirs(target)
-    for name in ("rtl", "dv", "Makefile"):
-        source = os.path.join(REPO, name)
-        if os.path.isdir(source):
-            shutil.copytree(source, os.path.join(target, name),
-                            ignore=shutil.ignore_patterns("__pycache__", "sim_build"))
-        elif os.path.exists(source):
-            shutil.copy(source, target)
+def source_files():
+    """Yield repository-relative paths of the files copied for a mutant."""
+    for name in COPIED:
+        path = os.path.join(REPO, name)
+        if os.path.isfile(path):
+            yield name
+            continue
+        for root, folders, files in os.walk(path):
+            folders[:] = [folder for folder in folders if folder not in SKIPPED]
+            for file in files:
+                yield os.path.relpath(os.path.join(root, file), REPO)
 
 
-def results_failed(folder):
-    failures = 0
-    found = False
-    for root, _, names in os.walk(folder):
-        for name in names:
-            if name == "results.xml":
-                found = True
-                tree = ElementTree.parse(os.path.join(root, name))
-                failures += len(tree.findall(".//failure")) + len(tree.findall(".//error"))
-    return found, failures
+def sync_tree(target, overrides):
+    """Mirror the sources into target, writing only files whose content changed.
+
+    Unchanged files keep their time stamps, so the builds of an earlier run
+    are reused when neither the RTL nor the mutant has changed.
+    """
+    wanted = set()
+    for relative in source_files():
+        wanted.add(relative)
+        if relative in overrides:
+            content = overrides[relative]
+        else:
+            with open(os.path.join(REPO, relative), "rb") as handle:
+                content = handle.read()
+        path = os.path.join(target, relative)
+        if os.path.exists(path):
+            with open(path, "rb") as handle:
+                if handle.read() == content:
+                    continue
+        os.makedirs(os.path.dirname(path), exist_ok=True)
+        with open(path, "wb") as handle:
+            handle.write(content)
+        shutil.copymode(os.path.join(REPO, relative), path)
+
+    # Remove files that left the repository
+    for name in COPIED:
+        folder = os.path.join(target, name)
+        if not os.path.isdir(folder):
+            continue
+        for root, folders, files in os.walk(folder):
+            folders[:] = [entry for entry in folders if entry not in SKIPPED]
+            for file in files:
+                path = os.path.join(root, file)
+                if os.path.relpath(path, target) not in wanted:
+                    os.remove(path)
 
 
-def run_one(row, timeout):
-    target = os.path.join(REPO, "build", "mutants", row["id"])
-    copy_tree(target)
-    path = os.path.join(target, row["file"])
-    with open(path, encoding="utf-8") as handle:
+def locate(row):
+    """Return the index of the row's old text nearest the recorded line, or None."""
+    with open(os.path.join(REPO, row["file"]), encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "line gone", 0.0
+    recorded = int(row["line"]) - 1
+    first = max(0, recorded - SEARCH_LINES)
+    last = min(len(lines), recorded + SEARCH_LINES + 1)
+    found = [index for index in range(first, last) if lines[index].strip() == row["old"]]
+    if not found:
+        return lines, None
+    return lines, min(found, key=lambda index: abs(index - recorded))
+
+
+def prepare(row):
+    """Copy the tree with the mutant applied; return the target and the mutated line."""
+    lines, index = locate(row)
+    if index is None:
+        return None, None
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
-    with open(path, "w", encoding="utf-8") as handle:
-        handle.write("\n".join(lines))
-    command = row["test"].replace("make -C ", f"make -C {target}/", 1)
-    command += f" BUILD={target}/build/unit"
-    start = time.time()
-    log = os.path.join(target, "run.log")
+    target = os.path.join(OUT, row["id"])
+    os.makedirs(target, exist_ok=True)
+    sync_tree(target, {row["file"]: "\n".join(lines).encode("utf-8")})
+    return target, index + 1
+
+
+def parse_test(test):
+    """Return ('unit', benches, options) or ('top', module:ports items, options)."""
+    words = shlex.split(test)
+    if words[:3] == ["make", "-C", "dv/unit"]:
+        return "unit", [word for word in words[3:] if "=" not in word], [
+            word for word in words[3:] if "=" in word
+        ]
+    if len(words) > 1 and words[0].startswith("python") and words[1] == "dv/env/run.py":
+        options = []
+        items = []
+        rest = iter(words[2:])
+        for word in rest:
+            if word.startswith("--"):
+                options += [word, next(rest)]
+            else:
+                items.append(word if ":" in word else f"{word}:32")
+        return "top", items, options
+    raise SystemExit(f"unknown test command {test}")
+
+
+def test_command(kind, items, options, target):
+    if kind == "unit":
+        return ["make", "-C", os.path.join(target, "dv", "unit")] + items + options + [
+            f"REPO={target}",
+            f"BUILD={os.path.join(target, 'build', 'unit')}",
+        ]
+    root = os.path.join(target, "build", "top")
+    return [sys.executable, "dv/env/run.py", "--build-root", root] + options + items
+
+
+def execute(command, cwd, log, timeout):
+    """Run a command in its own process group; return its exit code or None on time-out."""
     with open(log, "w", encoding="utf-8") as handle:
+        process = subprocess.Popen(
+            command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+        )
         try:
-            status = subprocess.run(
-                command, shell=True, cwd=target, stdout=handle, stderr=subprocess.STDOUT,
-                timeout=timeout, start_new_session=True,
-            ).returncode
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            return "timeout", time.time() - start
-    elapsed = time.time() - start
-    found, failures = results_failed(os.path.join(target, "build"))
-    if not found:
-        return "no build", elapsed
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def find_files(folder, names):
+    for root, _, files in os.walk(folder):
+        for file in files:
+            if file in names:
+                yield os.path.join(root, file)
+
+
+def test_failures(folder):
+    """Return the number of failed test cases, or None if no results were written."""
+    found = False
+    failures = 0
+    for path in find_files(folder, ("results.xml",)):
+        found = True
+        try:
+            tree = ElementTree.parse(path)
+        except ElementTree.ParseError:
+            failures += 1
+            continue
+        failures += len(tree.findall(".//failure")) + len(tree.findall(".//error"))
+    return failures if found else None
+
+
+def built(folder, since):
+    return any(os.path.getmtime(path) >= since for path in find_files(folder, ("Vtop", "mcq_tb")))
+
+
+def prove(row, target, jobs=1):
+    """Run the row's eqy proof on the mutated copy; return (passed, log path)."""
+    config = os.path.join(PROOFS, f"{row['id']}.eqy")
+    work = os.path.join(target, "proof")
+    if os.path.exists(work):
+        shutil.rmtree(work)
+    os.makedirs(work)
+
+    # Give the config the unmutated copy as gold and the mutated copy as gate
+    os.symlink(os.path.join(OUT, "base"), os.path.join(work, "gold"))
+    os.symlink(target, os.path.join(work, "gate"))
+    log = os.path.join(target, "proof.log")
+    status = execute(["eqy", "-f", "-j", str(jobs), "-d", "eqy", config], work, log, None)
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        passed = status == 0 and "DONE (PASS" in handle.read()
+    return passed, os.path.relpath(log, REPO)
+
+
+def run_one(row, timeout, waivers):
+    start = time.time()
+    target, line = prepare(row)
+    if target is None:
+        return {"result": "line gone", "seconds": 0.0, "note": "old text not found"}
+    where = f"line {line}" if str(line) == row["line"] else f"line {line}, table says {row['line']}"
+    say(f"{row['id']}: started, {row['file']} {where}")
+    mutated = os.path.getmtime(os.path.join(target, row["file"]))
+
+    # Try the proof of a mutant recorded as equivalent before its test
+    config = os.path.join(PROOFS, f"{row['id']}.eqy")
+    proof_note = ""
+    if os.path.exists(config):
+        passed, proof_log = prove(row, target)
+        if passed:
+            note = f"proved by {os.path.relpath(config, REPO)}"
+            return {"result": "equivalent", "seconds": time.time() - start, "note": note}
+        proof_note = f", {os.path.relpath(config, REPO)} failed, {proof_log}"
+        say(f"{row['id']}: proof failed, running its test")
+
+    # Clear the results of an earlier run
+    build = os.path.join(target, "build")
+    for path in find_files(build, ("results.xml",)):
+        os.remove(path)
+
+    log = os.path.join(target, "run.log")
+    status = execute(test_command(*parse_test(row["test"]), target), target, log, timeout)
+    seconds = time.time() - start
+    note = os.path.relpath(log, REPO)
+    if status is None:
+        return {"result": "timeout", "seconds": seconds, "note": f"over {timeout} s, {note}"}
+    if not built(build, mutated):
+        return {"result": "no build", "seconds": seconds, "note": note}
+    failures = test_failures(build)
+    if failures is None:
+        return {"result": "error", "seconds": seconds, "note": f"no test results, {note}"}
     if failures or status:
-        return "killed", elapsed
-    return "survived", elapsed
+        return {"result": "killed", "seconds": seconds, "note": f"{failures} failing tests"}
+    if row["id"] in waivers and not proof_note:
+        note = f"reason in {os.path.relpath(WAIVERS, REPO)}"
+        return {"result": "waived", "seconds": seconds, "note": note}
+    return {"result": "survived", "seconds": seconds, "note": proof_note[2:]}
+
+
+def cost_rank(row):
+    """Rank a row by the expected length of its test, longest first."""
+    kind, items, _ = parse_test(row["test"])
+    if kind == "top":
+        return 0 if any(not item.endswith(":4") for item in items) else 3
+    return 1 if "osched" in items else 2
+
+
+def baseline_jobs(rows):
+    """Group the tests of the rows into runs on the unmutated tree, one per build."""
+    jobs = {}
+    for row in rows:
+        kind, items, options = parse_test(row["test"])
+        if kind == "unit":
+            for bench in items:
+                jobs[("unit", bench)] = ("unit", [bench], options)
+            continue
+        for item in items:
+            ports = item.split(":")[1]
+            entry = jobs.setdefault(("top", ports), ("top", [], options))
+            if item not in entry[1]:
+                entry[1].append(item)
+    return jobs
+
+
+def run_baseline(key, job, timeout):
+    """Run one group of tests on the unmutated tree; return the tests that passed."""
+    start = time.time()
+    target = os.path.join(OUT, "base")
+    say(f"base: started {' '.join(job[1])}")
+    kind, items, options = job
+    build = os.path.join(target, "build", kind, items[0] if kind == "unit" else f"p{key[1]}")
+    for path in find_files(build, ("results.xml",)):
+        os.remove(path)
+    log = os.path.join(target, f"{kind}-{key[1]}.log")
+    status = execute(test_command(kind, items, options, target), target, log, timeout)
+    passed = set()
+    for item in items:
+        if kind == "unit":
+            folder = os.path.join(target, "build", "unit", item)
+        else:
+            module, ports = item.split(":")
+            folder = os.path.join(target, "build", "top", f"p{ports}", "run", module)
+        if status is not None and test_failures(folder) == 0:
+            passed.add(item)
+    return {"passed": passed, "seconds": time.time() - start, "log": os.path.relpath(log, REPO)}
+
+
+def baseline_passes(row, baselines):
+    _, items, _ = parse_test(row["test"])
+    return all(any(item in result["passed"] for result in baselines.values()) for item in items)
+
+
+def drop_rows(gone):
+    rows = [row for row in read_table() if row["id"] not in gone]
+    write_table(rows, read_notes())
+
+
+def report(rows, outcomes, wall):
+    summary = os.path.join(OUT, "results.tsv")
+    with open(summary, "w", encoding="utf-8") as handle:
+        handle.write("id\tfile\tline\tkind\tresult\tseconds\tnote\n")
+        for row in rows:
+            outcome = outcomes[row["id"]]
+            handle.write(
+                f"{row['id']}\t{row['file']}\t{row['line']}\t{row['kind']}\t{outcome['result']}\t"
+                f"{outcome['seconds']:.0f}\t{outcome['note']}\n"
+            )
+
+    # Print the table
+    place = max(len(f"{row['file']}:{row['line']}") for row in rows)
+    kind = max(len(row["kind"]) for row in rows)
+    print()
+    print(f"{'id':4} {'line':{place}} {'kind':{kind}} {'result':10} {'time':>6}  note")
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        print(
+            f"{row['id']:4} {row['file'] + ':' + row['line']:{place}} {row['kind']:{kind}} "
+            f"{outcome['result']:10} {outcome['seconds']:5.0f}s  {outcome['note']}"
+        )
+    print()
+    counts = {}
+    for outcome in outcomes.values():
+        counts[outcome["result"]] = counts.get(outcome["result"], 0) + 1
+    names = ("waived", "timeout", "no build", "error", "line gone")
+    others = [f"{counts[name]} {name}" for name in names if counts.get(name)]
+    print(f"results in {os.path.relpath(summary, REPO)}, wall time {wall:.0f} s")
+    if others:
+        print(", ".join(others))
+    if counts.get("no build"):
+        print(f"rows that do not build leave {os.path.relpath(TABLE, REPO)}")
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, "
+          f"{counts.get('equivalent', 0)} equivalent")
+    return 1 if any(counts.get(name) for name in FAILING) else 0
 
 
 def run(args):
+    start = time.time()
     rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
-    out = os.path.join(REPO, "build", "mutants")
-    os.makedirs(out, exist_ok=True)
-    summary = os.path.join(out, "results.tsv")
-    counts = {}
-    with open(summary, "w", encoding="utf-8") as handle:
-        handle.write("id\tfile\tline\tresult\tseconds\n")
-        for row in rows:
-            print(f"{row['id']}: {row['file']}:{row['line']} {row['kind']} ...", flush=True)
-            result, seconds = run_one(row, args.timeout)
-            counts[result] = counts.get(result, 0) + 1
-            print(f"{row['id']}: {result} in {seconds:.0f} s", flush=True)
-            handle.write(f"{row['id']}\t{row['file']}\t{row['line']}\t{result}\t{seconds:.0f}\n")
-            handle.flush()
-    print("summary: " + ", ".join(f"{key} {value}" for key, value in sorted(counts.items())))
-    print(f"results in {os.path.relpath(summary, REPO)}")
-    return 1 if counts.get("survived") else 0
+    if not rows:
+        sys.exit("no rows to run")
+    os.makedirs(OUT, exist_ok=True)
+    waivers = read_waivers()
+    jobs = max(1, min(args.jobs, MAX_JOBS))
+
+    # Start the rows with proofs first, as their proofs take longest, then
+    # the rest by the length of their tests. Each test also runs once on the
+    # unmutated tree, so that a test that fails anyway cannot count as a kill.
+    proved = [row for row in rows if os.path.exists(os.path.join(PROOFS, f"{row['id']}.eqy"))]
+    others = sorted((row for row in rows if row not in proved), key=cost_rank)
+    groups = baseline_jobs(rows)
+    sync_tree(os.path.join(OUT, "base"), {})
+    say(f"running {len(rows)} mutants and {len(groups)} unmutated test groups, {jobs} at a time")
+    outcomes = {}
+    baselines = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(run_one, row, args.timeout, waivers): row for row in proved}
+        for key, job in groups.items():
+            futures[pool.submit(run_baseline, key, job, args.timeout)] = key
+        for row in others:
+            futures[pool.submit(run_one, row, args.timeout, waivers)] = row
+        for future in concurrent.futures.as_completed(futures):
+            item = futures[future]
+            if isinstance(item, tuple):
+                result = future.result()
+                baselines[item] = result
+                failed = [test for test in groups[item][1] if test not in result["passed"]]
+                state = f"failing {' '.join(failed)}, {result['log']}" if failed else "passing"
+                say(f"base: {' '.join(groups[item][1])} {state} in {result['seconds']:.0f} s")
+                continue
+            outcome = future.result()
+            outcomes[item["id"]] = outcome
+            note = f", {outcome['note']}" if outcome["note"] else ""
+            say(f"[{len(outcomes):2}/{len(rows)}] {item['id']}: {outcome['result']} "
+                f"in {outcome['seconds']:.0f} s{note}")
+
+    # Void the kills of tests that fail on the unmutated tree
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        if outcome["result"] == "killed" and not baseline_passes(row, baselines):
+            outcome["result"] = "error"
+            outcome["note"] = "its test also fails on the unmutated tree"
+            say(f"{row['id']}: not a kill, its test also fails on the unmutated tree")
+
+    # Drop rows whose line is gone
+    gone = [row["id"] for row in rows if outcomes[row["id"]]["result"] == "line gone"]
+    if gone:
+        drop_rows(gone)
+        table = os.path.relpath(TABLE, REPO)
+        say(f"dropped {' '.join(gone)} from {table}, as the old text is no longer in its file")
+    return report(rows, outcomes, time.time() - start)
+
+
+def prove_all(args):
+    rows = [row for row in read_table() if os.path.exists(os.path.join(PROOFS, f"{row['id']}.eqy"))]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    sync_tree(os.path.join(OUT, "base"), {})
+    failed = 0
+    for row in rows:
+        start = time.time()
+        target, _ = prepare(row)
+        if target is None:
+            say(f"{row['id']}: old text not found in {row['file']}")
+            failed += 1
+            continue
+        config = os.path.relpath(os.path.join(PROOFS, f"{row['id']}.eqy"), REPO)
+        say(f"{row['id']}: proving equivalence with {config}")
+        passed, log = prove(row, target, max(1, min(args.jobs, MAX_JOBS)))
+        verdict = "equivalent" if passed else "not proved"
+        say(f"{row['id']}: {verdict} in {time.time() - start:.0f} s, log {log}")
+        failed += 0 if passed else 1
+    return 1 if failed else 0
 
 
 def main():
@@ -274,15 +645,22 @@ def main():
     draw_parser = commands.add_parser("draw", help="add rows to the table")
     draw_parser.add_argument("--units", nargs="+", required=True)
     draw_parser.add_argument("--count", type=int, default=10, help="rows per unit")
+    draw_parser.add_argument("--total", type=int, help="rows drawn from all named units together")
     draw_parser.add_argument("--seed", default="1")
     draw_parser.add_argument("--test", help="test command for the drawn rows")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
+    run_parser.add_argument("--jobs", type=int, default=MAX_JOBS)
     run_parser.add_argument("ids", nargs="*")
+    prove_parser = commands.add_parser("prove", help="rerun the eqy proofs of equivalent rows")
+    prove_parser.add_argument("--jobs", type=int, default=MAX_JOBS)
+    prove_parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "prove":
+        return prove_all(args)
     return run(args)
 
 

@@ -731,3 +731,105 @@ async def xp_descriptor_ecc(dut):
     await bench.run(1000)
     await bench.drain()
     bench.finish()
+
+
+# SECDED positions of the lane data bits
+LANE_POSITIONS = [position for position in range(3, D["LANE_CODE_W"]) if position & (position - 1)]
+
+
+def descriptor_syndrome(flips):
+    """Return the Hamming syndrome of a set of flipped descriptor RAM bits."""
+    data_w = D["DESC_DATA_W"]
+    tag_lsb = D["DESC_W"]
+    hamming_w = D["CHECK_W"] - 1
+    syndrome = 0
+    for bit in flips:
+        if bit < data_w:
+            syndrome ^= LANE_POSITIONS[bit]
+        elif bit < data_w + hamming_w:
+            syndrome ^= 1 << (bit - data_w)
+        elif bit >= tag_lsb:
+            syndrome ^= LANE_POSITIONS[data_w + bit - tag_lsb]
+    return syndrome
+
+
+@cocotb.test()
+async def xp_descriptor_padding_syndrome(dut):
+    bench = await start_bench(dut, 910, 6000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.ecc_events = []
+    memory = find_descriptor_ram(dut)
+    if memory is None:
+        bench.error("descriptor RAM storage not reachable from the testbench")
+        bench.finish()
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+
+    # Pick three stored bits whose syndrome names a padding bit
+    # A single flip of the stored bits never names one of the zero padding
+    # bits, so this pattern must count once, as uncorrectable.
+    padding = set(LANE_POSITIONS[D["DESC_DATA_W"] + D["TAG_W"]:])
+    width = len(memory[0])
+    flips = next(
+        (first, second, third)
+        for first in range(width)
+        for second in range(first + 1, width)
+        for third in range(second + 1, width)
+        if descriptor_syndrome((first, second, third)) in padding
+    )
+    bench.log.info("flipping descriptor bits %s, syndrome %d", flips, descriptor_syndrome(flips))
+
+    async def send(declared):
+        source.min_words = source.max_words = declared
+        packet = source.random_packet()
+        before = [get(memory[index]) for index in range(len(memory))]
+        for word in packet.words:
+            bench.extra_row = (packet, True, word)
+            await bench.run(1, source_on=False)
+        await bench.run(6, source_on=False)
+        changed = [index for index in range(len(memory)) if get(memory[index]) != before[index]]
+        if len(changed) != 1:
+            bench.error(f"{len(changed)} descriptor entries changed by one packet")
+            return None
+        return changed[0]
+
+    # Fill the window, then hold one descriptor back
+    bench.log.info("filling the window with eight two-word packets")
+    for _ in range(WIN_DEPTH):
+        await send(2)
+    await bench.run(10, source_on=False)
+    held = await send(3)
+    if held is None:
+        bench.finish()
+    mask = sum(1 << bit for bit in flips)
+    memory[held].value = get(memory[held]) ^ mask
+    await bench.run(2, source_on=False)
+
+    # Free one window entry so the held descriptor is read
+    bench.log.info("ending one packet so the damaged descriptor is read")
+    pushes = bench.model.pushes
+    entry = bench.column.queues[0].popleft()
+    for index in range(entry["words"]):
+        bench.extra_command = (OP_READ, 0, int(index == 0), int(index == entry["words"] - 1),
+                               entry["words"])
+        await bench.run(1, source_on=False)
+    await bench.run(20, source_on=False)
+
+    # Check one uncorrectable event and no push
+    events = [(corrected, uncorrectable) for _, corrected, uncorrectable in bench.ecc_events]
+    bench.log.info("descriptor ECC events %s", events)
+    if events != [(0, 1)]:
+        bench.error(f"ECC events {events}, expected one uncorrectable and no corrected event")
+    if bench.model.pushes != pushes:
+        bench.error("push of a descriptor with a padding-bit syndrome")
+
+    bench.log.info("core reset clears the stop")
+    await bench.reset()
+    bench.model.reset()
+    bench.ecc_events = None
+    bench.stored_history.clear()
+    bench.source = RowSource(bench, [128, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.7)
+    await bench.run(500)
+    await bench.drain()
+    bench.finish()

@@ -1,0 +1,92 @@
+// Ingress core row bus view
+
+`include "mcq_defs.vh"
+
+module mcq_ingress_core_view #(
+    parameter NUM_PORTS = 32
+) (
+    input  wire                    core_clk,
+    input  wire                    core_rst,
+    input  wire [ `MCQ_MODE_W-1:0] cfg_mode,
+    input  wire [   NUM_PORTS-1:0] cfg_out_enable,
+    output wire                    s_fifo_ready,
+    input  wire                    s_fifo_empty,
+    input  wire [ `MCQ_WORD_W-1:0] s_fifo_data,
+    input  wire                    s_fifo_last,
+    input  wire                    s_fifo_user,
+    input  wire [ `MCQ_KIND_W-1:0] s_fifo_kind,
+    output wire                    m_row_valid,
+    output wire                    m_row_first,
+    output wire                    m_row_last,
+    output wire [ `MCQ_CODE_W-1:0] m_row_data,
+    output wire [   NUM_PORTS-1:0] m_row_mask,
+    output wire [`MCQ_CLASS_W-1:0] m_row_class,
+    output wire [`MCQ_WORDS_W-1:0] m_row_words,
+    output wire [`MCQ_UNITS_W-1:0] m_row_units,
+    output wire                    m_row_mark,
+    output wire                    m_row_error,
+    output wire [`MCQ_STAMP_W-1:0] m_row_stamp,
+    output wire                    m_evt_protocol,
+    output wire                    m_evt_marked,
+    output wire                    m_evt_link_loss,
+    output wire                    m_evt_length,
+    output wire                    m_evt_packet_in
+);
+
+  wire                    row_valid;
+  wire                    row_first;
+  wire                    row_last;
+  wire [ `MCQ_CODE_W-1:0] row_data;
+  wire [   NUM_PORTS-1:0] row_mask;
+  wire [`MCQ_CLASS_W-1:0] row_class;
+  wire [`MCQ_WORDS_W-1:0] row_words;
+  wire [`MCQ_UNITS_W-1:0] row_units;
+  wire                    row_mark;
+  wire                    row_error;
+  wire [`MCQ_STAMP_W-1:0] row_stamp;
+
+  mcq_ingress_core #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_core (
+      .core_clk       (core_clk),
+      .core_rst       (core_rst),
+      .cfg_mode       (cfg_mode),
+      .cfg_out_enable (cfg_out_enable),
+      .s_fifo_ready   (s_fifo_ready),
+      .s_fifo_empty   (s_fifo_empty),
+      .s_fifo_data    (s_fifo_data),
+      .s_fifo_last    (s_fifo_last),
+      .s_fifo_user    (s_fifo_user),
+      .s_fifo_kind    (s_fifo_kind),
+      .m_row_valid    (row_valid),
+      .m_row_first    (row_first),
+      .m_row_last     (row_last),
+      .m_row_data     (row_data),
+      .m_row_mask     (row_mask),
+      .m_row_class    (row_class),
+      .m_row_words    (row_words),
+      .m_row_units    (row_units),
+      .m_row_mark     (row_mark),
+      .m_row_error    (row_error),
+      .m_row_stamp    (row_stamp),
+      .m_evt_protocol (m_evt_protocol),
+      .m_evt_marked   (m_evt_marked),
+      .m_evt_link_loss(m_evt_link_loss),
+      .m_evt_length   (m_evt_length),
+      .m_evt_packet_in(m_evt_packet_in)
+  );
+
+  // Show row fields only with valid
+  assign m_row_valid = row_valid;
+  assign m_row_first = row_valid && row_first;
+  assign m_row_last  = row_valid && row_last;
+  assign m_row_data  = row_data & {`MCQ_CODE_W{row_valid}};
+  assign m_row_mask  = row_mask & {NUM_PORTS{row_valid}};
+  assign m_row_class = row_class & {`MCQ_CLASS_W{row_valid}};
+  assign m_row_words = row_words & {`MCQ_WORDS_W{row_valid}};
+  assign m_row_units = row_units & {`MCQ_UNITS_W{row_valid}};
+  assign m_row_mark  = row_valid && row_mark;
+  assign m_row_error = row_valid && row_error;
+  assign m_row_stamp = row_stamp & {`MCQ_STAMP_W{row_valid}};
+
+endmodule
