@@ -384,7 +384,9 @@ The crosspoint's descriptor RAM holds 21 bits per packet: ``[6:0]`` length in
 ``[20:17]`` tag. The check is the SECDED check of the 64-bit value whose bits
 ``[12:0]`` are ``{tag, mark, error, length}`` and whose other bits are zero. A
 single-bit descriptor error is corrected and counted in ``ECC_CORR``. A
-double-bit error sets the ``DESC_UNCORR`` cause, counts in ``ECC_UNCORR`` and
+syndrome that names one of the zero padding bits cannot come from a single
+flipped bit of the entry and is treated as a double-bit error. A double-bit
+error sets the ``DESC_UNCORR`` cause, counts in ``ECC_UNCORR`` and
 stops further pushes from that crosspoint until a core reset. Packets already
 pushed to the scheduler are still read or discarded normally, so their output
 keeps running and no egress packet has a gap. The packets left in that

@@ -1,0 +1,177 @@
+# Memmingen-CICQ
+
+Memmingen-CICQ is a 32-port buffered-crossbar (CICQ) switch for an accelerator
+scale-up fabric, at 100 Gb/s per port. Every input owns a 4 KB crosspoint
+buffer in every output column, so a packet of 32 to 320 bytes is switched
+whole, with no segmentation. The fabric adapter at each input sends a packet
+only when it holds credit for every crosspoint of the packet's destination
+mask, and the switch returns that credit as cumulative departure counts on a
+64-bit sideband stream per port. The mechanism follows *Design of a 32x32
+Variable-Packet-Size Buffered Crossbar Switch Chip* (crosspoint buffers,
+round-robin output schedulers with back-to-back transmission, credit
+schedulers with changed-first and sweep order).
+
+The RTL is Verilog-2005. The testbench is cocotb on Verilator, with a Python
+reference model of the fabric and 32 adapter models.
+
+## Block diagram
+
+```
+             link clock 390.625 MHz  |  core clock 450 MHz
+                                     |
+ s_axis[r] -> mcq_port[r]: mcq_ingress --row bus, 4 stages--> mcq_xpoint[r][0..31]
+                                     |                              |
+ m_credit[r] <- mcq_port[r]: mcq_credit <--departures------------------+
+                                     |
+             mcq_column[c]: mcq_xpoint[0..31][c] --push, progress--> mcq_osched[c]
+                                     |           <--commands--------
+             m_axis[c] <- mcq_colread[c] <--read tree, 3 stages-- mcq_xpoint[0..31][c]
+                                     |
+             APB4, irq <-> mcq_cfg;  mcq_reset makes the domain resets
+```
+
+A column of 32 crosspoints with its scheduler and column reader is the
+physical unit (`mcq_column`), as in the reference switch chip. The
+specification is in `doc/interface.rst` (ports, packets, credit protocol,
+registers, resets) and `doc/architecture.rst` (units, pipelines, RAMs,
+budgets). The review of the plan is in `doc/design_review.rst`. Software
+includes `sw/mcq_regs.h`.
+
+## Features
+
+| Feature | State |
+|---|---|
+| 32 ingress and 32 egress AXI4-Stream ports of 256 bits, credit sideband, APB4, interrupt | Built |
+| Header checks with header CRC, discard-marked writes, protocol-error drops | Built |
+| Length-mismatch closing, link-gap truncation with errored filler | Built |
+| Crosspoints with per-class circular regions, descriptor SECDED, credit-violation check | Built |
+| Round-robin output scheduler, lookahead, back-to-back one-word packets | Built |
+| Three-stage read tree, data SECDED, poison marking, no-gap egress | Built |
+| Cumulative 8-bit counts, changed-first pick, forced sweep, CRC-16, mode and epoch | Built |
+| Unicast and multicast in one-class mode, store-and-forward | Built and tested at 32 ports |
+| Shadow registers with row, column and global commit | Built (row settings wait for the drain) |
+| Core and link resets, each alone, in mid-traffic | Built and tested |
+| Classes 2 and 4 per row, byte-deficit round robin, cut-through | RTL present, not tested at top level (see known issues) |
+| Row drain, repartition, output drain, input disable, head-of-line timeout | Not built |
+| Statistics counters | Not built, registers read zero |
+
+The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
+4 for the small build).
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, rumur
+and Python 3 with cocotb 2.1, cocotbext-axi and cocotbext-apb. `.ci/run`
+installs the Debian and Python packages into `build/` and checks the EDA tools
+on the path.
+
+The test command is:
+
+```
+make lint test elab
+```
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, and again with the bound checkers |
+| `make test` | Unit tests of `mcq_xpoint` and `mcq_osched`, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state |
+| `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
+| `make model` | The two Murphi models of the credit protocol (outside CI) |
+| `make mutants` | The mutant table applied to copies of the RTL, each run against its test |
+
+`make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports, and
+`WINDOW` sets the throughput window (20,000 link cycles by default).
+
+## Measured results
+
+Figures below come from `make test` with seed 1, at 32 ports unless the row
+says otherwise (the throughput window is 20,000 link cycles after 2,000 of
+warm-up).
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Permutation, 10-word packets, one class | at least 99% of line rate | 100.0% on every output (20,000 of 20,000 words) | `test_permutation_max` |
+| Permutation, random sizes, one class | at least 99% of line rate | 100.0% on every output | `test_permutation_random` |
+| Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.92% (19,087 of 19,102 words), mean 100.0% | `test_uniform` |
+| Lost credit word healed, one word in 500 dropped or corrupted | within 64 link cycles | worst 14 link cycles, no bad count accepted | `test_credit_loss` |
+| Switch share of the credit loop | at most 24 link cycles | 22.5 to 23.5 link cycles | `test_credit_loop` |
+| One-word packets from all 32 inputs to one output | no idle egress cycle while packets wait | 0 idle cycles | `test_one_word_burst` |
+| One crosspoint streaming one-word packets | back-to-back egress | 0 idle cycles | `test_one_xp_stream` |
+| Unloaded cut-through latency, first word in to first word out, 10-word packet, threshold 1 | at most 30 core cycles | 22 link cycles (25.3 core cycles), at 4 ports, one input to each output | `test_ct_random` (`test_cut_through:4`) |
+
+`make mutants` applies the 30 rows of `dv/mutants/mutants.tsv`, deliberate
+test bugs, each to a copy of the RTL and runs its test: 26 are killed, 3 are
+proved equivalent by eqy (m14, m17, m24, configs in `dv/mutants/eqy/`; m17
+at 4 ports, m24 only on the row-bus fields qualified by their valid bit) and 1 is waived
+(m23, a credit-return width that could only matter if the link clock were
+faster than the core clock, with its reason in `dv/mutants/waivers.tsv`).
+
+The uniform target is stated for four classes. Four-class mode needs the row
+drain to be applied, so the figure above is for one class.
+
+## Credit-protocol models
+
+`make model` runs two Murphi models with rumur (C compiled with `-O2
+-mcx16`), each in under two minutes. `doc/architecture.rst` (Protocol models)
+lists their sizes, checks, findings and decisions.
+
+| Model | What it checks | Result |
+|---|---|---|
+| `model/credit_protocol.m` | One adapter, one crosspoint with two classes, lossy sideband, drains: no overfill, no free of space that is not free, agreement when quiet, no count aliasing, no deadlock | No violation |
+| `model/column_pipeline.m` | Crosspoint push, tags, progress export, scheduler windows, commands, egress credits and timeout requests, cycle by cycle: no read past the write pointer, no packet both read and discarded, in-order frees, no deadlock | No violation (two configurations) |
+
+The models leave out the credit unit's group choice and sweep, four classes,
+multicast, byte-deficit arbitration, store-and-forward columns, descriptor
+ECC, the read tree and egress timing, truncation inside a packet of more than
+two words, and two rows with two classes each (the last two did not finish
+within five minutes).
+
+## Known issues
+
+Each line is a feature not built yet, a target not met or not measured, a
+test that fails, or a weakness found by a test, a model or by reading.
+
+- The row drain and repartition are not built. `DRAIN_CTRL` has no effect,
+  `DRAIN_STATUS` reads zero, a row commit stays pending, and the epoch stays 0,
+  so two- and four-class rows cannot be applied at the top level. The expected
+  failures `test_repartition_drain` and `test_uniform_four_classes` show it.
+- The column drain of a disabled output and its stuck-egress rule are not
+  built. A packet whose mask names a disabled output is written with the
+  discard mark, but complete packets already in the column are still sent.
+  The expected failure `test_stuck_output_drain` shows it.
+- The input disable is not built: the ingress ignores `IN_ENABLE`.
+- The head-of-line timeout is not built: `HOL_TIMEOUT` has no effect, and the
+  `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The timeout rule
+  that the pipeline model found (a request crossing a chosen packet of the
+  same class and tag) is specified and has no directed test yet.
+- The statistics counters are not built and read zero.
+- Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
+  cycles are tested only in the scheduler's unit test. The class 0 latency
+  target is not measured, and the uniform throughput target is measured in
+  one-class mode only.
+- The cut-through latency is measured at 4 ports only, for one input to each
+  output, not for every input-output pair at 32 ports.
+- The scheduler does not issue discards of other crosspoints between the
+  words of a packet that waits for egress credit.
+- When both resets are asserted together, the egress port follows the link
+  reset rule and sends no filler word, while the specification says the core
+  reset governs. No test covers this case.
+- The side parity check of stored words and the descriptor double-bit error
+  are not reached by the top-level tests, because the RAMs sit inside
+  hierarchical simulation blocks. The descriptor error is tested in the
+  crosspoint unit test. No test injects a side parity error.
+- The full CI run takes about CI_MINUTES minutes against the aim of ten, mainly
+  the 32-port throughput tests, which simulate at about 80 link cycles per
+  second.
+- The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level
+  parameter, because Verilator 5.052 cannot compile a parameterized module
+  as a hierarchical block, and the 32-port model does not build in useful
+  time without hierarchical blocks.
+- The 32-port elaboration is split at the column, so loops that cross
+  columns are checked in the 4-port elaboration only.
+- Coverage, formal proofs (SymbiYosys), `make synth` and `make pnr` are not
+  built. The RAM wrapper is a behavioral array and is not mapped to the ASAP7
+  register-file macros. No timing run has been made.
+- The protocol models leave out two rows with two classes each and truncation
+  inside a packet of more than two words (each ran past five minutes), and
+  the epoch rule for back-to-back drains has no directed test.
