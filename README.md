@@ -62,8 +62,8 @@ The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, rumur
 and Python 3 with cocotb 2.1, cocotbext-axi and cocotbext-apb. `.ci/run`
-installs the Debian and Python packages into `build/` and checks the EDA tools
-on the path.
+installs the Debian and Python packages into `build/`, checks the EDA tools
+on the path, runs the test command below and then `make mutants`.
 
 The test command is:
 
@@ -160,9 +160,11 @@ test that fails, or a weakness found by a test, a model or by reading.
   are not reached by the top-level tests, because the RAMs sit inside
   hierarchical simulation blocks. The descriptor error is tested in the
   crosspoint unit test. No test injects a side parity error.
-- The full CI run takes about CI_MINUTES minutes against the aim of ten, mainly
-  the 32-port throughput tests, which simulate at about 80 link cycles per
-  second.
+- `bash .ci/run` on a clean clone took 36 minutes on an 8-core machine
+  against the aim of ten: about 22 for `make lint test elab`, mostly the
+  32-port throughput tests, which simulate at about 80 link cycles per
+  second, and 12 for `make mutants`. A 2-core machine will take about twice
+  as long.
 - The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level
   parameter, because Verilator 5.052 cannot compile a parameterized module
   as a hierarchical block, and the 32-port model does not build in useful
