@@ -638,6 +638,22 @@ def find_descriptor_ram(dut):
     return None
 
 
+async def write_packet(bench, source, memory, declared):
+    """Write one packet of the declared words and return its descriptor entry."""
+    source.min_words = source.max_words = declared
+    packet = source.random_packet()
+    before = [get(memory[index]) for index in range(len(memory))]
+    for word in packet.words:
+        bench.extra_row = (packet, True, word)
+        await bench.run(1, source_on=False)
+    await bench.run(6, source_on=False)
+    changed = [index for index in range(len(memory)) if get(memory[index]) != before[index]]
+    if len(changed) != 1:
+        bench.error(f"{len(changed)} descriptor entries changed by one packet")
+        return None, packet
+    return changed[0], packet
+
+
 @cocotb.test()
 async def xp_descriptor_ecc(dut):
     bench = await start_bench(dut, 909, 8000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
@@ -655,23 +671,15 @@ async def xp_descriptor_ecc(dut):
     source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
 
     async def send(declared):
-        source.min_words = source.max_words = declared
-        packet = source.random_packet()
-        before = [get(memory[index]) for index in range(len(memory))]
-        for word in packet.words:
-            bench.extra_row = (packet, True, word)
-            await bench.run(1, source_on=False)
-        await bench.run(6, source_on=False)
-        changed = [index for index in range(len(memory)) if get(memory[index]) != before[index]]
-        if len(changed) != 1:
-            bench.error(f"{len(changed)} descriptor entries changed by one packet")
+        entry, packet = await write_packet(bench, source, memory, declared)
+        if entry is None:
             return None, packet
-        value = get(memory[changed[0]])
+        value = get(memory[entry])
         expected = encode_descriptor(packet.units, 0, 0)
         data_mask = (1 << D["DESC_DATA_W"]) - 1
         if value & data_mask != expected & data_mask:
             bench.error(f"descriptor entry {value:#x}, expected data {expected & data_mask:#x}")
-        return changed[0], packet
+        return entry, packet
 
     async def end_one():
         entry = bench.column.queues[0].popleft()
@@ -780,18 +788,8 @@ async def xp_descriptor_padding_syndrome(dut):
     bench.log.info("flipping descriptor bits %s, syndrome %d", flips, descriptor_syndrome(flips))
 
     async def send(declared):
-        source.min_words = source.max_words = declared
-        packet = source.random_packet()
-        before = [get(memory[index]) for index in range(len(memory))]
-        for word in packet.words:
-            bench.extra_row = (packet, True, word)
-            await bench.run(1, source_on=False)
-        await bench.run(6, source_on=False)
-        changed = [index for index in range(len(memory)) if get(memory[index]) != before[index]]
-        if len(changed) != 1:
-            bench.error(f"{len(changed)} descriptor entries changed by one packet")
-            return None
-        return changed[0]
+        entry, _ = await write_packet(bench, source, memory, declared)
+        return entry
 
     # Fill the window, then hold one descriptor back
     bench.log.info("filling the window with eight two-word packets")
