@@ -384,36 +384,30 @@ async def os_drr_rotation(dut):
     bench.finish()
 
 
-@cocotb.test()
-async def os_back_to_back_rows(dut):
-    bench = await start_bench(dut, 16, 20000)
-    bench.feed = saturate_feed([0], 1, depth=4)
-    bench.log.info("one-word packets from every row")
+async def check_back_to_back(dut, seed, feed, source):
+    """Run one-word packets from the given source and check the read rate."""
+    bench = await start_bench(dut, seed, 20000)
+    bench.feed = feed
+    bench.log.info("one-word packets from %s", source)
     await bench.run(300)
     start = bench.cycle
     await bench.run(1000)
     rate = bench.rate(start, 1000)
     bench.log.info("read rate %.3f per cycle", rate)
     if rate < 0.95:
-        bench.error(f"read rate {rate:.3f} per cycle from all rows, expected at least 0.95")
+        bench.error(f"read rate {rate:.3f} per cycle from {source}, expected at least 0.95")
     await bench.drain()
     bench.finish()
+
+
+@cocotb.test()
+async def os_back_to_back_rows(dut):
+    await check_back_to_back(dut, 16, saturate_feed([0], 1, depth=4), "every row")
 
 
 @cocotb.test()
 async def os_back_to_back_one_row(dut):
-    bench = await start_bench(dut, 17, 20000)
-    bench.feed = saturate_feed([0], 1, rows=[5], depth=12)
-    bench.log.info("one-word packets from row 5, class 0")
-    await bench.run(300)
-    start = bench.cycle
-    await bench.run(1000)
-    rate = bench.rate(start, 1000)
-    bench.log.info("read rate %.3f per cycle", rate)
-    if rate < 0.95:
-        bench.error(f"read rate {rate:.3f} per cycle from one row, expected at least 0.95")
-    await bench.drain()
-    bench.finish()
+    await check_back_to_back(dut, 17, saturate_feed([0], 1, rows=[5], depth=12), "row 5, class 0")
 
 
 @cocotb.test()
