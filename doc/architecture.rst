@@ -143,6 +143,56 @@ Buses
      - Crosspoints to the row's credit unit
      - One pulse with the class per freed packet, four register stages
 
+Containment and statistics buses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mcq_contain`` and ``mcq_stats`` sit beside ``mcq_cfg`` in ``mcq_top``. The
+signals below pass between them and the slices. Per-row and per-column
+vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``ctl_row_hold``
+     - Contain to ingress
+     - Hold ``s_axis_tready`` low, the row is drained and held
+   * - ``ingress_idle``
+     - Ingress to contain
+     - Ingress FIFO empty, no packet open, row bus stages empty
+   * - ``dep_idle``
+     - Port slice to contain
+     - No departure pulse in the row's departure stages
+   * - ``column_empty``
+     - Column to contain
+     - One bit per row, registered: every crosspoint class of the row in
+       this column is empty
+   * - ``ctl_row_apply``
+     - Contain to columns and cfg
+     - One-cycle pulse per row: load the committed row settings. The
+       crosspoints of the row re-base their class pointers in the same cycle
+   * - ``ctl_row_discard``
+     - Contain to columns
+     - Rows in a drain with discard. The scheduler discards their complete
+       head packets, and a stopped crosspoint of the row is cleared
+   * - ``ctl_hol_tick``
+     - Contain to columns
+     - One-cycle pulse every 1,024 core cycles
+   * - ``tmo_valid``, ``tmo_class``, ``tmo_tag``
+     - Crosspoint to scheduler
+     - Head-of-line timeout request for the head packet of a class
+   * - ``inject_*``
+     - Stats to columns
+     - Armed ``ECC_INJECT`` setting decoded per column, and the done pulse
+       back
+   * - ``evt_*``
+     - Ingress, columns to stats
+     - Event pulses with class, length or reason, one wire set per row or
+       column so that no event is merged away
+
 Pipelines
 ---------
 

@@ -100,7 +100,7 @@ is given for ``N = NUM_PORTS``.
      - Credit ready
    * - ``s_apb_paddr``
      - in
-     - 12
+     - 16
      - APB4 address (byte address)
    * - ``s_apb_psel``
      - in
@@ -555,10 +555,13 @@ eligible.
 Registers
 ---------
 
-The registers sit on APB4 in the core clock domain. Every access completes
-with no wait state, except one made while the core domain is still in reset.
-Such an access is held with ``s_apb_pready`` low until the reset has ended,
-so the first access after a core reset always reaches the registers. Writes honour
+The registers sit on APB4 in the core clock domain. An access to a register
+below 0x800, other than the interrupt registers and ``ECC_INJECT``, completes
+with no wait state. An access to the interrupt registers, ``ECC_INJECT`` or
+the counters (0x800 and up) completes with at most three wait states. An
+access made while the core domain is still in reset is held with
+``s_apb_pready`` low until the reset has ended, so the first access after a
+core reset always reaches the registers. Writes honour
 ``s_apb_pstrb`` byte by byte, and a command acts only when the byte that holds
 its go bit is written. Reserved bits read as zero and ignore writes.
 ``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
@@ -691,70 +694,187 @@ effect only after a commit, and reads back the last value written).
      - 0x2828_2828
      - ``[8k+7:8k]`` quantum of class ``k`` in 4-byte units (class 0
        unused). Column commit
-   * - 0x400 + 32p
-     - statistics
-     - RO
+   * - 0x050
+     - ``ECC_INJECT``
+     - RW
      - 0
-     - Eight counters of port ``p``, see below
+     - Error injection, see *Error injection*
    * - 0x800
      - ``ECC_CORR``
      - RO
      - 0
-     - Corrected data words and descriptors
+     - Corrected data words and descriptors, whole switch
    * - 0x804
      - ``ECC_UNCORR``
      - RO
      - 0
-     - Uncorrectable data words and descriptors
+     - Uncorrectable data words and descriptors, whole switch
    * - 0x808
      - ``CREDIT_VIOL``
      - RO
      - 0
-     - Packets refused by a crosspoint for lack of room
+     - Packets refused by a crosspoint for lack of room, one per crosspoint
    * - 0x80C
      - ``PROTO_ERRORS``
      - RO
      - 0
      - Packets dropped under header rule 2
+   * - 0x1000 + 256p
+     - statistics
+     - RO
+     - 0
+     - Counters of port ``p``, see *Statistics*
 
-The port statistics of port ``p`` sit at ``0x400 + 32p`` plus the offsets
-below. Every counter is 32 bits, wraps, and is cleared only by a core reset.
+Statistics
+~~~~~~~~~~
+
+The counters of port ``p`` sit at ``0x1000 + 256p`` plus the offsets below.
+Input counters count the packets of ingress port ``p`` (row ``p``), output
+counters the packets of egress port ``p`` (column ``p``). Packet and drop
+counters are 32 bits and byte counters 48 bits. Every counter wraps and is
+cleared only by a core reset, except ``MAX_RES``, which a read clears. An
+event in the cycle of a read is counted after the read and never lost, and
+no event is lost when every row and column reports in the same cycle.
+
+You read a byte counter low word first. That read latches bits ``[47:32]``
+of the same counter into one holding register, which a read of any high word
+returns. The pair is therefore consistent as long as no other byte counter's
+low word is read between the two.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 20 70
+   :widths: 16 26 58
 
    * - Offset
      - Name
      - Counts
-   * - 0x00
-     - ``IN_PKTS``
-     - Packets whose first word was accepted at input ``p``
-   * - 0x04
-     - ``IN_DROPS``
-     - Packets of input ``p`` dropped unwritten
-   * - 0x08
+   * - 0x00 + 32k
+     - ``IN_PKTS`` (class k)
+     - Packets of class ``k`` from input ``p`` written into the crosspoints,
+       normally or with the discard mark (header rules 3 and 4)
+   * - 0x04 + 32k
+     - ``IN_BYTES_LO`` (class k)
+     - Bits ``[31:0]`` of the sum of the header lengths of those packets
+   * - 0x08 + 32k
+     - ``IN_BYTES_HI`` (class k)
+     - ``[15:0]``: the latched bits ``[47:32]``
+   * - 0x0C + 32k
+     - ``OUT_PKTS`` (class k)
+     - Packets of class ``k`` sent on output ``p``, counted when the last
+       word enters the egress FIFO, errored ones included
+   * - 0x10 + 32k
+     - ``OUT_BYTES_LO`` (class k)
+     - Bits ``[31:0]`` of the sum of the header lengths of those packets
+   * - 0x14 + 32k
+     - ``OUT_BYTES_HI`` (class k)
+     - ``[15:0]``: the latched bits ``[47:32]``
+   * - 0x80
+     - ``IN_PROTO``
+     - Packets of input ``p`` dropped under header rule 2
+   * - 0x84
+     - ``IN_DISABLED``
+     - Packets of input ``p`` dropped under header rule 1
+   * - 0x88
      - ``IN_MARKED``
-     - Packets of input ``p`` written with the discard mark
-   * - 0x0C
-     - ``OUT_PKTS``
-     - Packets sent on output ``p``
-   * - 0x10
-     - ``OUT_WORDS``
-     - Words sent on output ``p``
-   * - 0x14
-     - ``OUT_DISC``
-     - Packets discarded in column ``p``, whatever the reason
-   * - 0x18
-     - ``OUT_ERRORS``
+     - Packets of input ``p`` written with the discard mark (rule 3)
+   * - 0x8C
+     - ``IN_CREDIT_VIOL``
+     - Refusals of packets of input ``p``, one per refusing crosspoint
+   * - 0x90
+     - ``IN_LINK_LOSS``
+     - Packets of input ``p`` closed by a filler word (gap, link reset or
+       input disable)
+   * - 0x94
+     - ``IN_LENGTH``
+     - Packets of input ``p`` closed for a length mismatch
+   * - 0x98
+     - ``OUT_DISC_MARKED``
+     - Packets discarded in column ``p`` for their discard mark
+   * - 0x9C
+     - ``OUT_DISC_ERRORED``
+     - Packets discarded in column ``p`` because they were complete and
+       errored when they became eligible
+   * - 0xA0
+     - ``OUT_DISC_TIMEOUT``
+     - Head packets discarded in column ``p`` on the head-of-line timeout
+   * - 0xA4
+     - ``OUT_DISC_DISABLED``
+     - Packets discarded in column ``p`` while output ``p`` is disabled,
+       including a packet finished without egress credit
+   * - 0xA8
+     - ``OUT_DISC_DRAIN``
+     - Packets discarded in column ``p`` by a row drain with discard
+   * - 0xAC
+     - ``OUT_POISONED``
      - Packets sent on output ``p`` with ``m_axis_tuser``
-   * - 0x1C
+   * - 0xB0
      - ``MAX_RES``
-     - ``[15:0]`` largest residence time on output ``p`` in core cycles,
-       from the first word's arrival at the core to its read, modulo 65,536
+     - ``[15:0]`` largest residence time on output ``p`` since the last
+       read, in core cycles from the first word's arrival at the core to its
+       read, modulo 65,536. Cleared by a read
+   * - 0xB4
+     - ``ECC_DATA_CORR``
+     - Corrected data words read in column ``p``
+   * - 0xB8
+     - ``ECC_DATA_UNCORR``
+     - Uncorrectable data words read in column ``p``
+   * - 0xBC
+     - ``ECC_DESC_CORR``
+     - Corrected descriptors in the crosspoints of column ``p``
+   * - 0xC0
+     - ``ECC_DESC_UNCORR``
+     - Uncorrectable descriptors in the crosspoints of column ``p``
 
-The statistics counters (0x400 to 0x80C) are specified here and not built
-yet. They read as zero.
+Offsets 0x18 and 0x1C of each class block and above 0xC0 are unmapped. A
+packet discarded for more than one reason is counted once, under the first
+of ``OUT_DISC_MARKED``, ``OUT_DISC_ERRORED``, ``OUT_DISC_DISABLED``,
+``OUT_DISC_DRAIN`` and ``OUT_DISC_TIMEOUT`` that applies. A packet whose
+words are dropped under the stuck-egress rule is counted in
+``OUT_DISC_DISABLED`` and not in ``OUT_PKTS``.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+``ECC_INJECT`` corrupts the next write into one crosspoint, so that you can
+exercise the ECC paths through the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[4:0]``
+     - row
+     - Row of the crosspoint
+   * - ``[12:8]``
+     - column
+     - Column of the crosspoint
+   * - ``[17:16]``
+     - target
+     - 0 a data lane, 1 the side bits, 2 the descriptor, 3 reserved
+   * - ``[21:20]``
+     - lane
+     - Data lane, 0 to 3, for target 0
+   * - ``[24]``
+     - double
+     - Flip two bits instead of one (targets 0 and 2)
+   * - ``[31]``
+     - arm
+     - Write 1 to arm, 0 to disarm. Reads 1 until the corruption is made
+
+While armed, the next data word written into crosspoint (row, column), or
+for target 2 the next descriptor written there, is stored with bits flipped:
+stored bit ``72l`` (and ``72l + 1`` for double) for a data lane ``l``,
+stored bit 288 (bit 0 of the stamp) for the side bits, and bit 0 (and bit 1)
+of the 21-bit descriptor entry. The arm bit then clears. A write that arms
+with target 3, or with a row or column of ``NUM_PORTS`` or more, is refused
+with ``s_apb_pslverr``. A single-bit data error is corrected on read and the
+packet is delivered intact. A double-bit data error and a side parity error
+deliver the word as stored and mark the packet on its last word. A
+double-bit descriptor error stops that crosspoint's pushes (see *Data
+protection*).
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
