@@ -26,15 +26,32 @@ module mcq_column (
     input  wire [                       `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
     input  wire [               `MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
     input  wire                                                  cfg_out_enable,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] cfg_row_apply,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] ctl_row_discard,
+    input  wire                                                  ctl_hol_tick,
+    input  wire [                            `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
+    input  wire                                                  cfg_inject_arm,
+    input  wire [                       `MCQ_INJECT_INDEX_W-1:0] cfg_inject_row,
+    input  wire [                                           1:0] cfg_inject_target,
+    input  wire [                                           1:0] cfg_inject_lane,
+    input  wire                                                  cfg_inject_double,
+    output wire                                                  m_inject_done,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_row_empty,
     output wire [                            `MCQ_NUM_PORTS-1:0] m_dep_valid,
     output wire [               `MCQ_NUM_PORTS*`MCQ_CLASS_W-1:0] m_dep_class,
-    output wire                                                  m_evt_credit_viol,
-    output wire                                                  m_evt_desc_corr,
-    output wire                                                  m_evt_desc_uncorr,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_evt_credit_viol,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_evt_desc_corr,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_evt_desc_uncorr,
     output wire                                                  m_evt_data_corr,
     output wire                                                  m_evt_data_uncorr,
     output wire                                                  m_evt_discard,
+    output wire [                               `MCQ_DISC_W-1:0] m_evt_discard_reason,
     output wire                                                  m_evt_packet_out,
+    output wire [                              `MCQ_CLASS_W-1:0] m_evt_out_class,
+    output wire [                                `MCQ_LEN_W-1:0] m_evt_out_bytes,
+    output wire                                                  m_evt_out_poisoned,
+    output wire                                                  m_evt_res_valid,
+    output wire [                              `MCQ_STAMP_W-1:0] m_evt_res_time,
     output wire [                               `MCQ_WORD_W-1:0] m_axis_tdata,
     output wire                                                  m_axis_tvalid,
     input  wire                                                  m_axis_tready,
@@ -67,10 +84,7 @@ module mcq_column (
   wire [             NUM_PORTS-1:0] evt_desc_corr;
   wire [             NUM_PORTS-1:0] evt_desc_uncorr;
 
-  // Row drains are not built, so the empty flags have no reader yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [             NUM_PORTS-1:0] xpoint_empty;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Command bus
   wire [             NUM_PORTS-1:0] cmd_sel;
@@ -208,35 +222,63 @@ module mcq_column (
       .m_axis_tuser      (m_axis_tuser)
   );
 
-  // Collect the column events
-  // Crosspoint pulses are merged and registered here so that one wire per
-  // cause leaves the column.
-  reg evt_credit_viol_reg;
-  reg evt_desc_corr_reg;
-  reg evt_desc_uncorr_reg;
-  reg evt_data_corr_reg;
-  reg evt_data_uncorr_reg;
+  // Register the column events
+  // Crosspoint events leave one bit per row, so that two rows reporting in
+  // the same cycle are both counted.
+  reg [NUM_PORTS-1:0] row_empty_reg;
+  reg [NUM_PORTS-1:0] evt_credit_viol_reg;
+  reg [NUM_PORTS-1:0] evt_desc_corr_reg;
+  reg [NUM_PORTS-1:0] evt_desc_uncorr_reg;
+  reg                 evt_data_corr_reg;
+  reg                 evt_data_uncorr_reg;
 
   always @(posedge core_clk) begin
     if (core_rst) begin
-      evt_credit_viol_reg <= 1'b0;
-      evt_desc_corr_reg   <= 1'b0;
-      evt_desc_uncorr_reg <= 1'b0;
+      row_empty_reg       <= {NUM_PORTS{1'b0}};
+      evt_credit_viol_reg <= {NUM_PORTS{1'b0}};
+      evt_desc_corr_reg   <= {NUM_PORTS{1'b0}};
+      evt_desc_uncorr_reg <= {NUM_PORTS{1'b0}};
       evt_data_corr_reg   <= 1'b0;
       evt_data_uncorr_reg <= 1'b0;
     end else begin
-      evt_credit_viol_reg <= |evt_credit_viol;
-      evt_desc_corr_reg   <= |evt_desc_corr;
-      evt_desc_uncorr_reg <= |evt_desc_uncorr;
+      row_empty_reg       <= xpoint_empty;
+      evt_credit_viol_reg <= evt_credit_viol;
+      evt_desc_corr_reg   <= evt_desc_corr;
+      evt_desc_uncorr_reg <= evt_desc_uncorr;
       evt_data_corr_reg   <= evt_data_corr;
       evt_data_uncorr_reg <= evt_data_uncorr;
     end
   end
 
+  assign m_row_empty       = row_empty_reg;
   assign m_evt_credit_viol = evt_credit_viol_reg;
   assign m_evt_desc_corr   = evt_desc_corr_reg;
   assign m_evt_desc_uncorr = evt_desc_uncorr_reg;
   assign m_evt_data_corr   = evt_data_corr_reg;
   assign m_evt_data_uncorr = evt_data_uncorr_reg;
+
+  // Containment and statistics outputs not built yet
+  wire unused_control;
+
+  assign unused_control = &{
+    1'b0,
+    cfg_row_apply,
+    ctl_row_discard,
+    ctl_hol_tick,
+    cfg_hol_timeout,
+    cfg_inject_arm,
+    cfg_inject_row,
+    cfg_inject_target,
+    cfg_inject_lane,
+    cfg_inject_double
+  };
+
+  assign m_inject_done = 1'b0;
+  assign m_evt_discard_reason = {`MCQ_DISC_W{1'b0}};
+  assign m_evt_out_class = {`MCQ_CLASS_W{1'b0}};
+  assign m_evt_out_bytes = {`MCQ_LEN_W{1'b0}};
+  assign m_evt_out_poisoned = 1'b0;
+  assign m_evt_res_valid = 1'b0;
+  assign m_evt_res_time = {`MCQ_STAMP_W{1'b0}};
 
 endmodule

@@ -218,45 +218,81 @@ module mcq_top (
             column_dep_class[(other*NUM_PORTS+port)*`MCQ_CLASS_W+:`MCQ_CLASS_W];
       end
 
+      // Column outputs that no unit reads yet
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire                    column_inject_done;
+      wire [   NUM_PORTS-1:0] column_row_empty;
+      wire [ `MCQ_DISC_W-1:0] column_discard_reason;
+      wire [`MCQ_CLASS_W-1:0] column_out_class;
+      wire [  `MCQ_LEN_W-1:0] column_out_bytes;
+      wire                    column_out_poisoned;
+      wire                    column_res_valid;
+      wire [`MCQ_STAMP_W-1:0] column_res_time;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [   NUM_PORTS-1:0] column_credit_viol;
+      wire [   NUM_PORTS-1:0] column_desc_corr;
+      wire [   NUM_PORTS-1:0] column_desc_uncorr;
+
+      assign evt_credit_viol[port] = |column_credit_viol;
+      assign evt_desc_corr[port]   = |column_desc_corr;
+      assign evt_desc_uncorr[port] = |column_desc_uncorr;
+
       // Place the column of output port
       mcq_column u_column (
-          .core_clk         (core_clk),
-          .core_rst         (core_rst),
-          .link_clk         (link_clk),
-          .link_rst         (link_rst),
-          .link_core_rst    (link_core_rst),
-          .s_row_valid      (row_valid),
-          .s_row_sel        (column_sel[port*NUM_PORTS+:NUM_PORTS]),
-          .s_row_first      (row_first),
-          .s_row_last       (row_last),
-          .s_row_data       (row_data),
-          .s_row_class      (row_class),
-          .s_row_words      (row_words),
-          .s_row_units      (row_units),
-          .s_row_mark       (row_mark),
-          .s_row_error      (row_error),
-          .s_row_stamp      (row_stamp),
-          .cfg_row_mode     (cfg_row_mode),
-          .cfg_row_base     (cfg_row_base),
-          .cfg_row_size     (cfg_row_size),
-          .cfg_ct_enable    (cfg_col_ct_enable[port]),
-          .cfg_ct_threshold (cfg_col_ct_threshold[port*THR_W+:THR_W]),
-          .cfg_quanta       (cfg_col_quanta[port*QUANTA_W+:QUANTA_W]),
-          .cfg_out_enable   (cfg_out_enable[port]),
-          .m_dep_valid      (column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
-          .m_dep_class      (column_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
-          .m_evt_credit_viol(evt_credit_viol[port]),
-          .m_evt_desc_corr  (evt_desc_corr[port]),
-          .m_evt_desc_uncorr(evt_desc_uncorr[port]),
-          .m_evt_data_corr  (evt_data_corr[port]),
+          .core_clk(core_clk),
+          .core_rst(core_rst),
+          .link_clk(link_clk),
+          .link_rst(link_rst),
+          .link_core_rst(link_core_rst),
+          .s_row_valid(row_valid),
+          .s_row_sel(column_sel[port*NUM_PORTS+:NUM_PORTS]),
+          .s_row_first(row_first),
+          .s_row_last(row_last),
+          .s_row_data(row_data),
+          .s_row_class(row_class),
+          .s_row_words(row_words),
+          .s_row_units(row_units),
+          .s_row_mark(row_mark),
+          .s_row_error(row_error),
+          .s_row_stamp(row_stamp),
+          .cfg_row_mode(cfg_row_mode),
+          .cfg_row_base(cfg_row_base),
+          .cfg_row_size(cfg_row_size),
+          .cfg_ct_enable(cfg_col_ct_enable[port]),
+          .cfg_ct_threshold(cfg_col_ct_threshold[port*THR_W+:THR_W]),
+          .cfg_quanta(cfg_col_quanta[port*QUANTA_W+:QUANTA_W]),
+          .cfg_out_enable(cfg_out_enable[port]),
+          .cfg_row_apply({NUM_PORTS{1'b0}}),
+          .ctl_row_discard({NUM_PORTS{1'b0}}),
+          .ctl_hol_tick(1'b0),
+          .cfg_hol_timeout(cfg_hol_timeout),
+          .cfg_inject_arm(1'b0),
+          .cfg_inject_row({`MCQ_INJECT_INDEX_W{1'b0}}),
+          .cfg_inject_target(2'd0),
+          .cfg_inject_lane(2'd0),
+          .cfg_inject_double(1'b0),
+          .m_inject_done(column_inject_done),
+          .m_row_empty(column_row_empty),
+          .m_dep_valid(column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
+          .m_dep_class(column_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
+          .m_evt_credit_viol(column_credit_viol),
+          .m_evt_desc_corr(column_desc_corr),
+          .m_evt_desc_uncorr(column_desc_uncorr),
+          .m_evt_data_corr(evt_data_corr[port]),
           .m_evt_data_uncorr(evt_data_uncorr[port]),
-          .m_evt_discard    (evt_discard[port]),
-          .m_evt_packet_out (evt_packet_out[port]),
-          .m_axis_tdata     (m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
-          .m_axis_tvalid    (column_tvalid[port]),
-          .m_axis_tready    (column_tready[port]),
-          .m_axis_tlast     (m_axis_tlast[port]),
-          .m_axis_tuser     (m_axis_tuser[port])
+          .m_evt_discard(evt_discard[port]),
+          .m_evt_discard_reason(column_discard_reason),
+          .m_evt_packet_out(evt_packet_out[port]),
+          .m_evt_out_class(column_out_class),
+          .m_evt_out_bytes(column_out_bytes),
+          .m_evt_out_poisoned(column_out_poisoned),
+          .m_evt_res_valid(column_res_valid),
+          .m_evt_res_time(column_res_time),
+          .m_axis_tdata(m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
+          .m_axis_tvalid(column_tvalid[port]),
+          .m_axis_tready(column_tready[port]),
+          .m_axis_tlast(m_axis_tlast[port]),
+          .m_axis_tuser(m_axis_tuser[port])
       );
     end
   endgenerate
