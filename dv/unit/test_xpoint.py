@@ -210,6 +210,14 @@ class XpointBench(Bench):
         dut.cfg_size.value = pack(self.model.sizes, D["XP_USED_W"])
         dut.cfg_ct_enable.value = self.ct_enable
         dut.cfg_ct_threshold.value = self.threshold
+        dut.s_apply.value = 0
+        dut.s_drain_discard.value = 0
+        dut.s_hol_tick.value = 0
+        dut.cfg_hol_timeout.value = 0
+        dut.s_inject_arm.value = 0
+        dut.s_inject_target.value = 0
+        dut.s_inject_lane.value = 0
+        dut.s_inject_double.value = 0
 
     def drive_row_idle(self):
         dut = self.dut
@@ -623,8 +631,8 @@ async def xp_reset_mid_traffic(dut):
     bench.finish()
 
 
-def find_descriptor_ram(dut):
-    """Return the storage array of the RAM wrapper that is not the data RAM."""
+def find_ram(dut, data=False):
+    """Return the storage array of the data RAM or of the descriptor RAM."""
     for child in dut:
         if not isinstance(child, HierarchyObject) or isinstance(child, HierarchyArrayObject):
             continue
@@ -633,9 +641,13 @@ def find_descriptor_ram(dut):
             memory = child.mem
         except AttributeError:
             continue
-        if width != D["RAM_W"] and len(memory) == D["XP_DEPTH"]:
+        if (width == D["RAM_W"]) == data and len(memory) == D["XP_DEPTH"]:
             return memory
     return None
+
+
+def find_descriptor_ram(dut):
+    return find_ram(dut, data=False)
 
 
 async def write_packet(bench, source, memory, declared):
@@ -829,5 +841,70 @@ async def xp_descriptor_padding_syndrome(dut):
     bench.source = RowSource(bench, [128, 0, 0, 0], [0])
     bench.column = TbColumn(bench, p_command=0.7)
     await bench.run(500)
+    await bench.drain()
+    bench.finish()
+
+
+async def send_packet(bench, source, cls, declared):
+    """Drive one selected packet of a class on the row bus and return the model's record."""
+    source.classes = [cls]
+    source.min_words = source.max_words = declared
+    packet = source.random_packet()
+    for word in packet.words:
+        bench.extra_row = (packet, True, word)
+        await bench.run(1, source_on=False)
+    return bench.model.classes[cls].packets[-1] if bench.model.classes[cls].packets else None
+
+
+@cocotb.test()
+async def xp_rebase_on_apply(dut):
+    bench = await start_bench(dut, 1001, 20000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3])
+    bench.column = TbColumn(bench, p_command=0.5)
+    memory = find_ram(dut, data=True)
+    if memory is None:
+        bench.error("data RAM storage not reachable from the testbench")
+        bench.finish()
+
+    # Run traffic so that every pointer leaves its base
+    bench.log.info("random four-class traffic in the first layout")
+    await bench.run(3000)
+    await bench.drain()
+
+    # Load the new layout with the apply pulse in its first cycle
+    bases = [0, 20, 50, 90]
+    sizes = [20, 30, 40, 38]
+    bench.log.info("applying bases %s sizes %s", bases, sizes)
+    bench.model.bases = bases
+    bench.model.sizes = sizes
+    bench.configure()
+    dut.s_apply.value = 1
+    await bench.run(1, source_on=False)
+    dut.s_apply.value = 0
+
+    # Send one packet per class and find its first word at the new base
+    bench.column.p_command = 0.0
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    for cls in range(CLASSES):
+        packet = await send_packet(bench, source, cls, 2)
+        await bench.run(3, source_on=False)
+        if packet is None:
+            bench.error(f"class {cls}: packet not taken after the apply")
+            continue
+        stored = get(memory[bases[cls]])
+        if stored != packet.words[0]:
+            bench.error(
+                f"class {cls}: word at new base {bases[cls]} is {stored:#x}, "
+                f"expected {packet.words[0]:#x}"
+            )
+        else:
+            bench.log.info("class %d: first word found at base %d", cls, bases[cls])
+
+    # Run traffic in the new layout
+    bench.column.p_command = 0.5
+    bench.source = RowSource(bench, sizes, [0, 1, 2, 3])
+    bench.source.free = [size - 2 for size in sizes]
+    bench.log.info("random four-class traffic in the new layout")
+    await bench.run(3000)
     await bench.drain()
     bench.finish()

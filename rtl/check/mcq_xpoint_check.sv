@@ -30,7 +30,10 @@ module mcq_xpoint_check (
     input wire [                    `MCQ_RAM_W-1:0] m_rd_data,
     input wire                                      push_open,
     input wire                                      m_dep_valid,
-    input wire [                  `MCQ_CLASS_W-1:0] m_dep_class
+    input wire [                  `MCQ_CLASS_W-1:0] m_dep_class,
+    input wire                                      s_apply,
+    input wire                                      s_cmd_valid,
+    input wire                                      m_empty
 );
 
   // Arm the checks after the first reset
@@ -126,6 +129,11 @@ module mcq_xpoint_check (
   a_rd_data_zero :
   assert property (@(posedge clk) disable iff (rst || !armed) !m_rd_valid |-> m_rd_data == '0);
 
+  // Row apply only on an empty crosspoint with no traffic
+  a_apply_empty :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      s_apply |-> m_empty && !(s_row_valid && s_row_sel) && !s_cmd_valid && !m_push_valid);
+
   c_open_push :
   cover property (@(posedge clk) disable iff (rst || !armed) push_open);
 
@@ -162,5 +170,8 @@ bind mcq_xpoint mcq_xpoint_check u_mcq_xpoint_check (
     .m_rd_data     (m_rd_data),
     .push_open     (push_open),
     .m_dep_valid   (m_dep_valid),
-    .m_dep_class   (m_dep_class)
+    .m_dep_class   (m_dep_class),
+    .s_apply       (s_apply),
+    .s_cmd_valid   (s_cmd_valid),
+    .m_empty       (m_empty)
 );

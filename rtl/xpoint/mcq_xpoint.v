@@ -21,6 +21,14 @@ module mcq_xpoint (
     input  wire [`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_size,
     input  wire                                   cfg_ct_enable,
     input  wire [        `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
+    input  wire                                   s_apply,
+    input  wire                                   s_drain_discard,
+    input  wire                                   s_hol_tick,
+    input  wire [             `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
+    input  wire                                   s_inject_arm,
+    input  wire [                            1:0] s_inject_target,
+    input  wire [                            1:0] s_inject_lane,
+    input  wire                                   s_inject_double,
     input  wire                                   s_cmd_valid,
     input  wire                                   s_cmd_op,
     input  wire [               `MCQ_CLASS_W-1:0] s_cmd_class,
@@ -43,6 +51,10 @@ module mcq_xpoint (
     output wire [                 `MCQ_RAM_W-1:0] m_rd_data,
     output wire                                   m_dep_valid,
     output wire [               `MCQ_CLASS_W-1:0] m_dep_class,
+    output wire                                   m_tmo_valid,
+    output wire [               `MCQ_CLASS_W-1:0] m_tmo_class,
+    output wire [                 `MCQ_TAG_W-1:0] m_tmo_tag,
+    output wire                                   m_inject_done,
     output wire                                   m_evt_credit_viol,
     output wire                                   m_evt_desc_corr,
     output wire                                   m_evt_desc_uncorr,
@@ -149,7 +161,15 @@ module mcq_xpoint (
   wire [             ADDR_W-1:0] desc_rd_addr;
   wire [       DESC_ENTRY_W-1:0] desc_rd_data;
 
+  // Re-base and clear
+  wire                           class_clear;
+
   genvar class_index;
+
+  // Re-base every class on a row apply
+  // The row is drained and held when the apply comes, so no word, command or
+  // push meets it.
+  assign class_clear = s_apply;
 
   // Classes in use by mode
   // A class past the row's class count gets a size of zero, so any packet
@@ -307,6 +327,7 @@ module mcq_xpoint (
           .rst          (rst),
           .cfg_base     (cfg_base[class_index*ADDR_W+:ADDR_W]),
           .cfg_size     (class_size[class_index*USED_W+:USED_W]),
+          .clear        (class_clear),
           .word_write   (word_write && write_class == class_index),
           .desc_write   (desc_write && write_class == class_index),
           .open_here    (class_open[class_index]),
@@ -397,6 +418,18 @@ module mcq_xpoint (
 
   assign unused_cmd_first = s_cmd_first;
 
+  wire unused_pending;
+
+  assign unused_pending = ^{
+    s_drain_discard,
+    s_hol_tick,
+    cfg_hol_timeout,
+    s_inject_arm,
+    s_inject_target,
+    s_inject_lane,
+    s_inject_double
+  };
+
   // Delay the progress export to match the push
   // A packet pushed before completion reaches the scheduler two cycles after
   // it was picked. The export is delayed by the same two cycles, so the
@@ -420,15 +453,19 @@ module mcq_xpoint (
 
   // Outputs
   assign m_prog_open_valid = prog_open_valid_reg[PROG_STAGES-1];
-  assign m_prog_open_tag   = prog_open_tag_reg[(PROG_STAGES-1)*TAG_W+:TAG_W];
+  assign m_prog_open_tag = prog_open_tag_reg[(PROG_STAGES-1)*TAG_W+:TAG_W];
   assign m_prog_open_words = prog_open_words_reg[(PROG_STAGES-1)*WORDS_W+:WORDS_W];
-  assign m_prog_done_tag   = prog_done_tag_reg[(PROG_STAGES-1)*TAG_W+:TAG_W];
+  assign m_prog_done_tag = prog_done_tag_reg[(PROG_STAGES-1)*TAG_W+:TAG_W];
   assign m_prog_done_words = prog_done_words_reg[(PROG_STAGES-1)*WORDS_W+:WORDS_W];
-  assign m_rd_valid        = rd_valid_reg;
-  assign m_rd_data         = {`MCQ_RAM_W{rd_valid_reg}} & data_rd_data;
-  assign m_dep_valid       = dep_valid_reg;
-  assign m_dep_class       = cmd_class_reg;
+  assign m_rd_valid = rd_valid_reg;
+  assign m_rd_data = {`MCQ_RAM_W{rd_valid_reg}} & data_rd_data;
+  assign m_dep_valid = dep_valid_reg;
+  assign m_dep_class = cmd_class_reg;
   assign m_evt_credit_viol = viol_reg;
-  assign m_empty           = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg;
+  assign m_empty = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg && !rd_valid_reg;
+  assign m_tmo_valid = 1'b0;
+  assign m_tmo_class = {CLASS_W{1'b0}};
+  assign m_tmo_tag = {TAG_W{1'b0}};
+  assign m_inject_done = 1'b0;
 
 endmodule

@@ -7,6 +7,7 @@ module mcq_xpoint_class (
     input  wire                         rst,
     input  wire [   `MCQ_XP_ADDR_W-1:0] cfg_base,
     input  wire [   `MCQ_XP_USED_W-1:0] cfg_size,
+    input  wire                         clear,
     input  wire                         word_write,
     input  wire                         desc_write,
     input  wire                         open_here,
@@ -129,6 +130,14 @@ module mcq_xpoint_class (
   // State registers
   always @(posedge clk) begin
     if (rst) begin
+      wr_ptr_reg      <= cfg_base;
+      rd_ptr_reg      <= cfg_base;
+      desc_wr_ptr_reg <= cfg_base;
+      push_ptr_reg    <= cfg_base;
+      used_reg        <= {USED_W{1'b0}};
+      unpushed_reg    <= {USED_W{1'b0}};
+      credit_reg      <= CREDIT_RESET;
+    end else if (clear) begin
       wr_ptr_reg      <= cfg_base;
       rd_ptr_reg      <= cfg_base;
       desc_wr_ptr_reg <= cfg_base;
