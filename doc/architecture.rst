@@ -271,6 +271,38 @@ entry) and, for an open packet, only when the progress export shows the word
 written, so a cut-through read never passes the write pointer. A marked
 packet becomes one discard command, which takes no egress credit.
 
+A packet is discarded instead of read when it is marked, when the output is
+disabled, or when its row is in a drain with discard. The last two apply to
+complete packets only. An incomplete packet of a drained output or row waits
+in its next register, is not offered to the class pick, and is discarded once
+its close arrives. The output enable is sampled whenever no packet is in
+progress, so the packet in progress always finishes first.
+
+A command slot is idle when the packet in progress or the chosen candidate
+waits for egress credit. In such a slot the scheduler discards, in this
+order, a next register that holds a packet to be discarded, or a window head
+that is complete and marked, drained or timed out. A window head is taken
+this way only while its class's next register is full and waiting, because a
+class whose next register is free loads its heads through stage one. A next
+register is skipped while the packet in progress belongs to the same
+crosspoint and class, and a window head is skipped while a packet of its
+crosspoint and class sits in a next register, the current packet or the
+previous cycle's command. The crosspoint frees the packets of a class in
+order, so a discard must never pass an older packet of the same crosspoint
+and class.
+
+Each discard carries the first reason that applies: marked, errored,
+disabled, drain, timeout. The crosspoint pushes one mark for a header mark
+and for an errored packet, and a separate errored flag is needed to tell
+them apart (``s_push_errored``). Until the crosspoint exports it, the column
+ties it low and errored packets are reported as marked.
+
+When the output is disabled and the packet in progress has had no egress
+credit for 1,024 core cycles, the scheduler sends the rest of its words
+without credit and flags them to be dropped. The last of them carries the
+discard event. Once one credit returns, a filler entry with no crosspoint
+read follows through the read pipeline and ends the packet at the port.
+
 The scheduler follows an open packet by its tag. The crosspoint delays the
 export by two cycles so that it lines up with the push path, and the done tag
 resets to all ones so that it never matches the first packet after a reset
@@ -285,8 +317,8 @@ it only when its window head of that crosspoint and class has that tag and no
 packet of that crosspoint and class sits in a next register, the current
 packet or the command of the previous cycle. The tag counts the packets of all
 classes, so two packets of one class can share a tag, and the tag alone would
-let a request for a chosen packet discard the packet behind it. The timeout
-is not built yet.
+let a request for a chosen packet discard the packet behind it. A timed-out
+head is discarded in the next idle command slot.
 
 The window depth covers the push loop: a pop in the scheduler, the window
 credit down the column, the descriptor read and the push back up take about
@@ -304,6 +336,20 @@ FIFO crosses to the link clock. Its link side starts a packet when the first
 word is last or two words are present, and words of a cut-through packet
 arrive at link rate behind the first with at most one link cycle of crossing
 jitter, so a started packet never has a gap.
+
+Words flagged by the stuck-egress rule are read and decoded but not written
+to the FIFO. The filler entry has zero data with last and error set. The
+column reader reports one output event per packet whose last word enters the
+FIFO, with the class, the header length from ``tdata[47:32]`` of the first
+word and the poison flag. A filler entry reports none. For each first word it
+also reports the residence time, taken as its own core-cycle counter minus
+the word's stamp minus the 5 cycles from the read command to the tree
+output. The counter starts at zero with the core reset and advances every
+cycle, exactly as the ingress stamp counter does, so the two agree.
+
+A core reset that overlaps a link reset governs the egress port. The filler
+word that ends an open packet is kept in the port register through the link
+reset and leaves once both resets are released.
 
 Credit return
 ~~~~~~~~~~~~~

@@ -810,8 +810,8 @@ low word is read between the two.
    * - 0xB0
      - ``MAX_RES``
      - ``[15:0]`` largest residence time on output ``p`` since the last
-       read, in core cycles from the first word's arrival at the core to its
-       read, modulo 65,536. Cleared by a read
+       read, in core cycles from the first word's arrival at the core to the
+       core cycle of its read command, modulo 65,536. Cleared by a read
    * - 0xB4
      - ``ECC_DATA_CORR``
      - Corrected data words read in column ``p``
@@ -971,14 +971,17 @@ reset.
 An output disable takes effect at the column's next packet boundary. The
 packet in progress finishes as egress allows, every complete packet in the
 column is then discarded and counted, and new packets to that output are
-marked by the header check. If egress is stuck (``m_axis_tready`` held low),
-the column instead completes the remaining words of the packet in progress
-without egress credit and drops them, frees the packet and counts it in
-``OUT_DISC``. When ``m_axis_tready`` returns, the egress port ends its open
-packet with a filler word (zero data, ``tlast`` and ``tuser`` high). The
-column drain of an output disable, with its stuck-egress rule, is specified
-here and not built yet. In this build an output disable only marks new
-packets at the header check.
+marked by the header check. Packets that are not yet complete wait and are
+discarded once complete.
+
+Egress is taken as stuck when the output is disabled and the packet in
+progress has had no egress credit for 1,024 consecutive core cycles, which
+happens only while ``m_axis_tready`` is held low with the egress FIFO full.
+The column then completes the remaining words of that packet without egress
+credit and drops them, frees the packet and counts it in
+``OUT_DISC_DISABLED``. The words already in the egress FIFO stay there. When
+``m_axis_tready`` returns, the egress port sends them and ends the open
+packet with a filler word (zero data, ``tlast`` and ``tuser`` high).
 
 An input disable closes an open packet as for link loss, and later packets
 are dropped unwritten under header rule 1. Re-enabling the input needs a row
@@ -988,7 +991,9 @@ yet, and ``IN_ENABLE`` has no effect in this build.
 With ``HOL_TIMEOUT`` at T ticks, a head packet that has been complete and
 unchosen for more than T x 1,024 core cycles is discarded, counted, and the
 ``TIMEOUT`` cause is set. A head packet that has waited less than
-(T - 1) x 1,024 core cycles is never discarded. The head-of-line timeout is
+(T - 1) x 1,024 core cycles is never discarded. The discard takes the first
+command slot of the column that no read or other discard uses, so a column
+that reads a word in every core cycle delays it. The head-of-line timeout is
 specified here and not built yet.
 
 Row drain
@@ -1093,9 +1098,10 @@ silent until it ends. An egress port that was inside a packet (its first word
 had moved and its last word had not) ends it with one filler word (zero data,
 ``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
 it replaces a word that was offered and had not moved. Whether it leaves
-during the reset or just after it is free. A first word that had not moved is
-lost with its packet. The ingress
-framing is cleared, so the first word accepted after the reset starts a
+during the reset or just after it is free. A link reset that overlaps the
+core reset does not remove the filler, which then leaves after both resets
+are released. A first word that had not moved is lost with its packet. The
+ingress framing is cleared, so the first word accepted after the reset starts a
 packet.
 
 The adapters and their link transmit paths must be flushed with a core reset.
@@ -1124,6 +1130,5 @@ The following parts of this page are specified and not built yet:
 - the row drain, ``DRAIN_CTRL``, ``DRAIN_STATUS`` and the ``DRAIN_DONE``
   cause, and with them the epoch, which stays 0;
 - the head-of-line timeout and the ``TIMEOUT`` cause;
-- the column drain of an output disable and its stuck-egress rule;
 - the input disable (``IN_ENABLE`` and header rule 1);
 - the statistics counters.

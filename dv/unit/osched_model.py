@@ -10,6 +10,16 @@ TAG_MOD = 1 << D["TAG_W"]
 EG_DEPTH = D["EG_FIFO_DEPTH"]
 OP_READ = D["OP_READ"]
 OP_DISCARD = D["OP_DISCARD"]
+DISC_MARKED = D["DISC_MARKED"]
+DISC_ERRORED = D["DISC_ERRORED"]
+DISC_DISABLED = D["DISC_DISABLED"]
+DISC_DRAIN = D["DISC_DRAIN"]
+DISC_TIMEOUT = D["DISC_TIMEOUT"]
+
+# Core cycles without egress credit before a disabled output is taken as stuck
+STUCK_CYCLES = 1024
+# Cycles from an enable change to the scheduler's packet boundary
+ENABLE_SLACK = 2
 
 # Cycles from a column command to the crosspoint's next push on its credit
 XP_PUSH_LOOP = 4
@@ -27,6 +37,7 @@ class OsPacket:
         self.declared = declared
         self.units = units
         self.mark = mark
+        self.errored = 0
         self.count = count
         self.written = 0
         self.complete_cycle = None
@@ -71,8 +82,9 @@ class RowStub:
         self.export_next = (0, 0, 0, 0, 0)
         self.last_done = None
 
-    def offer(self, cls, declared, units, mark, count=None):
-        self.incoming.append((cls, declared, units, mark, declared if count is None else count))
+    def offer(self, cls, declared, units, mark, count=None, errored=0):
+        count = declared if count is None else count
+        self.incoming.append((cls, declared, units, mark, count, errored))
 
     def backlog(self, cls):
         waiting = sum(1 for item in self.incoming if item[0] == cls)
@@ -96,8 +108,9 @@ class RowStub:
         push = self.pick_push(cycle)
 
         if self.writing is None and self.incoming:
-            cls, declared, units, mark, count = self.incoming.popleft()
+            cls, declared, units, mark, count, errored = self.incoming.popleft()
             self.writing = OsPacket(self.row, cls, self.next_tag, declared, units, mark, count)
+            self.writing.errored = errored
             self.next_tag = (self.next_tag + 1) % TAG_MOD
             self.unpushed[cls].append(self.writing)
         packet = self.writing
@@ -166,6 +179,15 @@ class OschedChecker:
         self.last_row = None
         self.class_rotation = None
         self.last_class = None
+        self.row_discard = set()
+        self.disabled_since = None
+        self.timeouts = {}
+        self.reasons = {}
+        self.dropped = 0
+        self.first_drop = None
+        self.row_discard_cycle = 0
+        self.fillers_owed = 0
+        self.fillers = 0
 
     def error(self, text):
         self.bench.error(text)
@@ -182,12 +204,39 @@ class OschedChecker:
     def pending(self):
         return sum(len(queue) for queue in self.queues.values())
 
-    def command(self, cycle, sel, op, cls, first, last, words, meta, discard_event):
-        meta_valid, meta_first, meta_last, meta_row, meta_class = meta
+    def discard_reason(self, cycle, packet):
+        """Return the first reason that allows a discard of the packet, or None."""
+        if packet.mark:
+            return DISC_ERRORED if packet.errored else DISC_MARKED
+        if self.disabled_since is not None and self.disabled_since < cycle:
+            return DISC_DISABLED
+        if packet.row in self.row_discard:
+            return DISC_DRAIN
+        if self.timeouts.get((packet.row, packet.cls)) == packet.tag:
+            return DISC_TIMEOUT
+        return None
+
+    def filler(self, cycle):
+        if not self.fillers_owed:
+            self.error("filler with no packet ended under the stuck-egress rule")
+            return
+        self.fillers_owed -= 1
+        self.fillers += 1
+        self.reads += 1
+        if self.reads > EG_DEPTH + self.returned_before:
+            self.error("filler with no egress credit")
+
+    def command(self, cycle, sel, op, cls, first, last, words, meta, discard_event, reason=None):
+        meta_valid, meta_first, meta_last, meta_row, meta_class = meta[:5]
+        drop, filler = meta[5:] if len(meta) > 5 else (0, 0)
         if sel == 0:
-            if meta_valid or discard_event:
+            if meta_valid and filler and not drop:
+                self.filler(cycle)
+            elif meta_valid or discard_event:
                 self.error(f"meta valid {meta_valid} or discard event {discard_event} with no command")
             return None
+        if filler:
+            self.error("filler flag on a crosspoint command")
         if sel & (sel - 1):
             self.error(f"command select {sel:#x} is not one-hot")
             return None
@@ -206,8 +255,14 @@ class OschedChecker:
                 self.error(f"discard without m_evt_discard: {seen}")
             if meta_valid:
                 self.error(f"meta valid on a discard: {seen}")
-            if not packet.mark:
-                self.error(f"discard of unmarked {packet}")
+            expected = self.discard_reason(cycle, packet)
+            if expected is None:
+                self.error(f"discard of {packet} with no reason")
+            elif reason is not None and reason != expected:
+                self.error(f"discard of {packet} with reason {reason}, expected {expected}")
+            self.reasons[reason] = self.reasons.get(reason, 0) + 1
+            if packet.complete_cycle is None or packet.complete_cycle >= cycle:
+                self.error(f"discard of {packet} before it was complete")
             if packet.read_next:
                 self.error(f"discard of {packet} after {packet.read_next} reads")
             if words != packet.count:
@@ -215,8 +270,28 @@ class OschedChecker:
             queue.popleft()
             self.discards += 1
             return packet
-        if discard_event:
+        if discard_event and not (drop and last):
             self.error(f"discard event on a read: {seen}")
+        if drop and last and not discard_event:
+            self.error(f"stuck packet {packet} ended without a discard event")
+        if drop and last and reason is not None and reason != DISC_DISABLED:
+            self.error(f"stuck packet {packet} discarded with reason {reason}")
+        if drop and packet.read_next == 0:
+            self.error(f"first word of {packet} dropped")
+        if drop and self.disabled_since is None:
+            self.error(f"word {packet.read_next} of {packet} dropped with the output enabled")
+        if (
+            packet.read_next == 0
+            and self.disabled_since is not None
+            and self.disabled_since + ENABLE_SLACK < cycle
+        ):
+            self.error(f"{packet} started on a disabled output")
+        if (
+            packet.read_next == 0
+            and packet.row in self.row_discard
+            and self.row_discard_cycle + ENABLE_SLACK < cycle
+        ):
+            self.error(f"{packet} started in a row that discards")
         if packet.mark:
             self.error(f"read of marked {packet}: {seen}")
         if self.current is not None and self.current is not packet:
@@ -233,6 +308,19 @@ class OschedChecker:
             )
         if (meta_valid, meta_first, meta_last, meta_row, meta_class) != (1, first, last, row, cls):
             self.error(f"meta {meta} does not match {seen}")
+        if drop:
+            self.dropped += 1
+            if self.first_drop is None:
+                self.first_drop = cycle
+            packet.read_next += 1
+            self.current = packet
+            if expected_last:
+                queue.popleft()
+                self.current = None
+                self.fillers_owed += 1
+                self.reasons[DISC_DISABLED] = self.reasons.get(DISC_DISABLED, 0) + 1
+                return packet
+            return None
         self.reads += 1
         if self.reads > EG_DEPTH + self.returned_before:
             self.error(

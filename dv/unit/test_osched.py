@@ -5,7 +5,7 @@ from collections import deque
 
 import cocotb
 
-from osched_model import CLASSES, OschedChecker, OsPacket, RowStub
+from osched_model import CLASSES, STUCK_CYCLES, OschedChecker, OsPacket, RowStub
 from unit_bench import Bench, get
 from unit_defs import D, pack
 
@@ -71,6 +71,10 @@ class OschedBench(Bench):
         dut.cfg_ct_threshold.value = self.threshold
         dut.cfg_quanta.value = pack(self.quanta, D["QUANTUM_W"])
         dut.cfg_out_enable.value = 1
+        dut.ctl_row_discard.value = 0
+        dut.s_tmo_valid.value = 0
+        dut.s_tmo_class.value = 0
+        dut.s_tmo_tag.value = 0
 
     def drive_idle(self):
         dut = self.dut
@@ -83,6 +87,7 @@ class OschedBench(Bench):
             ("s_push_words", D["WORDS_W"]),
             ("s_push_units", D["UNITS_W"]),
             ("s_push_mark", 1),
+            ("s_push_errored", 1),
             ("s_push_complete", 1),
         ):
             getattr(dut, name).value = rng.getrandbits(rows * width)
@@ -103,6 +108,7 @@ class OschedBench(Bench):
             "words": [],
             "units": [],
             "mark": [],
+            "errored": [],
             "complete": [],
         }
         for row, packet in enumerate(pushes):
@@ -112,6 +118,7 @@ class OschedBench(Bench):
                 fields["words"].append(rng.getrandbits(D["WORDS_W"]))
                 fields["units"].append(rng.getrandbits(D["UNITS_W"]))
                 fields["mark"].append(rng.getrandbits(1))
+                fields["errored"].append(rng.getrandbits(1))
                 fields["complete"].append(rng.getrandbits(1))
                 continue
             valid |= 1 << row
@@ -121,6 +128,7 @@ class OschedBench(Bench):
             fields["words"].append(words)
             fields["units"].append(packet.units)
             fields["mark"].append(packet.mark)
+            fields["errored"].append(packet.errored)
             fields["complete"].append(packet.push_complete)
             self.trace(f"push {packet} complete={packet.push_complete}")
         dut.s_push_valid.value = valid
@@ -129,13 +137,31 @@ class OschedBench(Bench):
         dut.s_push_words.value = pack(fields["words"], D["WORDS_W"])
         dut.s_push_units.value = pack(fields["units"], D["UNITS_W"])
         dut.s_push_mark.value = pack(fields["mark"], 1)
+        dut.s_push_errored.value = pack(fields["errored"], 1)
         dut.s_push_complete.value = pack(fields["complete"], 1)
+        self.drive_control()
         exports = [stub.export for stub in self.stubs]
         dut.s_prog_open_valid.value = pack([item[0] for item in exports], 1)
         dut.s_prog_open_tag.value = pack([item[1] for item in exports], D["TAG_W"])
         dut.s_prog_open_words.value = pack([item[2] for item in exports], D["WORDS_W"])
         dut.s_prog_done_tag.value = pack([item[3] for item in exports], D["TAG_W"])
         dut.s_prog_done_words.value = pack([item[4] for item in exports], D["WORDS_W"])
+
+    def drive_control(self):
+        dut = self.dut
+        checker = self.checker
+        dut.cfg_out_enable.value = int(checker.disabled_since is None)
+        dut.ctl_row_discard.value = sum(1 << row for row in checker.row_discard)
+        valid = 0
+        classes = [0] * self.rows
+        tags = [0] * self.rows
+        for (row, cls), tag in checker.timeouts.items():
+            valid |= 1 << row
+            classes[row] = cls
+            tags[row] = tag
+        dut.s_tmo_valid.value = valid
+        dut.s_tmo_class.value = pack(classes, D["CLASS_W"])
+        dut.s_tmo_tag.value = pack(tags, D["TAG_W"])
 
     def sample(self):
         dut = self.dut
@@ -152,8 +178,11 @@ class OschedBench(Bench):
             get(dut.m_meta_last),
             get(dut.m_meta_row),
             get(dut.m_meta_class),
+            get(dut.m_meta_drop),
+            get(dut.m_meta_filler),
         )
         discard = get(dut.m_evt_discard)
+        reason = get(dut.m_evt_discard_reason)
         if sel:
             self.trace(
                 f"command sel={sel:#x} op={op} class={cls} first={first} last={last} words={words}"
@@ -163,7 +192,7 @@ class OschedBench(Bench):
                 self.error("command issued during reset")
             return
         reads_before = self.checker.reads
-        ended = self.checker.command(cycle, sel, op, cls, first, last, words, meta, discard)
+        ended = self.checker.command(cycle, sel, op, cls, first, last, words, meta, discard, reason)
         if self.checker.reads > reads_before:
             self.egress.add(cycle)
             self.read_cycles.append(cycle)
@@ -494,5 +523,141 @@ async def os_reset_mid_traffic(dut):
     if packet.push_cycle is None:
         bench.error("no push in the first cycle after reset")
     await bench.run(2000)
+    await bench.drain()
+    bench.finish()
+
+
+def reason_count(bench, reason):
+    return bench.checker.reasons.get(reason, 0)
+
+
+@cocotb.test()
+async def os_row_discard(dut):
+    bench = await start_bench(dut, 24, 30000, ct_enable=1, threshold=2, p_gap=0.3)
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
+    bench.feed = random_feed([0, 1, 2, 3], load=0.9, p_mark=0.05)
+    rows = {1, 2}
+    bench.log.info("random traffic, then rows %s discard their packets", sorted(rows))
+    await bench.run(1000)
+    bench.checker.row_discard = rows
+    bench.checker.row_discard_cycle = bench.cycle
+    starts = list(bench.checker.starts)
+    await bench.run(2000)
+    drained = reason_count(bench, D["DISC_DRAIN"])
+    served = [after - before for after, before in zip(bench.checker.starts, starts)]
+    bench.log.info("%d drain discards, starts per row %s", drained, served)
+    if drained < 100:
+        bench.error(f"only {drained} packets discarded for the row drain")
+    for row in range(bench.rows):
+        if row not in rows and served[row] < 50:
+            bench.error(f"row {row} started only {served[row]} packets beside the drain")
+    bench.log.info("rows back to normal")
+    bench.checker.row_discard = set()
+    await bench.run(500)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_output_drain(dut):
+    bench = await start_bench(dut, 25, 30000, ct_enable=1, threshold=3, p_gap=0.2)
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
+    bench.feed = random_feed([0, 1, 2, 3], load=0.9, p_mark=0.05)
+    bench.log.info("random traffic, then the output is disabled")
+    await bench.run(1500)
+    bench.checker.disabled_since = bench.cycle
+    reads = bench.checker.reads
+    await bench.run(2000)
+    disabled = reason_count(bench, D["DISC_DISABLED"])
+    bench.log.info("%d packets discarded while disabled", disabled)
+    if disabled < 100:
+        bench.error(f"only {disabled} packets discarded on the disabled output")
+    if bench.checker.reads - reads > 2 * MAX_WORDS:
+        bench.error(f"{bench.checker.reads - reads} words read after the output was disabled")
+    bench.log.info("output enabled again")
+    bench.checker.disabled_since = None
+    await bench.run(1000)
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_stuck_egress(dut):
+    bench = await start_bench(dut, 26, 30000)
+    bench.egress = Egress(bench.rng, delay=6, p_drain=0.0)
+    bench.feed = saturate_feed([0], MAX_WORDS, rows=[2], depth=3)
+    bench.log.info("egress held with a packet in progress")
+    await bench.run(200)
+    bench.feed = None
+    owed = 2 * MAX_WORDS - D["EG_FIFO_DEPTH"]
+    if bench.checker.reads != D["EG_FIFO_DEPTH"]:
+        bench.error(f"{bench.checker.reads} reads before the disable, expected {D['EG_FIFO_DEPTH']}")
+    bench.log.info("output disabled, egress still held")
+    since = bench.cycle
+    bench.checker.disabled_since = since
+    await bench.run(STUCK_CYCLES + 100)
+    first = bench.checker.first_drop
+    bench.log.info("first dropped word at cycle %s, %d dropped", first, bench.checker.dropped)
+    if first is None or not since + STUCK_CYCLES <= first <= since + STUCK_CYCLES + 8:
+        bench.error(f"stuck rule began at cycle {first}, disabled at {since}")
+    if bench.checker.dropped != owed:
+        bench.error(f"{bench.checker.dropped} words dropped, expected {owed}")
+    if bench.checker.pending():
+        bench.error(f"{bench.checker.pending()} packets left on the disabled output")
+    if bench.checker.fillers:
+        bench.error("filler issued without egress credit")
+    bench.log.info("egress released")
+    bench.egress.p_drain = 1.0
+    await bench.run(100)
+    if bench.checker.fillers != 1:
+        bench.error(f"{bench.checker.fillers} fillers after egress returned, expected 1")
+    bench.checker.disabled_since = None
+    bench.feed = saturate_feed([0], (1, MAX_WORDS), rows=[0, 3], depth=2)
+    await bench.run(500)
+    bench.feed = None
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_timeout_and_side_discards(dut):
+    bench = await start_bench(dut, 27, 30000)
+    bench.egress = Egress(bench.rng, delay=6, p_drain=0.0)
+    bench.feed = saturate_feed([0], MAX_WORDS, rows=[1], depth=2)
+    bench.log.info("egress held, class 0 of row 1 waits for credit")
+    await bench.run(100)
+    bench.feed = None
+    bench.stubs[0].offer(2, 3, random_length(bench.rng, 3), 0)
+    await bench.run(100)
+    bench.log.info("class 2 of row 0 waits in the next register, row 3 behind it")
+    bench.stubs[3].offer(2, 2, random_length(bench.rng, 2), 0)
+    await bench.run(100)
+    queue = bench.checker.queues[(3, 2)]
+    if len(queue) != 1:
+        bench.error(f"{len(queue)} packets of row 3 class 2 pushed, expected 1")
+        bench.finish()
+    head = queue[0]
+    bench.log.info("timeout request with a stale tag")
+    bench.checker.timeouts = {(3, 2): (head.tag + 1) % (1 << D["TAG_W"])}
+    await bench.run(50)
+    if reason_count(bench, D["DISC_TIMEOUT"]):
+        bench.error("discard on a timeout request with a stale tag")
+    bench.log.info("timeout request for the head of row 3 class 2")
+    bench.checker.timeouts = {(3, 2): head.tag}
+    await bench.run(50)
+    if reason_count(bench, D["DISC_TIMEOUT"]) != 1:
+        bench.error(f"{reason_count(bench, D['DISC_TIMEOUT'])} timeout discards, expected 1")
+    bench.checker.timeouts = {}
+    bench.log.info("marked and errored packets of other rows while credit is out")
+    bench.stubs[5].offer(1, 4, random_length(bench.rng, 4), 1)
+    bench.stubs[6].offer(3, 2, random_length(bench.rng, 2), 1, errored=1)
+    bench.stubs[7 % bench.rows].offer(1, 1, random_length(bench.rng, 1), 1)
+    await bench.run(100)
+    marked = reason_count(bench, D["DISC_MARKED"])
+    errored = reason_count(bench, D["DISC_ERRORED"])
+    bench.log.info("%d marked and %d errored discards", marked, errored)
+    if marked != 2 or errored != 1:
+        bench.error(f"{marked} marked and {errored} errored discards, expected 2 and 1")
+    bench.egress.p_drain = 1.0
     await bench.drain()
     bench.finish()

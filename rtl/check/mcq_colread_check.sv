@@ -9,6 +9,7 @@ module mcq_colread_check #(
     input wire                           core_rst,
     input wire [          NUM_PORTS-1:0] s_rd_valid,
     input wire                           meta_rd_valid,
+    input wire                           meta_rd_filler,
     input wire                           write_reg,
     input wire                           fifo_full,
     input wire [`MCQ_EG_FIFO_ADDR_W+1:0] freed,
@@ -58,8 +59,10 @@ module mcq_colread_check #(
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) $onehot0(s_rd_valid));
 
   // Read data arrives with its delayed metadata
+  // A filler entry has metadata and no read
   a_read_aligned :
-  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) (s_rd_valid != '0) == meta_rd_valid);
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      (s_rd_valid != '0) == (meta_rd_valid && !meta_rd_filler));
 
   // The scheduler's credits keep the egress FIFO from overflowing
   a_no_write_full :
@@ -98,22 +101,23 @@ endmodule
 bind mcq_colread mcq_colread_check #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_colread_check (
-    .core_clk     (core_clk),
-    .core_rst     (core_rst),
-    .s_rd_valid   (s_rd_valid),
-    .meta_rd_valid(meta_rd_valid),
-    .write_reg    (write_reg),
-    .fifo_full    (fifo_full),
-    .freed        (freed),
-    .link_clk     (link_clk),
-    .link_rst     (link_rst),
-    .link_core_rst(link_core_rst),
-    .m_axis_tdata (m_axis_tdata),
-    .m_axis_tvalid(m_axis_tvalid),
-    .m_axis_tready(m_axis_tready),
-    .m_axis_tlast (m_axis_tlast),
-    .m_axis_tuser (m_axis_tuser),
-    .state_reg    (state_reg),
-    .fifo_empty   (fifo_empty),
-    .head_first   (head_first)
+    .core_clk      (core_clk),
+    .core_rst      (core_rst),
+    .s_rd_valid    (s_rd_valid),
+    .meta_rd_valid (meta_rd_valid),
+    .meta_rd_filler(meta_rd_data[3]),
+    .write_reg     (write_reg),
+    .fifo_full     (fifo_full),
+    .freed         (freed),
+    .link_clk      (link_clk),
+    .link_rst      (link_rst),
+    .link_core_rst (link_core_rst),
+    .m_axis_tdata  (m_axis_tdata),
+    .m_axis_tvalid (m_axis_tvalid),
+    .m_axis_tready (m_axis_tready),
+    .m_axis_tlast  (m_axis_tlast),
+    .m_axis_tuser  (m_axis_tuser),
+    .state_reg     (state_reg),
+    .fifo_empty    (fifo_empty),
+    .head_first    (head_first)
 );

@@ -10,6 +10,7 @@ module mcq_osched_check #(
     input wire [             NUM_PORTS-1:0] m_cmd_sel,
     input wire                              m_cmd_op,
     input wire                              m_meta_valid,
+    input wire                              m_meta_filler,
     input wire [`MCQ_CLASSES*NUM_PORTS-1:0] window_push,
     input wire [`MCQ_CLASSES*NUM_PORTS-1:0] pop,
     input wire [      `MCQ_EG_CREDIT_W-1:0] credit_reg,
@@ -43,10 +44,13 @@ module mcq_osched_check #(
   a_cmd_onehot :
   assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(m_cmd_sel));
 
-  // Metadata goes with read commands only
+  // Metadata goes with read commands and filler words only
   a_meta_read :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      m_meta_valid == (m_cmd_sel != '0 && m_cmd_op == `MCQ_OP_READ));
+      m_meta_valid == (m_meta_filler || (m_cmd_sel != '0 && m_cmd_op == `MCQ_OP_READ)));
+
+  a_filler_alone :
+  assert property (@(posedge clk) disable iff (rst || !armed) m_meta_filler |-> m_cmd_sel == '0);
 
   // Egress credit stays in range
   a_credit_max :
@@ -101,6 +105,7 @@ bind mcq_osched mcq_osched_check #(
     .m_cmd_sel       (m_cmd_sel),
     .m_cmd_op        (m_cmd_op),
     .m_meta_valid    (m_meta_valid),
+    .m_meta_filler   (m_meta_filler),
     .window_push     (window_push),
     .pop             (pop),
     .credit_reg      (credit_reg),

@@ -12,12 +12,19 @@ module mcq_colread #(
     input  wire                            s_meta_valid,
     input  wire                            s_meta_first,
     input  wire                            s_meta_last,
-    input  wire [                     4:0] s_meta_row,
+    input  wire                            s_meta_drop,
+    input  wire                            s_meta_filler,
+    input  wire [   $clog2(NUM_PORTS)-1:0] s_meta_row,
     input  wire [        `MCQ_CLASS_W-1:0] s_meta_class,
     output wire [                     1:0] m_eg_credit_return,
     output wire                            m_evt_data_corr,
     output wire                            m_evt_data_uncorr,
     output wire                            m_evt_packet_out,
+    output wire [        `MCQ_CLASS_W-1:0] m_evt_out_class,
+    output wire [          `MCQ_LEN_W-1:0] m_evt_out_bytes,
+    output wire                            m_evt_out_poisoned,
+    output wire                            m_evt_res_valid,
+    output wire [        `MCQ_STAMP_W-1:0] m_evt_res_time,
     input  wire                            link_clk,
     input  wire                            link_rst,
     input  wire                            link_core_rst,
@@ -38,7 +45,10 @@ module mcq_colread #(
   localparam ADDR_W = `MCQ_EG_FIFO_ADDR_W;
   localparam COUNT_W = ADDR_W + 1;
   localparam RETURN_W = 2;
-  localparam META_W = 2;
+  localparam CLASS_W = `MCQ_CLASS_W;
+  localparam LEN_W = `MCQ_LEN_W;
+  localparam STAMP_W = `MCQ_STAMP_W;
+  localparam META_W = 4 + CLASS_W;
   localparam TREE_RADIX = 4;
   localparam LEVEL1 = (N + TREE_RADIX - 1) / TREE_RADIX;
   localparam LEVEL2 = (LEVEL1 + TREE_RADIX - 1) / TREE_RADIX;
@@ -50,8 +60,12 @@ module mcq_colread #(
   localparam ENTRY_ERROR = WORD_W + 2;
   localparam [COUNT_W-1:0] START_WORDS = 2;
 
-  // Row, class, read valids and the FIFO full flag are read by the bound
-  // checker only.
+  // Residence is taken at the read command, this many cycles before the
+  // word leaves the read tree
+  localparam [STAMP_W-1:0] READ_DELAY = `MCQ_XP_RD_LAT + `MCQ_TREE_STAGES;
+
+  // Row, read valids and the FIFO full flag are read by the bound checker
+  // only.
   wire              unused_checked;
 
   // Align metadata with the read data
@@ -65,7 +79,7 @@ module mcq_colread #(
       .clk    (core_clk),
       .rst    (core_rst),
       .s_valid(s_meta_valid),
-      .s_data ({s_meta_last, s_meta_first}),
+      .s_data ({s_meta_class, s_meta_filler, s_meta_drop, s_meta_last, s_meta_first}),
       .m_valid(meta_rd_valid),
       .m_data (meta_rd_data)
   );
@@ -158,14 +172,20 @@ module mcq_colread #(
   assign side_parity_bad = ^level3_reg[CODE_W+:`MCQ_SIDE_PARITY+1];
 
   // Mark the packet on its last word
-  wire tree_first;
-  wire tree_last;
-  wire word_uncorrectable;
-  wire poison;
-  reg  poison_reg;
+  wire               tree_first;
+  wire               tree_last;
+  wire               tree_drop;
+  wire               tree_filler;
+  wire [CLASS_W-1:0] tree_class;
+  wire               word_uncorrectable;
+  wire               poison;
+  reg                poison_reg;
 
   assign tree_first = meta_tree_data[0];
   assign tree_last = meta_tree_data[1];
+  assign tree_drop = meta_tree_data[2];
+  assign tree_filler = meta_tree_data[3];
+  assign tree_class = meta_tree_data[4+:CLASS_W];
   assign word_uncorrectable = lane_uncorrectable != {LANES{1'b0}} || side_parity_bad;
   assign poison = (poison_reg && !tree_first) || word_uncorrectable;
 
@@ -177,25 +197,79 @@ module mcq_colread #(
     end
   end
 
-  reg               write_reg;
-  reg [ENTRY_W-1:0] entry_reg;
-  reg               evt_corr_reg;
-  reg               evt_uncorr_reg;
+  // Keep the header length of the packet being written
+  wire [LEN_W-1:0] tree_bytes;
+  reg  [LEN_W-1:0] bytes_reg;
+
+  assign tree_bytes = tree_first ? decoded[`MCQ_HDR_LEN_LSB+:LEN_W] : bytes_reg;
+
+  always @(posedge core_clk) begin
+    if (meta_tree_valid && tree_first) begin
+      bytes_reg <= tree_bytes;
+    end
+  end
+
+  // Count core cycles on the time base of the ingress stamp
+  // Every ingress counter starts at zero with the core reset and advances
+  // every cycle, so this copy always holds the same value.
+  reg  [STAMP_W-1:0] now_reg;
+  wire [STAMP_W-1:0] tree_stamp;
+
+  assign tree_stamp = level3_reg[CODE_W+`MCQ_SIDE_STAMP_LSB+:STAMP_W];
 
   always @(posedge core_clk) begin
     if (core_rst) begin
-      write_reg      <= 1'b0;
-      evt_corr_reg   <= 1'b0;
-      evt_uncorr_reg <= 1'b0;
+      now_reg <= {STAMP_W{1'b0}};
     end else begin
-      write_reg      <= meta_tree_valid;
-      evt_corr_reg   <= meta_tree_valid && lane_corrected != {LANES{1'b0}};
-      evt_uncorr_reg <= meta_tree_valid && word_uncorrectable;
+      now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  // Write the egress entry
+  // Words of a packet finished under the stuck-egress rule are dropped. A
+  // filler entry carries no read and ends that packet at the port.
+  wire               tree_write;
+  wire               tree_end;
+  reg                write_reg;
+  reg  [ENTRY_W-1:0] entry_reg;
+  reg                evt_corr_reg;
+  reg                evt_uncorr_reg;
+  reg                evt_packet_reg;
+  reg  [CLASS_W-1:0] evt_class_reg;
+  reg  [  LEN_W-1:0] evt_bytes_reg;
+  reg                evt_poisoned_reg;
+  reg                evt_res_valid_reg;
+  reg  [STAMP_W-1:0] evt_res_time_reg;
+
+  assign tree_write = meta_tree_valid && !tree_drop;
+  assign tree_end   = tree_last && (poison || side_error);
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      write_reg         <= 1'b0;
+      evt_corr_reg      <= 1'b0;
+      evt_uncorr_reg    <= 1'b0;
+      evt_packet_reg    <= 1'b0;
+      evt_res_valid_reg <= 1'b0;
+    end else begin
+      write_reg         <= tree_write;
+      evt_corr_reg      <= meta_tree_valid && !tree_filler && lane_corrected != {LANES{1'b0}};
+      evt_uncorr_reg    <= meta_tree_valid && !tree_filler && word_uncorrectable;
+      evt_packet_reg    <= tree_write && !tree_filler && tree_last;
+      evt_res_valid_reg <= meta_tree_valid && tree_first;
     end
   end
 
   always @(posedge core_clk) begin
-    entry_reg <= {tree_last && (poison || side_error), tree_last, tree_first, decoded};
+    if (tree_filler) begin
+      entry_reg <= {1'b1, 1'b1, 1'b0, {WORD_W{1'b0}}};
+    end else begin
+      entry_reg <= {tree_end, tree_last, tree_first, decoded};
+    end
+    evt_class_reg    <= tree_class;
+    evt_bytes_reg    <= tree_bytes;
+    evt_poisoned_reg <= tree_end;
+    evt_res_time_reg <= now_reg - tree_stamp - READ_DELAY;
   end
 
   // Egress FIFO
@@ -248,12 +322,17 @@ module mcq_colread #(
     end
   end
 
-  assign unused_checked = &{1'b0, s_meta_row, s_meta_class, s_rd_valid, fifo_full, freed[COUNT_W:RETURN_W]};
+  assign unused_checked = &{1'b0, s_meta_row, s_rd_valid, fifo_full, freed[COUNT_W:RETURN_W]};
 
   assign m_eg_credit_return = return_reg;
   assign m_evt_data_corr = evt_corr_reg;
   assign m_evt_data_uncorr = evt_uncorr_reg;
-  assign m_evt_packet_out = write_reg && entry_reg[ENTRY_LAST];
+  assign m_evt_packet_out = evt_packet_reg;
+  assign m_evt_out_class = evt_class_reg;
+  assign m_evt_out_bytes = evt_bytes_reg;
+  assign m_evt_out_poisoned = evt_poisoned_reg;
+  assign m_evt_res_valid = evt_res_valid_reg;
+  assign m_evt_res_time = evt_res_time_reg;
 
   // Link-side framing
   localparam [1:0] STATE_IDLE = 2'd0;
@@ -272,12 +351,14 @@ module mcq_colread #(
   reg               out_user_next;
   reg               out_first_reg;
   reg               out_first_next;
+  reg               out_filler_reg;
+  reg               out_filler_next;
   reg               pop;
 
   wire              out_shown;
   wire              out_moved;
   wire              out_free;
-  wire              keep_first;
+  wire              keep_word;
   reg               port_inside;
   wire              head_first;
   wire              head_last;
@@ -288,10 +369,12 @@ module mcq_colread #(
   // The register is hidden while the link reset is in effect, so a first
   // word that has not moved can be kept through the reset and offered after
   // it. A port that has sent only part of a packet drops the rest instead.
-  assign out_shown  = out_valid_reg && !link_rst;
-  assign out_moved  = out_shown && m_axis_tready;
-  assign out_free   = !out_valid_reg || out_moved;
-  assign keep_first = out_valid_reg && out_first_reg && !link_core_rst;
+  // The filler of a core reset is kept too, because the core reset governs
+  // when both resets overlap.
+  assign out_shown = out_valid_reg && !link_rst;
+  assign out_moved = out_shown && m_axis_tready;
+  assign out_free  = !out_valid_reg || out_moved;
+  assign keep_word = out_valid_reg && (out_first_reg || out_filler_reg);
 
   // Find whether the port is inside a packet after this cycle
   // A word held in the port register has not moved, so a held first word
@@ -312,40 +395,43 @@ module mcq_colread #(
   assign head_startable = !fifo_empty && head_first && (head_last || fifo_rd_count >= START_WORDS);
 
   always @(*) begin
-    state_next     = state_reg;
-    out_valid_next = out_valid_reg && !out_moved;
-    out_data_next  = out_data_reg;
-    out_last_next  = out_last_reg;
-    out_user_next  = out_user_reg;
-    out_first_next = out_first_reg;
-    pop            = 1'b0;
+    state_next      = state_reg;
+    out_valid_next  = out_valid_reg && !out_moved;
+    out_data_next   = out_data_reg;
+    out_last_next   = out_last_reg;
+    out_user_next   = out_user_reg;
+    out_first_next  = out_first_reg;
+    out_filler_next = out_filler_reg && !out_moved;
+    pop             = 1'b0;
 
-    if (link_rst) begin
-      if (!keep_first) begin
-        state_next     = STATE_DISCARD;
-        out_valid_next = 1'b0;
-      end
-    end else if (link_core_rst) begin
+    if (link_core_rst) begin
       // End a started packet with an errored filler word
       // The FIFO is being cleared, so the rest of the packet is lost. The
       // filler replaces a word held in the port register, because it must be
       // the next word the port sends.
-      out_valid_next = port_inside;
-      out_data_next  = {WORD_W{1'b0}};
-      out_last_next  = 1'b1;
-      out_user_next  = 1'b1;
-      out_first_next = 1'b0;
-      state_next     = STATE_DISCARD;
+      out_valid_next  = port_inside;
+      out_data_next   = {WORD_W{1'b0}};
+      out_last_next   = 1'b1;
+      out_user_next   = 1'b1;
+      out_first_next  = 1'b0;
+      out_filler_next = port_inside;
+      state_next      = STATE_DISCARD;
+    end else if (link_rst) begin
+      if (!keep_word) begin
+        state_next     = STATE_DISCARD;
+        out_valid_next = 1'b0;
+      end
     end else begin
       case (state_reg)
         STATE_SEND: begin
           if (out_free && !fifo_empty) begin
-            pop            = 1'b1;
-            out_valid_next = 1'b1;
-            out_data_next  = fifo_rd_data[WORD_W-1:0];
-            out_last_next  = head_last;
-            out_user_next  = head_last && head_error;
-            out_first_next = 1'b0;
+            pop             = 1'b1;
+            out_valid_next  = 1'b1;
+            out_data_next   = fifo_rd_data[WORD_W-1:0];
+            out_last_next   = head_last;
+            out_user_next   = head_last && head_error;
+            out_first_next  = 1'b0;
+            out_filler_next = 1'b0;
             if (head_last) begin
               state_next = STATE_IDLE;
             end
@@ -356,12 +442,13 @@ module mcq_colread #(
           if (!fifo_empty && !head_first) begin
             state_next = STATE_DISCARD;
           end else if (out_free && head_startable) begin
-            pop            = 1'b1;
-            out_valid_next = 1'b1;
-            out_data_next  = fifo_rd_data[WORD_W-1:0];
-            out_last_next  = head_last;
-            out_user_next  = head_last && head_error;
-            out_first_next = 1'b1;
+            pop             = 1'b1;
+            out_valid_next  = 1'b1;
+            out_data_next   = fifo_rd_data[WORD_W-1:0];
+            out_last_next   = head_last;
+            out_user_next   = head_last && head_error;
+            out_first_next  = 1'b1;
+            out_filler_next = 1'b0;
             if (!head_last) begin
               state_next = STATE_SEND;
             end
@@ -383,18 +470,20 @@ module mcq_colread #(
   end
 
   always @(posedge link_clk) begin
-    if (link_rst && !keep_first) begin
-      state_reg     <= STATE_DISCARD;
-      out_valid_reg <= 1'b0;
-      out_last_reg  <= 1'b0;
-      out_user_reg  <= 1'b0;
-      out_first_reg <= 1'b0;
+    if (link_rst && !link_core_rst && !keep_word) begin
+      state_reg      <= STATE_DISCARD;
+      out_valid_reg  <= 1'b0;
+      out_last_reg   <= 1'b0;
+      out_user_reg   <= 1'b0;
+      out_first_reg  <= 1'b0;
+      out_filler_reg <= 1'b0;
     end else begin
-      state_reg     <= state_next;
-      out_valid_reg <= out_valid_next;
-      out_last_reg  <= out_last_next;
-      out_user_reg  <= out_user_next;
-      out_first_reg <= out_first_next;
+      state_reg      <= state_next;
+      out_valid_reg  <= out_valid_next;
+      out_last_reg   <= out_last_next;
+      out_user_reg   <= out_user_next;
+      out_first_reg  <= out_first_next;
+      out_filler_reg <= out_filler_next;
     end
   end
 

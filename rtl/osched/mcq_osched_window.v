@@ -6,17 +6,21 @@ module mcq_osched_window (
     input  wire                    clk,
     input  wire                    rst,
     input  wire                    s_push_valid,
+    input  wire [  `MCQ_TAG_W-1:0] s_push_tag,
     input  wire [`MCQ_WORDS_W-1:0] s_push_words,
     input  wire [`MCQ_UNITS_W-1:0] s_push_units,
     input  wire                    s_push_mark,
+    input  wire                    s_push_errored,
     input  wire                    s_push_complete,
     input  wire                    s_close_valid,
     input  wire [`MCQ_WORDS_W-1:0] s_close_words,
     input  wire                    s_pop,
     output wire                    m_head_valid,
+    output wire [  `MCQ_TAG_W-1:0] m_head_tag,
     output wire [`MCQ_WORDS_W-1:0] m_head_words,
     output wire [`MCQ_UNITS_W-1:0] m_head_units,
     output wire                    m_head_mark,
+    output wire                    m_head_errored,
     output wire                    m_head_complete
 );
 
@@ -24,12 +28,15 @@ module mcq_osched_window (
   localparam ADDR_W = `MCQ_WIN_ADDR_W;
   localparam WORDS_W = `MCQ_WORDS_W;
   localparam UNITS_W = `MCQ_UNITS_W;
+  localparam TAG_W = `MCQ_TAG_W;
 
   reg  [ ADDR_W-1:0] wr_ptr_reg;
   reg  [ ADDR_W-1:0] rd_ptr_reg;
   reg  [  DEPTH-1:0] valid_reg;
   reg  [  DEPTH-1:0] complete_reg;
   reg  [  DEPTH-1:0] mark_reg;
+  reg  [  DEPTH-1:0] errored_reg;
+  reg  [  TAG_W-1:0] tag_reg       [0:DEPTH-1];
   reg  [WORDS_W-1:0] words_reg     [0:DEPTH-1];
   reg  [UNITS_W-1:0] units_reg     [0:DEPTH-1];
 
@@ -79,6 +86,8 @@ module mcq_osched_window (
         if (write) begin
           complete_reg[entry] <= s_push_complete;
           mark_reg[entry]     <= s_push_mark;
+          errored_reg[entry]  <= s_push_errored;
+          tag_reg[entry]      <= s_push_tag;
           units_reg[entry]    <= s_push_units;
         end else if (close) begin
           complete_reg[entry] <= 1'b1;
@@ -103,7 +112,9 @@ module mcq_osched_window (
   assign m_head_valid    = valid_reg[rd_ptr_reg];
   assign m_head_words    = head_words;
   assign m_head_units    = units_reg[rd_ptr_reg];
+  assign m_head_tag      = tag_reg[rd_ptr_reg];
   assign m_head_mark     = mark_reg[rd_ptr_reg];
+  assign m_head_errored  = errored_reg[rd_ptr_reg];
   assign m_head_complete = head_complete;
 
 endmodule

@@ -61,7 +61,7 @@ module mcq_column (
 
   localparam NUM_PORTS = `MCQ_NUM_PORTS;
 
-  localparam ROW_INDEX_W = 5;
+  localparam ROW_INDEX_W = $clog2(NUM_PORTS);
   localparam BASE_W = `MCQ_CLASSES * `MCQ_XP_ADDR_W;
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
 
@@ -83,6 +83,10 @@ module mcq_column (
   wire [             NUM_PORTS-1:0] evt_credit_viol;
   wire [             NUM_PORTS-1:0] evt_desc_corr;
   wire [             NUM_PORTS-1:0] evt_desc_uncorr;
+  wire [             NUM_PORTS-1:0] tmo_valid;
+  wire [NUM_PORTS*`MCQ_CLASS_W-1:0] tmo_class;
+  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] tmo_tag;
+  wire [             NUM_PORTS-1:0] inject_done;
 
   wire [             NUM_PORTS-1:0] xpoint_empty;
 
@@ -98,6 +102,8 @@ module mcq_column (
   wire                              meta_valid;
   wire                              meta_first;
   wire                              meta_last;
+  wire                              meta_drop;
+  wire                              meta_filler;
   wire [           ROW_INDEX_W-1:0] meta_row;
   wire [          `MCQ_CLASS_W-1:0] meta_class;
   wire [                       1:0] eg_credit_return;
@@ -128,6 +134,14 @@ module mcq_column (
           .cfg_size         (cfg_row_size[row*SIZE_W+:SIZE_W]),
           .cfg_ct_enable    (cfg_ct_enable),
           .cfg_ct_threshold (cfg_ct_threshold),
+          .s_apply          (cfg_row_apply[row]),
+          .s_drain_discard  (ctl_row_discard[row]),
+          .s_hol_tick       (ctl_hol_tick),
+          .cfg_hol_timeout  (cfg_hol_timeout),
+          .s_inject_arm     (cfg_inject_arm && cfg_inject_row == row),
+          .s_inject_target  (cfg_inject_target),
+          .s_inject_lane    (cfg_inject_lane),
+          .s_inject_double  (cfg_inject_double),
           .s_cmd_valid      (cmd_sel[row]),
           .s_cmd_op         (cmd_op),
           .s_cmd_class      (cmd_class),
@@ -153,6 +167,10 @@ module mcq_column (
           .m_evt_credit_viol(evt_credit_viol[row]),
           .m_evt_desc_corr  (evt_desc_corr[row]),
           .m_evt_desc_uncorr(evt_desc_uncorr[row]),
+          .m_tmo_valid      (tmo_valid[row]),
+          .m_tmo_class      (tmo_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_tmo_tag        (tmo_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_inject_done    (inject_done[row]),
           .m_empty          (xpoint_empty[row])
       );
     end
@@ -162,37 +180,45 @@ module mcq_column (
   mcq_osched #(
       .NUM_PORTS(NUM_PORTS)
   ) u_osched (
-      .clk               (core_clk),
-      .rst               (core_rst),
-      .s_push_valid      (push_valid),
-      .s_push_class      (push_class),
-      .s_push_tag        (push_tag),
-      .s_push_words      (push_words),
-      .s_push_units      (push_units),
-      .s_push_mark       (push_mark),
-      .s_push_complete   (push_complete),
-      .s_prog_open_valid (prog_open_valid),
-      .s_prog_open_tag   (prog_open_tag),
-      .s_prog_open_words (prog_open_words),
-      .s_prog_done_tag   (prog_done_tag),
-      .s_prog_done_words (prog_done_words),
-      .s_eg_credit_return(eg_credit_return),
-      .cfg_ct_enable     (cfg_ct_enable),
-      .cfg_ct_threshold  (cfg_ct_threshold),
-      .cfg_quanta        (cfg_quanta),
-      .cfg_out_enable    (cfg_out_enable),
-      .m_cmd_sel         (cmd_sel),
-      .m_cmd_op          (cmd_op),
-      .m_cmd_class       (cmd_class),
-      .m_cmd_first       (cmd_first),
-      .m_cmd_last        (cmd_last),
-      .m_cmd_words       (cmd_words),
-      .m_meta_valid      (meta_valid),
-      .m_meta_first      (meta_first),
-      .m_meta_last       (meta_last),
-      .m_meta_row        (meta_row),
-      .m_meta_class      (meta_class),
-      .m_evt_discard     (m_evt_discard)
+      .clk                 (core_clk),
+      .rst                 (core_rst),
+      .s_push_valid        (push_valid),
+      .s_push_class        (push_class),
+      .s_push_tag          (push_tag),
+      .s_push_words        (push_words),
+      .s_push_units        (push_units),
+      .s_push_mark         (push_mark),
+      .s_push_errored      ({NUM_PORTS{1'b0}}),
+      .s_push_complete     (push_complete),
+      .s_prog_open_valid   (prog_open_valid),
+      .s_prog_open_tag     (prog_open_tag),
+      .s_prog_open_words   (prog_open_words),
+      .s_prog_done_tag     (prog_done_tag),
+      .s_prog_done_words   (prog_done_words),
+      .s_tmo_valid         (tmo_valid),
+      .s_tmo_class         (tmo_class),
+      .s_tmo_tag           (tmo_tag),
+      .s_eg_credit_return  (eg_credit_return),
+      .cfg_ct_enable       (cfg_ct_enable),
+      .cfg_ct_threshold    (cfg_ct_threshold),
+      .cfg_quanta          (cfg_quanta),
+      .cfg_out_enable      (cfg_out_enable),
+      .ctl_row_discard     (ctl_row_discard),
+      .m_cmd_sel           (cmd_sel),
+      .m_cmd_op            (cmd_op),
+      .m_cmd_class         (cmd_class),
+      .m_cmd_first         (cmd_first),
+      .m_cmd_last          (cmd_last),
+      .m_cmd_words         (cmd_words),
+      .m_meta_valid        (meta_valid),
+      .m_meta_first        (meta_first),
+      .m_meta_last         (meta_last),
+      .m_meta_drop         (meta_drop),
+      .m_meta_filler       (meta_filler),
+      .m_meta_row          (meta_row),
+      .m_meta_class        (meta_class),
+      .m_evt_discard       (m_evt_discard),
+      .m_evt_discard_reason(m_evt_discard_reason)
   );
 
   // Column read and egress port
@@ -206,12 +232,19 @@ module mcq_column (
       .s_meta_valid      (meta_valid),
       .s_meta_first      (meta_first),
       .s_meta_last       (meta_last),
+      .s_meta_drop       (meta_drop),
+      .s_meta_filler     (meta_filler),
       .s_meta_row        (meta_row),
       .s_meta_class      (meta_class),
       .m_eg_credit_return(eg_credit_return),
       .m_evt_data_corr   (evt_data_corr),
       .m_evt_data_uncorr (evt_data_uncorr),
       .m_evt_packet_out  (m_evt_packet_out),
+      .m_evt_out_class   (m_evt_out_class),
+      .m_evt_out_bytes   (m_evt_out_bytes),
+      .m_evt_out_poisoned(m_evt_out_poisoned),
+      .m_evt_res_valid   (m_evt_res_valid),
+      .m_evt_res_time    (m_evt_res_time),
       .link_clk          (link_clk),
       .link_rst          (link_rst),
       .link_core_rst     (link_core_rst),
@@ -257,28 +290,7 @@ module mcq_column (
   assign m_evt_data_corr   = evt_data_corr_reg;
   assign m_evt_data_uncorr = evt_data_uncorr_reg;
 
-  // Containment and statistics outputs not built yet
-  wire unused_control;
-
-  assign unused_control = &{
-    1'b0,
-    cfg_row_apply,
-    ctl_row_discard,
-    ctl_hol_tick,
-    cfg_hol_timeout,
-    cfg_inject_arm,
-    cfg_inject_row,
-    cfg_inject_target,
-    cfg_inject_lane,
-    cfg_inject_double
-  };
-
-  assign m_inject_done = 1'b0;
-  assign m_evt_discard_reason = {`MCQ_DISC_W{1'b0}};
-  assign m_evt_out_class = {`MCQ_CLASS_W{1'b0}};
-  assign m_evt_out_bytes = {`MCQ_LEN_W{1'b0}};
-  assign m_evt_out_poisoned = 1'b0;
-  assign m_evt_res_valid = 1'b0;
-  assign m_evt_res_time = {`MCQ_STAMP_W{1'b0}};
+  // Report a finished injection
+  assign m_inject_done     = |inject_done;
 
 endmodule

@@ -52,7 +52,8 @@ includes `sw/mcq_regs.h`.
 | Shadow registers with row, column and global commit | Built (row settings wait for the drain) |
 | Core and link resets, each alone, in mid-traffic | Built and tested |
 | Classes 2 and 4 per row, byte-deficit round robin, cut-through | RTL present, not tested at top level (see known issues) |
-| Row drain, repartition, output drain, input disable, head-of-line timeout | Not built |
+| Column drain of a disabled output with the stuck-egress rule, row-drain and timeout discards in the column | Built, tested in the scheduler's unit test |
+| Row drain, repartition, input disable, head-of-line timeout | Not built |
 | Statistics counters | Not built, registers read zero |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
@@ -135,10 +136,8 @@ test that fails, or a weakness found by a test, a model or by reading.
   `DRAIN_STATUS` reads zero, a row commit stays pending, and the epoch stays 0,
   so two- and four-class rows cannot be applied at the top level. The expected
   failures `test_repartition_drain` and `test_uniform_four_classes` show it.
-- The column drain of a disabled output and its stuck-egress rule are not
-  built. A packet whose mask names a disabled output is written with the
-  discard mark, but complete packets already in the column are still sent.
-  The expected failure `test_stuck_output_drain` shows it.
+- The expected failure `test_stuck_output_drain` needs the row drain as well
+  as the column drain of a disabled output, and the row drain is not built.
 - The input disable is not built: the ingress ignores `IN_ENABLE`.
 - The head-of-line timeout is not built: `HOL_TIMEOUT` has no effect, and the
   `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The timeout rule
@@ -151,11 +150,10 @@ test that fails, or a weakness found by a test, a model or by reading.
   one-class mode only.
 - The cut-through latency is measured at 4 ports only, for one input to each
   output, not for every input-output pair at 32 ports.
-- The scheduler does not issue discards of other crosspoints between the
-  words of a packet that waits for egress credit.
-- When both resets are asserted together, the egress port follows the link
-  reset rule and sends no filler word, while the specification says the core
-  reset governs. No test covers this case.
+- The crosspoint pushes one discard mark for a header mark and for an
+  errored packet, so the column reports errored discards as marked until the
+  crosspoint exports a separate errored flag.
+- No top-level test covers both resets asserted together.
 - The side parity check of stored words and the descriptor double-bit error
   are not reached by the top-level tests, because the RAMs sit inside
   hierarchical simulation blocks. The descriptor error is tested in the
