@@ -347,10 +347,6 @@ the word's stamp minus the 5 cycles from the read command to the tree
 output. The counter starts at zero with the core reset and advances every
 cycle, exactly as the ingress stamp counter does, so the two agree.
 
-A core reset that overlaps a link reset governs the egress port. The filler
-word that ends an open packet is kept in the port register through the link
-reset and leaves once both resets are released.
-
 Credit return
 ~~~~~~~~~~~~~
 

@@ -1098,10 +1098,9 @@ silent until it ends. An egress port that was inside a packet (its first word
 had moved and its last word had not) ends it with one filler word (zero data,
 ``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
 it replaces a word that was offered and had not moved. Whether it leaves
-during the reset or just after it is free. A link reset that overlaps the
-core reset does not remove the filler, which then leaves after both resets
-are released. A first word that had not moved is lost with its packet. The
-ingress framing is cleared, so the first word accepted after the reset starts a
+during the reset or just after it is free. A first word that had not moved is
+lost with its packet. The ingress
+framing is cleared, so the first word accepted after the reset starts a
 packet.
 
 The adapters and their link transmit paths must be flushed with a core reset.

@@ -269,6 +269,8 @@ class OschedChecker:
                 self.error(f"discard of {packet} with {words} words")
             queue.popleft()
             self.discards += 1
+            if packet in self.waiting_class0:
+                self.waiting_class0.remove(packet)
             return packet
         if discard_event and not (drop and last):
             self.error(f"discard event on a read: {seen}")
@@ -347,6 +349,9 @@ class OschedChecker:
                 self.waiting_class0.remove(packet)
         else:
             for waiting in self.waiting_class0:
+                # A packet of a drained output or row waits to be discarded
+                if self.disabled_since is not None or waiting.row in self.row_discard:
+                    continue
                 if waiting.push_cycle <= cycle - PRIORITY_SLACK:
                     waiting.later_starts += 1
                     if waiting.later_starts == 2:

@@ -351,14 +351,12 @@ module mcq_colread #(
   reg               out_user_next;
   reg               out_first_reg;
   reg               out_first_next;
-  reg               out_filler_reg;
-  reg               out_filler_next;
   reg               pop;
 
   wire              out_shown;
   wire              out_moved;
   wire              out_free;
-  wire              keep_word;
+  wire              keep_first;
   reg               port_inside;
   wire              head_first;
   wire              head_last;
@@ -369,12 +367,10 @@ module mcq_colread #(
   // The register is hidden while the link reset is in effect, so a first
   // word that has not moved can be kept through the reset and offered after
   // it. A port that has sent only part of a packet drops the rest instead.
-  // The filler of a core reset is kept too, because the core reset governs
-  // when both resets overlap.
-  assign out_shown = out_valid_reg && !link_rst;
-  assign out_moved = out_shown && m_axis_tready;
-  assign out_free  = !out_valid_reg || out_moved;
-  assign keep_word = out_valid_reg && (out_first_reg || out_filler_reg);
+  assign out_shown  = out_valid_reg && !link_rst;
+  assign out_moved  = out_shown && m_axis_tready;
+  assign out_free   = !out_valid_reg || out_moved;
+  assign keep_first = out_valid_reg && out_first_reg && !link_core_rst;
 
   // Find whether the port is inside a packet after this cycle
   // A word held in the port register has not moved, so a held first word
@@ -395,43 +391,40 @@ module mcq_colread #(
   assign head_startable = !fifo_empty && head_first && (head_last || fifo_rd_count >= START_WORDS);
 
   always @(*) begin
-    state_next      = state_reg;
-    out_valid_next  = out_valid_reg && !out_moved;
-    out_data_next   = out_data_reg;
-    out_last_next   = out_last_reg;
-    out_user_next   = out_user_reg;
-    out_first_next  = out_first_reg;
-    out_filler_next = out_filler_reg && !out_moved;
-    pop             = 1'b0;
+    state_next     = state_reg;
+    out_valid_next = out_valid_reg && !out_moved;
+    out_data_next  = out_data_reg;
+    out_last_next  = out_last_reg;
+    out_user_next  = out_user_reg;
+    out_first_next = out_first_reg;
+    pop            = 1'b0;
 
-    if (link_core_rst) begin
+    if (link_rst) begin
+      if (!keep_first) begin
+        state_next     = STATE_DISCARD;
+        out_valid_next = 1'b0;
+      end
+    end else if (link_core_rst) begin
       // End a started packet with an errored filler word
       // The FIFO is being cleared, so the rest of the packet is lost. The
       // filler replaces a word held in the port register, because it must be
       // the next word the port sends.
-      out_valid_next  = port_inside;
-      out_data_next   = {WORD_W{1'b0}};
-      out_last_next   = 1'b1;
-      out_user_next   = 1'b1;
-      out_first_next  = 1'b0;
-      out_filler_next = port_inside;
-      state_next      = STATE_DISCARD;
-    end else if (link_rst) begin
-      if (!keep_word) begin
-        state_next     = STATE_DISCARD;
-        out_valid_next = 1'b0;
-      end
+      out_valid_next = port_inside;
+      out_data_next  = {WORD_W{1'b0}};
+      out_last_next  = 1'b1;
+      out_user_next  = 1'b1;
+      out_first_next = 1'b0;
+      state_next     = STATE_DISCARD;
     end else begin
       case (state_reg)
         STATE_SEND: begin
           if (out_free && !fifo_empty) begin
-            pop             = 1'b1;
-            out_valid_next  = 1'b1;
-            out_data_next   = fifo_rd_data[WORD_W-1:0];
-            out_last_next   = head_last;
-            out_user_next   = head_last && head_error;
-            out_first_next  = 1'b0;
-            out_filler_next = 1'b0;
+            pop            = 1'b1;
+            out_valid_next = 1'b1;
+            out_data_next  = fifo_rd_data[WORD_W-1:0];
+            out_last_next  = head_last;
+            out_user_next  = head_last && head_error;
+            out_first_next = 1'b0;
             if (head_last) begin
               state_next = STATE_IDLE;
             end
@@ -442,13 +435,12 @@ module mcq_colread #(
           if (!fifo_empty && !head_first) begin
             state_next = STATE_DISCARD;
           end else if (out_free && head_startable) begin
-            pop             = 1'b1;
-            out_valid_next  = 1'b1;
-            out_data_next   = fifo_rd_data[WORD_W-1:0];
-            out_last_next   = head_last;
-            out_user_next   = head_last && head_error;
-            out_first_next  = 1'b1;
-            out_filler_next = 1'b0;
+            pop            = 1'b1;
+            out_valid_next = 1'b1;
+            out_data_next  = fifo_rd_data[WORD_W-1:0];
+            out_last_next  = head_last;
+            out_user_next  = head_last && head_error;
+            out_first_next = 1'b1;
             if (!head_last) begin
               state_next = STATE_SEND;
             end
@@ -470,20 +462,18 @@ module mcq_colread #(
   end
 
   always @(posedge link_clk) begin
-    if (link_rst && !link_core_rst && !keep_word) begin
-      state_reg      <= STATE_DISCARD;
-      out_valid_reg  <= 1'b0;
-      out_last_reg   <= 1'b0;
-      out_user_reg   <= 1'b0;
-      out_first_reg  <= 1'b0;
-      out_filler_reg <= 1'b0;
+    if (link_rst && !keep_first) begin
+      state_reg     <= STATE_DISCARD;
+      out_valid_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+      out_user_reg  <= 1'b0;
+      out_first_reg <= 1'b0;
     end else begin
-      state_reg      <= state_next;
-      out_valid_reg  <= out_valid_next;
-      out_last_reg   <= out_last_next;
-      out_user_reg   <= out_user_next;
-      out_first_reg  <= out_first_next;
-      out_filler_reg <= out_filler_next;
+      state_reg     <= state_next;
+      out_valid_reg <= out_valid_next;
+      out_last_reg  <= out_last_next;
+      out_user_reg  <= out_user_next;
+      out_first_reg <= out_first_next;
     end
   end
 
