@@ -224,7 +224,8 @@ Crosspoint
      - One 128 x 64 fakeregfile macro, 21 bits used
    * - Registers
      - Per class: write, read, descriptor write and push indexes, used
-       words, complete-unpushed count, window credit. One open-packet record
+       words, complete-unpushed count, window credit, head age, the tags of
+       up to 8 pushed packets. One open-packet record
      - Flops
 
 Each class owns a circular region of the data RAM, given per row by base and
@@ -254,6 +255,36 @@ a discard, frees the packet, returns one window credit and sends one
 departure pulse. Frees of one class happen in arrival order without
 exception. A double-bit descriptor error stops further pushes only, and
 commands for packets already pushed are still served.
+
+A row apply (``s_apply``) loads every class pointer with the new base and
+zeroes the used words, the unpushed count and the head age, and returns the
+window credit to 8. The apply comes only while the crosspoint is empty, and
+the checker asserts that. The same clear empties a stopped crosspoint in a
+drain with discard (``s_drain_discard``), once its pushed-tag queues are
+empty and no packet is open or arriving. No departure is sent for the
+packets dropped there. ``m_empty`` is high when no class holds a word, no
+packet is open and no read word is on its way to the reader.
+
+Each class keeps the tags of its pushed packets in a queue of 8, filled by
+the registered push and emptied by the ending command, so that the front is
+the tag of the head packet. The head age counts ``s_hol_tick`` pulses while
+the class holds a complete packet and no command has arrived for the head.
+The class holds a complete packet when its used words exceed the words of
+its open packet, because the open packet is always the youngest and an open
+packet being read holds no more than its own words. The age returns to zero
+when a command for the head arrives and stays there until the head leaves.
+Once the age reaches a nonzero ``cfg_hol_timeout`` and the head has been
+pushed, the class requests a timeout. The lowest such class drives
+``m_tmo_valid`` with the front tag, and the request stands until a command
+for the head arrives. Ticks come every 1,024 cycles, so a head complete for
+more than T x 1,024 cycles has seen T ticks and one that has seen T ticks
+has waited at least (T - 1) x 1,024 cycles.
+
+While ``s_inject_arm`` is high, the first data word (targets 0 and 1) or
+descriptor (target 2) written is stored with the bits of *Error injection*
+flipped, and ``m_inject_done`` pulses in the next cycle. One write is
+corrupted per arm, so the arm may fall a few cycles after the done pulse. The
+row bus copy and every other crosspoint of the row keep the clean word.
 
 Output scheduler
 ~~~~~~~~~~~~~~~~

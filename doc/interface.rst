@@ -387,10 +387,11 @@ single-bit descriptor error is corrected and counted in ``ECC_CORR``. A
 syndrome that names one of the zero padding bits cannot come from a single
 flipped bit of the entry and is treated as a double-bit error. A double-bit
 error sets the ``DESC_UNCORR`` cause, counts in ``ECC_UNCORR`` and
-stops further pushes from that crosspoint until a core reset. Packets already
-pushed to the scheduler are still read or discarded normally, so their output
-keeps running and no egress packet has a gap. The packets left in that
-crosspoint stay there, and their counts do not advance.
+stops further pushes from that crosspoint. Packets already pushed to the
+scheduler are still read or discarded normally, so their output keeps running
+and no egress packet has a gap. The packets left in that crosspoint stay
+there, and their counts do not advance. A core reset or a row drain with
+discard clears the crosspoint (see *Row drain*).
 
 Credit sideband
 ---------------
@@ -1017,6 +1018,18 @@ departure is on its way to the row's credit unit. The switch then holds
 ``s_axis_tready`` low, applies any pending row commit, toggles the row's
 epoch if it did, and sets the status bit. The ingress stays stopped until you
 write resume, which clears the status bit. Other rows run on untouched.
+
+A crosspoint stopped by a descriptor double-bit error (see *Data protection*)
+holds packets that can never leave, so a drain without discard never reports
+its row empty. You recover the row with a drain with discard. The crosspoint
+clears itself in the first cycle in which the drain has discard set, every
+packet it pushed to the scheduler has been read or discarded, and no packet
+is being written into it. The packets it still holds are dropped without
+returning their counts, its class regions restart at their bases, and it
+takes and pushes new packets again. The dropped packets are not counted in
+any statistic, because the descriptor error was counted once when it was
+found. The adapter must be reset after such a drain (step 5), and it takes
+its new base from the counts.
 
 Start the next drain of a row only after the adapter has accepted a credit
 word of the current epoch. The epoch is one bit, so a word still in flight

@@ -1,14 +1,15 @@
 # Crosspoint unit tests
 
 import os
+import random
 from collections import deque
 
 import cocotb
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 
 from unit_bench import Bench, get
-from unit_defs import D, encode_descriptor, encode_word, pack
-from xpoint_model import WIN_DEPTH, XpointModel
+from unit_defs import D, encode_descriptor, encode_word, pack, secded_check
+from xpoint_model import TICK, WIN_DEPTH, XpointModel
 
 CLASSES = D["CLASSES"]
 MAX_WORDS = D["MAX_WORDS"]
@@ -196,6 +197,11 @@ class XpointBench(Bench):
         self.ecc_events = None
         self.extra_row = None
         self.extra_command = None
+        self.check_empty = True
+        self.tick_period = None
+        self.tick_phase = 0
+        self.tick_rng = random.Random(seed + 1)
+        self.inject_done = []
         window = os.environ.get("UNIT_TRACE", "")
         self.trace_window = tuple(int(x) for x in window.split(":")) if window else (0, -1)
 
@@ -213,7 +219,7 @@ class XpointBench(Bench):
         dut.s_apply.value = 0
         dut.s_drain_discard.value = 0
         dut.s_hol_tick.value = 0
-        dut.cfg_hol_timeout.value = 0
+        dut.cfg_hol_timeout.value = self.model.hol_timeout
         dut.s_inject_arm.value = 0
         dut.s_inject_target.value = 0
         dut.s_inject_lane.value = 0
@@ -353,9 +359,14 @@ class XpointBench(Bench):
         if self.column is not None:
             self.column.observe_export(*export)
 
+        tmo_valid = get(dut.m_tmo_valid)
+        model.check_timeout(cycle, tmo_valid, get(dut.m_tmo_class), get(dut.m_tmo_tag))
+        if get(dut.m_inject_done):
+            self.inject_done.append(cycle)
+
         self.stored_history.append(model.stored())
         empty = get(dut.m_empty)
-        if len(self.stored_history) == self.stored_history.maxlen:
+        if self.check_empty and len(self.stored_history) == self.stored_history.maxlen:
             if min(self.stored_history) > 0 and empty:
                 self.error(f"m_empty asserted with {model.stored()} words stored")
             if max(self.stored_history) == 0 and not empty:
@@ -364,6 +375,11 @@ class XpointBench(Bench):
     async def run(self, cycles, source_on=True):
         for _ in range(cycles):
             self.sample()
+            if self.tick_period:
+                tick = (self.cycle - self.tick_phase) % self.tick_period == 0
+            else:
+                tick = self.tick_rng.getrandbits(1)
+            self.dut.s_hol_tick.value = int(tick)
             self.source.enabled = source_on
             if self.extra_row is not None:
                 item, self.extra_row = self.extra_row, None
@@ -906,5 +922,300 @@ async def xp_rebase_on_apply(dut):
     bench.source.free = [size - 2 for size in sizes]
     bench.log.info("random four-class traffic in the new layout")
     await bench.run(3000)
+    await bench.drain()
+    bench.finish()
+
+
+async def wait_for(bench, condition, limit, text):
+    """Run until the condition holds, and report the cycles it took."""
+    for count in range(limit):
+        if condition():
+            return count
+        await bench.run(1, source_on=False)
+    bench.error(f"{text} not seen within {limit} cycles")
+    return None
+
+
+async def command_packet(bench, cls, op):
+    """Send the commands of the head pushed packet of a class, as the scheduler would."""
+    entry = bench.column.queues[cls].popleft()
+    if op == OP_DISCARD:
+        bench.extra_command = (OP_DISCARD, cls, 1, 1, entry["words"])
+        await bench.run(1, source_on=False)
+        return
+    for index in range(entry["words"]):
+        last = int(index == entry["words"] - 1)
+        bench.extra_command = (OP_READ, cls, int(index == 0), last, entry["words"])
+        await bench.run(1, source_on=False)
+
+
+async def timeout_case(dut, seed, limit, phase):
+    bench = await start_bench(dut, seed, 40000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.model.hol_timeout = limit
+    bench.configure()
+    bench.tick_period = TICK
+    bench.tick_phase = bench.cycle + phase
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    model = bench.model
+
+    def requested(packet):
+        return lambda: packet.timeout_cycle is not None
+
+    # Two heads time out, the lower class wins
+    bench.log.info("timeout %d ticks, tick phase %d: holding heads of classes 2 and 1", limit, phase)
+    second = await send_packet(bench, source, 2, 3)
+    await bench.run(TICK + 100, source_on=False)
+    first = await send_packet(bench, source, 1, 2)
+    await wait_for(bench, requested(second), (limit + 1) * TICK, "class 2 request")
+    await wait_for(bench, requested(first), (limit + 1) * TICK, "class 1 request")
+    await bench.run(8, source_on=False)
+    if (get(dut.m_tmo_valid), get(dut.m_tmo_class)) != (1, 1):
+        bench.error("class 1 request not shown over the class 2 request")
+
+    # Discard the class 1 head, then read the class 2 head
+    bench.log.info("discarding the class 1 head, reading the class 2 head")
+    await command_packet(bench, 1, OP_DISCARD)
+    await bench.run(4, source_on=False)
+    if (get(dut.m_tmo_valid), get(dut.m_tmo_class), get(dut.m_tmo_tag)) != (1, 2, second.tag):
+        bench.error("class 2 request not shown after the class 1 head left")
+    await command_packet(bench, 2, OP_READ)
+    await bench.run(4, source_on=False)
+    if get(dut.m_tmo_valid):
+        bench.error("request held after the head was read")
+
+    # A head that follows a timed-out head starts its age when it becomes the head
+    bench.log.info("two class 0 packets: the second ages from the first one's discard")
+    head = await send_packet(bench, source, 0, 1)
+    behind = await send_packet(bench, source, 0, 4)
+    await wait_for(bench, requested(head), (limit + 1) * TICK, "class 0 request")
+    await bench.run(TICK // 2, source_on=False)
+    await command_packet(bench, 0, OP_DISCARD)
+    await wait_for(bench, requested(behind), (limit + 1) * TICK, "request for the second head")
+
+    # A first command stops the age of a head for good
+    bench.log.info("a read of the first word stops the age")
+    entry = bench.column.queues[0][0]
+    bench.extra_command = (OP_READ, 0, 1, 0, entry["words"])
+    entry["next"] = 1
+    await bench.run(4, source_on=False)
+    if get(dut.m_tmo_valid):
+        bench.error("request held after the first read command")
+    await bench.run((limit + 1) * TICK, source_on=False)
+    if get(dut.m_tmo_valid):
+        bench.error("request for a head that is being read")
+    bench.column.p_command = 1.0
+    await bench.drain()
+    for cycle, cls, tag, waited in model.timeouts:
+        bench.log.info("request at cycle %d class %d tag %d after %d cycles", cycle, cls, tag, waited)
+    if len(model.timeouts) != 4:
+        bench.error(f"{len(model.timeouts)} timeout requests, expected 4")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_timeout_one_tick(dut):
+    await timeout_case(dut, 1101, 1, 5)
+
+
+@cocotb.test()
+async def xp_timeout_three_ticks(dut):
+    await timeout_case(dut, 1102, 3, 700)
+
+
+@cocotb.test()
+async def xp_timeout_three_ticks_late_phase(dut):
+    await timeout_case(dut, 1103, 3, 1020)
+
+
+INJECT_DATA = D["INJECT_DATA"]
+INJECT_SIDE = D["INJECT_SIDE"]
+INJECT_DESC = D["INJECT_DESC"]
+
+
+def descriptor_entry(packet):
+    """Stored descriptor entry of a complete packet, from the field layout."""
+    data = packet.final_units | (packet.error << D["DESC_ERROR"]) | (packet.mark << D["DESC_MARK"])
+    data |= packet.tag << D["DESC_DATA_W"]
+    check = secded_check(data, D["DESC_DATA_W"] + D["TAG_W"])
+    low = data & ((1 << D["DESC_DATA_W"]) - 1)
+    return low | (check << D["DESC_DATA_W"]) | (packet.tag << D["DESC_W"])
+
+
+def flip_mask(target, lane, double):
+    if target == INJECT_SIDE:
+        return 1 << (D["CODE_W"] + D["SIDE_STAMP_LSB"])
+    if target == INJECT_DESC:
+        return 0b11 if double else 0b1
+    low = lane * D["LANE_CODE_W"]
+    return (0b11 if double else 0b1) << low
+
+
+def snapshot(memory):
+    return [get(memory[index]) for index in range(len(memory))]
+
+
+def changed_values(memory, before):
+    return sorted(get(memory[index]) for index in range(len(memory))
+                  if get(memory[index]) != before[index])
+
+
+async def inject_case(bench, source, target, lane, double):
+    """Arm one injection, write two packets and check that only the first write is corrupted."""
+    dut = bench.dut
+    data_memory = find_ram(dut, data=True)
+    desc_memory = find_ram(dut, data=False)
+    mask = flip_mask(target, lane, double)
+    bench.log.info("injecting target %d lane %d double %d", target, lane, double)
+    dut.s_inject_target.value = target
+    dut.s_inject_lane.value = lane
+    dut.s_inject_double.value = double
+    dut.s_inject_arm.value = 1
+    bench.inject_done = []
+    await bench.run(3, source_on=False)
+    if bench.inject_done:
+        bench.error("done pulse with no write")
+
+    # Write the packet that takes the corruption
+    data_before = snapshot(data_memory)
+    desc_before = snapshot(desc_memory)
+    start = bench.cycle
+    packet = await send_packet(bench, source, 0, 2)
+    await bench.run(3, source_on=False)
+    dut.s_inject_arm.value = 0
+    if target == INJECT_DESC:
+        written = start + packet.declared - 1
+    else:
+        written = start
+    if bench.inject_done != [written + 1]:
+        bench.error(f"done pulses at {bench.inject_done}, expected one at {written + 1}")
+
+    # Compare the stored copies with the clean words and the flip
+    clean = list(packet.words)
+    entry = descriptor_entry(packet)
+    if target == INJECT_DESC:
+        expected_data = sorted(clean)
+        expected_desc = [entry ^ mask]
+    else:
+        expected_data = sorted([clean[0] ^ mask] + clean[1:])
+        expected_desc = [entry]
+        packet.words[0] ^= mask
+    if changed_values(data_memory, data_before) != expected_data:
+        bench.error("stored data words differ from the clean words with one flipped word")
+    if changed_values(desc_memory, desc_before) != expected_desc:
+        bench.error(f"stored descriptor differs from {expected_desc[0]:#x}")
+
+    # The next packet is stored clean
+    bench.inject_done = []
+    data_before = snapshot(data_memory)
+    follower = await send_packet(bench, source, 0, 2)
+    await bench.run(3, source_on=False)
+    if bench.inject_done:
+        bench.error("second corruption after one arm")
+    if changed_values(data_memory, data_before) != sorted(follower.words):
+        bench.error("packet after the corrupted one stored with a flip")
+
+
+@cocotb.test()
+async def xp_inject(dut):
+    bench = await start_bench(dut, 1201, 20000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.ecc_events = []
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    cases = [
+        (INJECT_DATA, 0, 0),
+        (INJECT_DATA, 1, 1),
+        (INJECT_DATA, 2, 0),
+        (INJECT_DATA, 3, 1),
+        (INJECT_SIDE, 0, 0),
+        (INJECT_SIDE, 2, 1),
+        (INJECT_DESC, 0, 0),
+    ]
+    for target, lane, double in cases:
+        await inject_case(bench, source, target, lane, double)
+        bench.column.p_command = 1.0
+        await bench.drain()
+        bench.column.p_command = 0.0
+
+    # Only the single-bit descriptor flip reaches the descriptor decoder
+    events = [(corrected, uncorrectable) for _, corrected, uncorrectable in bench.ecc_events]
+    if events != [(1, 0)]:
+        bench.error(f"descriptor ECC events {events}, expected one corrected")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_stopped_clear(dut):
+    bench = await start_bench(dut, 1301, 20000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.ecc_events = []
+    model = bench.model
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    data_memory = find_ram(dut, data=True)
+
+    # Push three packets, then stop the crosspoint with a double-bit descriptor flip
+    bench.log.info("pushing three packets, then a descriptor with two flipped bits")
+    for _ in range(3):
+        await send_packet(bench, source, 0, 3)
+    await bench.run(10, source_on=False)
+    dut.s_inject_target.value = INJECT_DESC
+    dut.s_inject_double.value = 1
+    dut.s_inject_arm.value = 1
+    await send_packet(bench, source, 0, 2)
+    await bench.run(2, source_on=False)
+    dut.s_inject_arm.value = 0
+    await bench.run(10, source_on=False)
+    await send_packet(bench, source, 0, 4)
+    await bench.run(20, source_on=False)
+    events = [(corrected, uncorrectable) for _, corrected, uncorrectable in bench.ecc_events]
+    if events != [(0, 1)]:
+        bench.error(f"descriptor ECC events {events}, expected one uncorrectable")
+    if model.pushes != 3:
+        bench.error(f"{model.pushes} pushes, expected 3 before the stop")
+
+    # Without a discard drain the crosspoint keeps what it holds
+    bench.log.info("serving the pushed packets outside a drain")
+    await command_packet(bench, 0, OP_READ)
+    await command_packet(bench, 0, OP_DISCARD)
+    await bench.run(30, source_on=False)
+    if get(dut.m_empty):
+        bench.error("stopped crosspoint empty outside a discard drain")
+
+    # In a discard drain it clears once the last pushed packet has left
+    bench.log.info("discard drain: clearing after the last pushed packet leaves")
+    dut.s_drain_discard.value = 1
+    await bench.run(20, source_on=False)
+    if get(dut.m_empty):
+        bench.error("stopped crosspoint cleared while a pushed packet was held")
+    bench.check_empty = False
+    departures = model.departures
+    await command_packet(bench, 0, OP_DISCARD)
+    cycles = await wait_for(bench, lambda: get(dut.m_empty) == 1, 10, "m_empty after the clear")
+    bench.log.info("m_empty rose %s cycles after the last discard command", cycles)
+    lost = model.clear_held()
+    bench.stored_history.clear()
+    bench.check_empty = True
+    await bench.run(20, source_on=False)
+    if lost != 2:
+        bench.error(f"{lost} packets lost at the clear, expected 2")
+    if model.departures != departures + 1:
+        bench.error(f"{model.departures - departures} departures, expected 1 for the discard")
+
+    # The cleared crosspoint takes and pushes packets from its region base
+    bench.log.info("sending after the clear")
+    dut.s_drain_discard.value = 0
+    data_before = snapshot(data_memory)
+    packet = await send_packet(bench, source, 0, 2)
+    await bench.run(10, source_on=False)
+    if get(data_memory[0]) != packet.words[0] or data_before[0] == packet.words[0]:
+        bench.error("first word after the clear not stored at the region base")
+    if model.pushes != 4:
+        bench.error("no push after the clear")
+    bench.source = RowSource(bench, [126, 0, 0, 0], [0])
+    bench.column.p_command = 0.7
+    await bench.run(2000)
     await bench.drain()
     bench.finish()

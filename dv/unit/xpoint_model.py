@@ -18,6 +18,10 @@ DEPARTURE_SLACK = 4
 VIOLATION_SLACK = 4
 # Cycles from a completed last word to the export showing it
 EXPORT_SLACK = 3
+# Core cycles per head-of-line tick
+TICK = D["TIMEOUT_TICK"]
+# Cycles a timeout request may lag the head it names or the age limit
+TIMEOUT_SLACK = 4
 
 
 class XpPacket:
@@ -37,6 +41,10 @@ class XpPacket:
         self.push_cycle = None
         self.push_complete = None
         self.read_count = 0
+        self.head_cycle = None
+        self.command_cycle = None
+        self.timeout_cycle = None
+        self.timeout_missed = False
 
     @property
     def written(self):
@@ -81,6 +89,7 @@ class XpointModel:
         self.sizes = [D["XP_DEPTH"], 0, 0, 0]
         self.ct_enable = 0
         self.ct_threshold = 1
+        self.hol_timeout = 0
         self.reset()
 
     def reset(self):
@@ -96,6 +105,8 @@ class XpointModel:
         self.pushes = 0
         self.departures = 0
         self.violations = 0
+        self.timeouts = []
+        self.last_heads = deque()
 
     def error(self, text):
         self.bench.error(text)
@@ -113,6 +124,8 @@ class XpointModel:
             self.dropping = False
             packet = XpPacket(self.next_tag, cls, words, units, mark, stamp, cycle)
             self.next_tag = (self.next_tag + 1) % TAG_MOD
+            if not state.packets:
+                packet.head_cycle = cycle
             state.packets.append(packet)
             self.accepted.append(packet)
             self.open = packet
@@ -141,6 +154,8 @@ class XpointModel:
             self.error(f"command to class {cls} with no pushed packet (stimulus)")
             return
         packet = state.packets[0]
+        if packet.command_cycle is None:
+            packet.command_cycle = cycle
         if op == D["OP_READ"]:
             index = packet.read_count
             if index >= packet.written_by(cycle - 1):
@@ -157,6 +172,9 @@ class XpointModel:
 
     def _free(self, cycle, state, packet):
         state.packets.popleft()
+        self.last_heads.append((cycle, packet))
+        if state.packets:
+            state.packets[0].head_cycle = cycle
         state.outstanding -= 1
         state.end_cycles.append(cycle)
         self.expect_dep.append((packet.cls, cycle, packet))
@@ -302,3 +320,66 @@ class XpointModel:
 
     def stored(self):
         return sum(state.used for state in self.classes) + (1 if self.open else 0)
+
+    # Head-of-line timeout request
+    def head_wait_start(self, packet):
+        """Cycle from which a head packet counts as waiting, or None if it does not wait."""
+        if not packet.complete or packet.command_cycle is not None or not packet.pushed:
+            return None
+        return max(packet.complete_cycle, packet.head_cycle)
+
+    def check_timeout(self, cycle, valid, cls, tag):
+        while self.last_heads and self.last_heads[0][0] < cycle - TIMEOUT_SLACK:
+            self.last_heads.popleft()
+        limit = self.hol_timeout
+        if valid:
+            if limit == 0:
+                self.error(f"timeout request class {cls} tag {tag} with the timeout off")
+                return
+            state = self.classes[cls]
+            head = state.packets[0] if state.packets else None
+            recent = [packet for _, packet in self.last_heads if packet.cls == cls]
+            if head is not None and head.tag == tag:
+                start = self.head_wait_start(head)
+                if start is None:
+                    late = head.command_cycle is not None and \
+                        head.command_cycle >= cycle - TIMEOUT_SLACK
+                    if not late:
+                        self.error(f"timeout request for {head}, which does not wait")
+                elif cycle - start < (limit - 1) * TICK:
+                    self.error(
+                        f"timeout request for {head} after {cycle - start} cycles, "
+                        f"limit {limit} ticks"
+                    )
+                elif head.timeout_cycle is None:
+                    head.timeout_cycle = cycle
+                    self.timeouts.append((cycle, cls, tag, cycle - start))
+            elif not any(packet.tag == tag for packet in recent):
+                self.error(f"timeout request class {cls} tag {tag}, head is {head}")
+        if limit == 0:
+            return
+        for other in range(CLASSES if not valid else cls):
+            state = self.classes[other]
+            if not state.packets:
+                continue
+            head = state.packets[0]
+            start = self.head_wait_start(head)
+            if start is None or head.timeout_missed:
+                continue
+            due = max(start + limit * TICK, head.push_cycle) + TIMEOUT_SLACK
+            if cycle > due:
+                self.error(f"no timeout request for {head}, waiting since cycle {start}")
+                head.timeout_missed = True
+
+    # Clear of a stopped crosspoint
+    def clear_held(self):
+        """Forget every packet still held: none of them leaves or departs."""
+        lost = 0
+        for state in self.classes:
+            for packet in state.packets:
+                if packet.pushed:
+                    self.error(f"pushed {packet} still held at the clear")
+            lost += len(state.packets)
+            state.packets.clear()
+            state.used = 0
+        return lost

@@ -33,7 +33,12 @@ module mcq_xpoint_check (
     input wire [                  `MCQ_CLASS_W-1:0] m_dep_class,
     input wire                                      s_apply,
     input wire                                      s_cmd_valid,
-    input wire                                      m_empty
+    input wire                                      m_empty,
+    input wire                                      stop_clear,
+    input wire                                      inject_data,
+    input wire                                      inject_desc,
+    input wire                                      m_tmo_valid,
+    input wire [                `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout
 );
 
   // Arm the checks after the first reset
@@ -134,6 +139,28 @@ module mcq_xpoint_check (
   assert property (@(posedge clk) disable iff (rst || !armed)
       s_apply |-> m_empty && !(s_row_valid && s_row_sel) && !s_cmd_valid && !m_push_valid);
 
+  // Stopped clear with no word, packet or push in flight
+  a_clear_quiet :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      stop_clear |-> !word_write && !open_valid_reg && !m_push_valid);
+
+  // One corrupted write per arm
+  a_inject_once :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      inject_data || inject_desc |=> !(inject_data || inject_desc));
+
+  // No timeout request with the timeout off
+  a_tmo_off :
+  assert property (@(posedge clk) disable iff (rst || !armed) cfg_hol_timeout == '0 && $past(
+      cfg_hol_timeout
+  ) == '0 |-> !m_tmo_valid);
+
+  c_stop_clear :
+  cover property (@(posedge clk) disable iff (rst || !armed) stop_clear);
+
+  c_tmo :
+  cover property (@(posedge clk) disable iff (rst || !armed) m_tmo_valid);
+
   c_open_push :
   cover property (@(posedge clk) disable iff (rst || !armed) push_open);
 
@@ -143,35 +170,40 @@ module mcq_xpoint_check (
 endmodule
 
 bind mcq_xpoint mcq_xpoint_check u_mcq_xpoint_check (
-    .clk           (clk),
-    .rst           (rst),
-    .s_row_valid   (s_row_valid),
-    .s_row_sel     (s_row_sel),
-    .s_row_first   (s_row_first),
-    .open_valid_reg(open_valid_reg),
-    .read_apply    (read_apply),
-    .discard_apply (discard_apply),
-    .dep_valid_reg (dep_valid_reg),
-    .cmd_class_reg (cmd_class_reg),
-    .cmd_words_reg (cmd_words_reg),
-    .class_used    (class_used),
-    .class_credit  (class_credit),
-    .push_take     (push_take),
-    .word_write    (word_write),
-    .data_wr_addr  (data_wr_addr),
-    .data_rd_addr  (data_rd_addr),
-    .desc_write    (desc_write),
-    .desc_wr_addr  (desc_wr_addr),
-    .desc_rd_en    (desc_rd_en),
-    .desc_rd_addr  (desc_rd_addr),
-    .m_push_valid  (m_push_valid),
-    .m_push_class  (m_push_class),
-    .m_rd_valid    (m_rd_valid),
-    .m_rd_data     (m_rd_data),
-    .push_open     (push_open),
-    .m_dep_valid   (m_dep_valid),
-    .m_dep_class   (m_dep_class),
-    .s_apply       (s_apply),
-    .s_cmd_valid   (s_cmd_valid),
-    .m_empty       (m_empty)
+    .clk            (clk),
+    .rst            (rst),
+    .s_row_valid    (s_row_valid),
+    .s_row_sel      (s_row_sel),
+    .s_row_first    (s_row_first),
+    .open_valid_reg (open_valid_reg),
+    .read_apply     (read_apply),
+    .discard_apply  (discard_apply),
+    .dep_valid_reg  (dep_valid_reg),
+    .cmd_class_reg  (cmd_class_reg),
+    .cmd_words_reg  (cmd_words_reg),
+    .class_used     (class_used),
+    .class_credit   (class_credit),
+    .push_take      (push_take),
+    .word_write     (word_write),
+    .data_wr_addr   (data_wr_addr),
+    .data_rd_addr   (data_rd_addr),
+    .desc_write     (desc_write),
+    .desc_wr_addr   (desc_wr_addr),
+    .desc_rd_en     (desc_rd_en),
+    .desc_rd_addr   (desc_rd_addr),
+    .m_push_valid   (m_push_valid),
+    .m_push_class   (m_push_class),
+    .m_rd_valid     (m_rd_valid),
+    .m_rd_data      (m_rd_data),
+    .push_open      (push_open),
+    .m_dep_valid    (m_dep_valid),
+    .m_dep_class    (m_dep_class),
+    .s_apply        (s_apply),
+    .s_cmd_valid    (s_cmd_valid),
+    .m_empty        (m_empty),
+    .stop_clear     (stop_clear),
+    .inject_data    (inject_data),
+    .inject_desc    (inject_desc),
+    .m_tmo_valid    (m_tmo_valid),
+    .cfg_hol_timeout(cfg_hol_timeout)
 );

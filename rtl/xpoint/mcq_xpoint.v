@@ -163,13 +163,39 @@ module mcq_xpoint (
 
   // Re-base and clear
   wire                           class_clear;
+  wire                           stopped;
+  wire                           stop_clear;
+
+  // Head age
+  wire [            CLASSES-1:0] class_head_complete;
+  wire [            CLASSES-1:0] class_request;
+  wire [      CLASSES*TAG_W-1:0] class_head_tag;
+  wire [            CLASSES-1:0] class_pushed_none;
+  reg                            tmo_valid;
+  reg  [            CLASS_W-1:0] tmo_class;
+
+  // Error injection
+  wire                           inject_ready;
+  wire                           inject_data;
+  wire                           inject_desc;
+  reg  [         `MCQ_RAM_W-1:0] data_flip;
+  wire [       DESC_ENTRY_W-1:0] desc_flip;
+  reg                            inject_spent_reg;
+  reg                            inject_done_reg;
 
   genvar class_index;
 
   // Re-base every class on a row apply
   // The row is drained and held when the apply comes, so no word, command or
   // push meets it.
-  assign class_clear = s_apply;
+  assign class_clear = s_apply || stop_clear;
+
+  // Clear a stopped crosspoint in a discard drain
+  // Once every pushed packet has left, the packets still held can no longer
+  // be sent. They are dropped without departures, because the adapter takes
+  // its new base from the counts after the drain.
+  assign stop_clear = stopped && s_drain_discard && &class_pushed_none && !open_valid_reg &&
+      !row_take && !cmd_valid_reg;
 
   // Classes in use by mode
   // A class past the row's class count gets a size of zero, so any packet
@@ -206,7 +232,7 @@ module mcq_xpoint (
   assign side_stamp = s_row_first ? s_row_stamp : {`MCQ_SIDE_STAMP_W{1'b0}};
   assign side_error = s_row_last && s_row_error;
   assign side = {{SIDE_PAD_W{1'b0}}, ^{side_error, side_stamp}, side_error, side_stamp};
-  assign data_wr_data = {side, s_row_data};
+  assign data_wr_data = {side, s_row_data} ^ (inject_data ? data_flip : {`MCQ_RAM_W{1'b0}});
   assign data_wr_addr = class_wr_addr[write_class*ADDR_W+:ADDR_W];
 
   // Encode the descriptor
@@ -226,7 +252,7 @@ module mcq_xpoint (
     desc_enc_code[`MCQ_DESC_DATA_W+:TAG_W],
     desc_enc_code[`MCQ_LANE_W+:`MCQ_CHECK_W],
     desc_enc_code[`MCQ_DESC_DATA_W-1:0]
-  };
+  } ^ (inject_desc ? desc_flip : {DESC_ENTRY_W{1'b0}});
 
   // The padding bits of the shortened code are constant zero
   wire [`MCQ_LANE_W-DESC_DATA_W-1:0] unused_enc_pad;
@@ -345,6 +371,29 @@ module mcq_xpoint (
           .unpushed     (class_unpushed[class_index]),
           .credit       (class_credit[class_index*CREDIT_W+:CREDIT_W])
       );
+
+      // A complete packet is held when the class holds more words than its
+      // open packet. An open packet already being read is the head and holds
+      // no more than its own words.
+      assign class_head_complete[class_index] = class_open[class_index] ?
+          class_used[class_index*USED_W+:USED_W] > {{(USED_W - WORDS_W) {1'b0}}, open_words_reg} :
+          class_used[class_index*USED_W+:USED_W] != {USED_W{1'b0}};
+
+      mcq_xpoint_age u_age (
+          .clk            (clk),
+          .rst            (rst),
+          .clear          (class_clear),
+          .s_hol_tick     (s_hol_tick),
+          .cfg_hol_timeout(cfg_hol_timeout),
+          .head_complete  (class_head_complete[class_index]),
+          .push_here      (m_push_valid && m_push_class == class_index),
+          .push_tag       (m_push_tag),
+          .command_here   (cmd_valid_reg && cmd_class_reg == class_index),
+          .end_here       (dep_valid_reg && cmd_class_reg == class_index),
+          .request        (class_request[class_index]),
+          .head_tag       (class_head_tag[class_index*TAG_W+:TAG_W]),
+          .pushed_none    (class_pushed_none[class_index])
+      );
     end
   endgenerate
 
@@ -352,6 +401,7 @@ module mcq_xpoint (
   mcq_xpoint_push u_push (
       .clk                (clk),
       .rst                (rst),
+      .clear              (class_clear),
       .cfg_ct_enable      (cfg_ct_enable),
       .cfg_ct_threshold   (cfg_ct_threshold),
       .class_credit_ok    (class_credit_ok),
@@ -379,8 +429,52 @@ module mcq_xpoint (
       .m_push_mark        (m_push_mark),
       .m_push_complete    (m_push_complete),
       .m_evt_desc_corr    (m_evt_desc_corr),
-      .m_evt_desc_uncorr  (m_evt_desc_uncorr)
+      .m_evt_desc_uncorr  (m_evt_desc_uncorr),
+      .stopped            (stopped)
   );
+
+  // Pick the lowest class with a timeout request
+  integer pick_index;
+
+  always @(*) begin
+    tmo_valid = 1'b0;
+    tmo_class = {CLASS_W{1'b0}};
+    for (pick_index = CLASSES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (class_request[pick_index]) begin
+        tmo_valid = 1'b1;
+        tmo_class = pick_index[CLASS_W-1:0];
+      end
+    end
+  end
+
+  // Corrupt the next write while armed
+  // One write is corrupted per arm, so the arm may stay high for a few
+  // cycles after the done pulse.
+  assign inject_ready = s_inject_arm && !inject_spent_reg;
+  assign inject_data = inject_ready && word_write &&
+      (s_inject_target == `MCQ_INJECT_DATA || s_inject_target == `MCQ_INJECT_SIDE);
+  assign inject_desc = inject_ready && desc_write && s_inject_target == `MCQ_INJECT_DESC;
+  assign desc_flip = {{(DESC_ENTRY_W - 2) {1'b0}}, s_inject_double, 1'b1};
+
+  always @(*) begin
+    data_flip = {`MCQ_RAM_W{1'b0}};
+    if (s_inject_target == `MCQ_INJECT_SIDE) begin
+      data_flip[`MCQ_CODE_W+`MCQ_SIDE_STAMP_LSB] = 1'b1;
+    end else begin
+      data_flip[s_inject_lane*`MCQ_LANE_CODE_W]   = 1'b1;
+      data_flip[s_inject_lane*`MCQ_LANE_CODE_W+1] = s_inject_double;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      inject_spent_reg <= 1'b0;
+      inject_done_reg  <= 1'b0;
+    end else begin
+      inject_spent_reg <= s_inject_arm && (inject_spent_reg || inject_data || inject_desc);
+      inject_done_reg  <= inject_data || inject_desc;
+    end
+  end
 
   // Data RAM
   mcq_ram_1r1w #(
@@ -418,18 +512,6 @@ module mcq_xpoint (
 
   assign unused_cmd_first = s_cmd_first;
 
-  wire unused_pending;
-
-  assign unused_pending = ^{
-    s_drain_discard,
-    s_hol_tick,
-    cfg_hol_timeout,
-    s_inject_arm,
-    s_inject_target,
-    s_inject_lane,
-    s_inject_double
-  };
-
   // Delay the progress export to match the push
   // A packet pushed before completion reaches the scheduler two cycles after
   // it was picked. The export is delayed by the same two cycles, so the
@@ -463,9 +545,9 @@ module mcq_xpoint (
   assign m_dep_class = cmd_class_reg;
   assign m_evt_credit_viol = viol_reg;
   assign m_empty = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg && !rd_valid_reg;
-  assign m_tmo_valid = 1'b0;
-  assign m_tmo_class = {CLASS_W{1'b0}};
-  assign m_tmo_tag = {TAG_W{1'b0}};
-  assign m_inject_done = 1'b0;
+  assign m_tmo_valid = tmo_valid;
+  assign m_tmo_class = tmo_class;
+  assign m_tmo_tag = class_head_tag[tmo_class*TAG_W+:TAG_W];
+  assign m_inject_done = inject_done_reg;
 
 endmodule

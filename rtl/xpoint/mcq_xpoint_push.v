@@ -5,6 +5,7 @@
 module mcq_xpoint_push (
     input  wire                                   clk,
     input  wire                                   rst,
+    input  wire                                   clear,
     input  wire                                   cfg_ct_enable,
     input  wire [        `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
     input  wire [               `MCQ_CLASSES-1:0] class_credit_ok,
@@ -32,7 +33,8 @@ module mcq_xpoint_push (
     output wire                                   m_push_mark,
     output wire                                   m_push_complete,
     output wire                                   m_evt_desc_corr,
-    output wire                                   m_evt_desc_uncorr
+    output wire                                   m_evt_desc_uncorr,
+    output wire                                   stopped
 );
 
   localparam CLASSES = `MCQ_CLASSES;
@@ -186,7 +188,7 @@ module mcq_xpoint_push (
       evt_corr_reg      <= 1'b0;
       evt_uncorr_reg    <= 1'b0;
     end else begin
-      stopped_reg    <= stopped_reg || (desc_check && desc_bad);
+      stopped_reg    <= !clear && (stopped_reg || (desc_check && desc_bad));
       push_valid_reg <= stage_valid_reg && !stopped_reg && !(desc_check && desc_bad);
       evt_corr_reg   <= desc_check && desc_fixed;
       evt_uncorr_reg <= desc_check && desc_bad;
@@ -218,5 +220,6 @@ module mcq_xpoint_push (
   assign m_push_complete   = push_complete_reg;
   assign m_evt_desc_corr   = evt_corr_reg;
   assign m_evt_desc_uncorr = evt_uncorr_reg;
+  assign stopped           = stopped_reg;
 
 endmodule
