@@ -1076,6 +1076,10 @@ Requests that meet
      - The packet is sent with ``m_axis_tuser`` on its last word
    * - Descriptor double-bit error and commands for pushed packets
      - Pushed packets are still read or discarded. Only later pushes stop
+   * - Clear of a stopped crosspoint and an arriving packet
+     - The clear waits until no packet is being written into the crosspoint.
+       A packet written after the clear is kept, and its count advances when
+       the drain discards it
    * - Drain and arriving packets
      - Accepted and written. The row is not reported empty while any of its
        words is in flight

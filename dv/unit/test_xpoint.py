@@ -122,6 +122,10 @@ class TbColumn:
         self.p_command = p_command
         self.queues = [deque() for _ in range(CLASSES)]
         self.export = (0, 0, 0, 0, 0)
+        self.timeout = (0, 0, 0)
+        self.timeout_discards = 0
+        self.served = range(CLASSES)
+        self.honour_timeouts = False
 
     def pushed(self, packet, words, mark, complete):
         entry = {
@@ -154,10 +158,26 @@ class TbColumn:
     def ready(self, entry):
         return entry["mark"] or entry["next"] < entry["seen"]
 
+    def timeout_command(self):
+        valid, cls, tag = self.timeout
+        if not self.honour_timeouts or not valid or not self.queues[cls]:
+            return None
+        entry = self.queues[cls][0]
+        if entry["tag"] != tag or entry["next"] or entry["final"] is None:
+            return None
+        self.queues[cls].popleft()
+        self.timeout_discards += 1
+        return (OP_DISCARD, cls, 1, 1, entry["final"])
+
     def next_command(self):
+        command = self.timeout_command()
+        if command is not None:
+            return command
         if self.rng.random() >= self.p_command:
             return None
-        choices = [cls for cls in range(CLASSES) if self.queues[cls] and self.ready(self.queues[cls][0])]
+        choices = [
+            cls for cls in self.served if self.queues[cls] and self.ready(self.queues[cls][0])
+        ]
         if not choices:
             return None
         cls = self.rng.choice(choices)
@@ -359,8 +379,10 @@ class XpointBench(Bench):
         if self.column is not None:
             self.column.observe_export(*export)
 
-        tmo_valid = get(dut.m_tmo_valid)
-        model.check_timeout(cycle, tmo_valid, get(dut.m_tmo_class), get(dut.m_tmo_tag))
+        timeout = (get(dut.m_tmo_valid), get(dut.m_tmo_class), get(dut.m_tmo_tag))
+        model.check_timeout(cycle, *timeout)
+        if self.column is not None:
+            self.column.timeout = timeout
         if get(dut.m_inject_done):
             self.inject_done.append(cycle)
 
@@ -1218,4 +1240,35 @@ async def xp_stopped_clear(dut):
     bench.column.p_command = 0.7
     await bench.run(2000)
     await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_timeout_random(dut):
+    bench = await start_bench(
+        dut, 1401, 60000, MODE_FOUR, FOUR_BASES, FOUR_SIZES, ct_enable=1, threshold=3
+    )
+    bench.model.hol_timeout = 2
+    bench.configure()
+    bench.tick_period = TICK
+    bench.tick_phase = bench.cycle + 300
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3], p_short=0.1, p_gap=0.3)
+    bench.column = TbColumn(bench, p_command=0.2)
+    bench.column.honour_timeouts = True
+    bench.log.info("column serving two classes at a time, timeout 2 ticks")
+    for _ in range(10):
+        bench.column.served = sorted(bench.rng.sample(range(CLASSES), 2))
+        bench.log.info("serving classes %s", bench.column.served)
+        await bench.run(4000)
+    bench.column.served = range(CLASSES)
+    bench.column.p_command = 1.0
+    await bench.drain()
+    bench.log.info(
+        "pushes %d, timeout requests %d, timeout discards %d",
+        bench.model.pushes,
+        len(bench.model.timeouts),
+        bench.column.timeout_discards,
+    )
+    if bench.column.timeout_discards < 5:
+        bench.error(f"only {bench.column.timeout_discards} timeout discards")
     bench.finish()
