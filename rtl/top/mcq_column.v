@@ -72,6 +72,7 @@ module mcq_column (
   wire [NUM_PORTS*`MCQ_WORDS_W-1:0] push_words;
   wire [NUM_PORTS*`MCQ_UNITS_W-1:0] push_units;
   wire [             NUM_PORTS-1:0] push_mark;
+  wire [             NUM_PORTS-1:0] push_errored;
   wire [             NUM_PORTS-1:0] push_complete;
   wire [             NUM_PORTS-1:0] prog_open_valid;
   wire [  NUM_PORTS*`MCQ_TAG_W-1:0] prog_open_tag;
@@ -154,6 +155,7 @@ module mcq_column (
           .m_push_words     (push_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
           .m_push_units     (push_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
           .m_push_mark      (push_mark[row]),
+          .m_push_errored   (push_errored[row]),
           .m_push_complete  (push_complete[row]),
           .m_prog_open_valid(prog_open_valid[row]),
           .m_prog_open_tag  (prog_open_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
@@ -188,7 +190,7 @@ module mcq_column (
       .s_push_words        (push_words),
       .s_push_units        (push_units),
       .s_push_mark         (push_mark),
-      .s_push_errored      ({NUM_PORTS{1'b0}}),
+      .s_push_errored      (push_errored),
       .s_push_complete     (push_complete),
       .s_prog_open_valid   (prog_open_valid),
       .s_prog_open_tag     (prog_open_tag),

@@ -31,6 +31,7 @@ module mcq_xpoint_push (
     output wire [               `MCQ_WORDS_W-1:0] m_push_words,
     output wire [               `MCQ_UNITS_W-1:0] m_push_units,
     output wire                                   m_push_mark,
+    output wire                                   m_push_errored,
     output wire                                   m_push_complete,
     output wire                                   m_evt_desc_corr,
     output wire                                   m_evt_desc_uncorr,
@@ -72,6 +73,7 @@ module mcq_xpoint_push (
   wire    [         WORDS_W-1:0] desc_words;
   wire    [           TAG_W-1:0] desc_tag;
   wire                           desc_mark;
+  wire                           desc_errored;
 
   reg                            stopped_reg;
   reg                            push_valid_reg;
@@ -80,6 +82,7 @@ module mcq_xpoint_push (
   reg     [         WORDS_W-1:0] push_words_reg;
   reg     [         UNITS_W-1:0] push_units_reg;
   reg                            push_mark_reg;
+  reg                            push_errored_reg;
   reg                            push_complete_reg;
   reg                            evt_corr_reg;
   reg                            evt_uncorr_reg;
@@ -169,6 +172,7 @@ module mcq_xpoint_push (
   assign desc_units = desc_data[`MCQ_DESC_UNITS_LSB+:UNITS_W];
   assign desc_tag = desc_data[`MCQ_DESC_DATA_W+:TAG_W];
   assign desc_mark = desc_data[`MCQ_DESC_ERROR] || desc_data[`MCQ_DESC_MARK];
+  assign desc_errored = desc_data[`MCQ_DESC_ERROR] && !desc_data[`MCQ_DESC_MARK];
   assign desc_words = desc_units[UNITS_W-1:UNIT_SHIFT] +
       {{(WORDS_W - 1) {1'b0}}, |desc_units[UNIT_SHIFT-1:0]};
 
@@ -185,6 +189,7 @@ module mcq_xpoint_push (
       push_words_reg    <= {WORDS_W{1'b0}};
       push_units_reg    <= {UNITS_W{1'b0}};
       push_mark_reg     <= 1'b0;
+      push_errored_reg  <= 1'b0;
       evt_corr_reg      <= 1'b0;
       evt_uncorr_reg    <= 1'b0;
     end else begin
@@ -196,15 +201,17 @@ module mcq_xpoint_push (
         push_class_reg    <= stage_class_reg;
         push_complete_reg <= stage_complete_reg;
         if (stage_complete_reg) begin
-          push_tag_reg   <= desc_tag;
+          push_tag_reg <= desc_tag;
           push_words_reg <= desc_words;
           push_units_reg <= desc_units;
-          push_mark_reg  <= desc_mark;
+          push_mark_reg <= desc_mark;
+          push_errored_reg <= desc_errored;
         end else begin
-          push_tag_reg   <= stage_tag_reg;
+          push_tag_reg <= stage_tag_reg;
           push_words_reg <= stage_words_reg;
           push_units_reg <= stage_units_reg;
-          push_mark_reg  <= 1'b0;
+          push_mark_reg <= 1'b0;
+          push_errored_reg <= 1'b0;
         end
       end
     end
@@ -217,6 +224,7 @@ module mcq_xpoint_push (
   assign m_push_words      = push_words_reg;
   assign m_push_units      = push_units_reg;
   assign m_push_mark       = push_mark_reg;
+  assign m_push_errored    = push_errored_reg;
   assign m_push_complete   = push_complete_reg;
   assign m_evt_desc_corr   = evt_corr_reg;
   assign m_evt_desc_uncorr = evt_uncorr_reg;
