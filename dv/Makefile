@@ -30,6 +30,7 @@ TOP_TESTS ?= \
 	test_errors:4 \
 	test_resets:4 \
 	test_review:4 \
+	test_drain_basic:4 \
 	test_cut_through:4
 
 .PHONY: test unit top mutants

@@ -503,7 +503,7 @@ async def test_stuck_output_drain(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_repartition_drain(dut):
     env = FabricEnv(dut, seed=1604, credit_delay=8, cycle_limit=60000)
     await env.start()

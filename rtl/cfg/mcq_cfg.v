@@ -24,6 +24,13 @@ module mcq_cfg #(
     output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] cfg_row_base,
     output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_row_size,
     output wire [                            NUM_PORTS-1:0] cfg_row_epoch,
+    output wire [                            NUM_PORTS-1:0] cfg_row_apply,
+    output wire                                             ctl_drain_go,
+    output wire [                   `MCQ_DRAIN_INDEX_W-1:0] ctl_drain_row,
+    output wire                                             ctl_drain_discard,
+    output wire                                             ctl_drain_resume,
+    input  wire [                            NUM_PORTS-1:0] ctl_row_apply,
+    input  wire [                            NUM_PORTS-1:0] s_drain_status,
     output wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     output wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
     output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
@@ -79,6 +86,8 @@ module mcq_cfg #(
   localparam [`MCQ_QUANTUM_W-1:0] RESET_QUANTUM = 40;
   localparam [REGION_W-1:0] RESET_REGION = DEPTH_VALUE[REGION_W-1:0];
   localparam [SIZE_W-1:0] RESET_SIZE = DEPTH_VALUE[SIZE_W-1:0];
+  localparam integer MIN_REGION_VALUE = `MCQ_MIN_REGION;
+  localparam [`MCQ_ROW_REGION_SIZE_W-1:0] MIN_REGION = MIN_REGION_VALUE[`MCQ_ROW_REGION_SIZE_W-1:0];
 
   function automatic integer log2;
     input integer value;
@@ -140,7 +149,15 @@ module mcq_cfg #(
   reg [NUM_PORTS-1:0] commit_error_reg;
   reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_shadow_reg;
   reg [NUM_PORTS*REGION_W-1:0] row_region_shadow_reg;
-  reg [NUM_PORTS-1:0] row_region_ok_reg;
+  reg [NUM_PORTS-1:0] row_check_ok_reg;
+  reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_staged_reg;
+  reg [NUM_PORTS*BASE_W-1:0] row_base_staged_reg;
+  reg [NUM_PORTS*SIZE_W-1:0] row_size_staged_reg;
+  reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_reg;
+  reg [NUM_PORTS*BASE_W-1:0] row_base_reg;
+  reg [NUM_PORTS*SIZE_W-1:0] row_size_reg;
+  reg [NUM_PORTS-1:0] row_epoch_reg;
+  reg [NUM_PORTS-1:0] row_apply_reg;
   reg [NUM_PORTS-1:0] col_ct_shadow_reg;
   reg [NUM_PORTS*THR_W-1:0] col_threshold_shadow_reg;
   reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_shadow_reg;
@@ -196,11 +213,12 @@ module mcq_cfg #(
         `MCQ_REG_INT_ENABLE: read_value[`MCQ_INT_W-1:0] = int_enable_reg;
         `MCQ_REG_ROW_PENDING: read_value[NUM_PORTS-1:0] = row_pending_reg;
         `MCQ_REG_COMMIT_ERROR: read_value[NUM_PORTS-1:0] = commit_error_reg;
-        `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_INT_SET, `MCQ_REG_COL_PENDING, `MCQ_REG_DRAIN_CTRL,
-            `MCQ_REG_DRAIN_STATUS, `MCQ_REG_GLOBAL_PENDING, `MCQ_REG_ECC_CORR,
+        `MCQ_REG_DRAIN_STATUS: read_value[NUM_PORTS-1:0] = s_drain_status;
+        `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_INT_SET, `MCQ_REG_COL_PENDING,
+            `MCQ_REG_GLOBAL_PENDING, `MCQ_REG_ECC_CORR,
             `MCQ_REG_ECC_UNCORR, `MCQ_REG_CREDIT_VIOL, `MCQ_REG_PROTO_ERRORS:
         read_value = {DATA_W{1'b0}};
-        `MCQ_REG_ROW_COMMIT, `MCQ_REG_COL_COMMIT:
+        `MCQ_REG_ROW_COMMIT, `MCQ_REG_COL_COMMIT, `MCQ_REG_DRAIN_CTRL:
         write_refused = s_apb_pwrite && commit_go && !commit_in_range;
         default: mapped = 1'b0;
       endcase
@@ -253,6 +271,15 @@ module mcq_cfg #(
   wire write_row_commit = write && s_apb_paddr == `MCQ_REG_ROW_COMMIT && write_go;
   wire write_col_commit = write && s_apb_paddr == `MCQ_REG_COL_COMMIT && write_go;
   wire write_commit_error = write && s_apb_paddr == `MCQ_REG_COMMIT_ERROR;
+  wire write_drain_ctrl = write && s_apb_paddr == `MCQ_REG_DRAIN_CTRL && write_go;
+
+  // Pass drain commands to the drain controllers
+  // The command leaves in the cycle of the write, so that a read of
+  // DRAIN_STATUS after a go already shows the row's bit cleared.
+  assign ctl_drain_go      = write_drain_ctrl;
+  assign ctl_drain_row     = s_apb_pwdata[`MCQ_DRAIN_INDEX_W-1:0];
+  assign ctl_drain_discard = write_bits[`MCQ_DRAIN_DISCARD];
+  assign ctl_drain_resume  = write_bits[`MCQ_DRAIN_RESUME];
 
   // Write the global registers
   always @(posedge clk) begin
@@ -327,6 +354,21 @@ module mcq_cfg #(
           {2'b00, region[2*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W]} +
           {2'b00, region[3*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W]};
       wire [`MCQ_MODE_W-1:0] row_mode = row_mode_shadow_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W];
+      wire [`MCQ_ROW_REGION_SIZE_W-1:0] size_0 = region[0*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W];
+      wire [`MCQ_ROW_REGION_SIZE_W-1:0] size_1 = region[1*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W];
+      wire [`MCQ_ROW_REGION_SIZE_W-1:0] size_2 = region[2*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W];
+      wire [`MCQ_ROW_REGION_SIZE_W-1:0] size_3 = region[3*`MCQ_ROW_REGION_SIZE_W+:`MCQ_ROW_REGION_SIZE_W];
+      wire use_two = row_mode == `MCQ_MODE_TWO || row_mode == `MCQ_MODE_FOUR;
+      wire use_four = row_mode == `MCQ_MODE_FOUR;
+      wire [`MCQ_CLASSES-1:0] class_size_ok = {
+        use_four ? size_3 >= MIN_REGION : size_3 == 0,
+        use_four ? size_2 >= MIN_REGION : size_2 == 0,
+        use_two ? size_1 >= MIN_REGION : size_1 == 0,
+        size_0 >= MIN_REGION
+      };
+      wire [`MCQ_XP_ADDR_W-1:0] base_1 = size_0[`MCQ_XP_ADDR_W-1:0];
+      wire [`MCQ_XP_ADDR_W-1:0] base_2 = base_1 + size_1[`MCQ_XP_ADDR_W-1:0];
+      wire [`MCQ_XP_ADDR_W-1:0] base_3 = base_2 + size_2[`MCQ_XP_ADDR_W-1:0];
       wire [THR_W-1:0] threshold = col_threshold_shadow_reg[port*THR_W+:THR_W];
       wire [QUANTA_W-1:0] quanta = col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W];
 
@@ -338,7 +380,10 @@ module mcq_cfg #(
       wire write_col_quanta = write && sel_col_quanta && col_hit;
       wire commit_this_row = write_row_commit && commit_index == PORT_INDEX[INDEX_W-1:0];
       wire commit_this_col = write_col_commit && commit_index == PORT_INDEX[INDEX_W-1:0];
-      wire row_valid = row_mode != 2'd3 && row_region_ok_reg[port];
+      wire row_valid = row_check_ok_reg[port];
+      wire commit_taken = commit_this_row && row_valid;
+      wire apply_commit = ctl_row_apply[port] && (row_pending_reg[port] || commit_taken);
+      wire apply_valid = apply_commit && row_check_ok_reg[port];
 
       // Build the read words of this port
       reg [DATA_W-1:0] read_word;
@@ -364,12 +409,13 @@ module mcq_cfg #(
 
       // Write the row shadow and check commits
       // A row commit is checked and then held pending, because row settings
-      // only apply at the end of a row drain.
+      // only apply at the end of a row drain. A commit accepted in the cycle
+      // of the apply is applied at once.
       always @(posedge clk) begin
         if (rst) begin
           row_mode_shadow_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= `MCQ_MODE_ONE;
           row_region_shadow_reg[port*REGION_W+:REGION_W]     <= RESET_REGION;
-          row_region_ok_reg[port]                            <= 1'b1;
+          row_check_ok_reg[port]                             <= 1'b1;
           row_pending_reg[port]                              <= 1'b0;
           commit_error_reg[port]                             <= 1'b0;
         end else begin
@@ -381,11 +427,14 @@ module mcq_cfg #(
             row_region_shadow_reg[port*REGION_W+:REGION_W] <= (region & ~write_mask[REGION_W-1:0]) |
                 write_bits[REGION_W-1:0];
           end
-          row_region_ok_reg[port] <= region_sum <= REGION_LIMIT;
-          if (commit_this_row && row_valid) begin
+          row_check_ok_reg[port] <= row_mode != 2'd3 && region_sum <= REGION_LIMIT
+              && class_size_ok == {`MCQ_CLASSES{1'b1}};
+          if (apply_commit) begin
+            row_pending_reg[port] <= 1'b0;
+          end else if (commit_taken) begin
             row_pending_reg[port] <= 1'b1;
           end
-          if (commit_this_row && !row_valid) begin
+          if ((commit_this_row && !row_valid) || (apply_commit && !apply_valid)) begin
             commit_error_reg[port] <= 1'b1;
           end else if (write_commit_error && write_bits[port]) begin
             commit_error_reg[port] <= 1'b0;
@@ -421,14 +470,48 @@ module mcq_cfg #(
         end
       end
 
-      // Hold the active row settings at reset values until row drains exist
-      assign cfg_row_mode[port*`MCQ_MODE_W+:`MCQ_MODE_W] = `MCQ_MODE_ONE;
-      assign cfg_row_base[port*BASE_W+:BASE_W] = {BASE_W{1'b0}};
-      assign cfg_row_size[port*SIZE_W+:SIZE_W] = RESET_SIZE;
-      assign cfg_row_epoch[port] = 1'b0;
+      // Stage the checked shadow with its bases
+      // The check flag and the staged copy come from the same cycle, so a
+      // shadow write just before the apply can never load unchecked values.
+      always @(posedge clk) begin
+        row_mode_staged_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= row_mode;
+        row_size_staged_reg[port*SIZE_W+:SIZE_W] <= region;
+        row_base_staged_reg[port*BASE_W+:BASE_W] <= {
+          base_3, base_2, base_1, {`MCQ_XP_ADDR_W{1'b0}}
+        };
+      end
+
+      // Apply the row settings at the end of a drain
+      // The epoch toggles only when a commit is applied. The apply pulse goes
+      // out on every drain end, in the first cycle that shows the settings. A
+      // shadow rewritten after its commit with values that fail the checks is
+      // not applied and is reported in COMMIT_ERROR.
+      always @(posedge clk) begin
+        if (rst) begin
+          row_mode_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= `MCQ_MODE_ONE;
+          row_base_reg[port*BASE_W+:BASE_W]           <= {BASE_W{1'b0}};
+          row_size_reg[port*SIZE_W+:SIZE_W]           <= RESET_SIZE;
+          row_epoch_reg[port]                         <= 1'b0;
+          row_apply_reg[port]                         <= 1'b0;
+        end else begin
+          row_apply_reg[port] <= ctl_row_apply[port];
+          if (apply_valid) begin
+            row_mode_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <=
+                row_mode_staged_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W];
+            row_base_reg[port*BASE_W+:BASE_W] <= row_base_staged_reg[port*BASE_W+:BASE_W];
+            row_size_reg[port*SIZE_W+:SIZE_W] <= row_size_staged_reg[port*SIZE_W+:SIZE_W];
+            row_epoch_reg[port] <= !row_epoch_reg[port];
+          end
+        end
+      end
     end
   endgenerate
 
+  assign cfg_row_mode         = row_mode_reg;
+  assign cfg_row_base         = row_base_reg;
+  assign cfg_row_size         = row_size_reg;
+  assign cfg_row_epoch        = row_epoch_reg;
+  assign cfg_row_apply        = row_apply_reg;
   assign cfg_in_enable        = in_enable_reg;
   assign cfg_out_enable       = out_enable_reg;
   assign cfg_hol_timeout      = timeout_reg;

@@ -7,3 +7,4 @@ rtl/check/mcq_osched_check.sv
 rtl/check/mcq_colread_check.sv
 rtl/check/mcq_credit_check.sv
 rtl/check/mcq_top_check.sv
+rtl/check/mcq_contain_check.sv

@@ -9,6 +9,7 @@ module mcq_credit (
     input  wire [`MCQ_NUM_PORTS*`MCQ_CLASS_W-1:0] s_dep_class,
     input  wire [                `MCQ_MODE_W-1:0] cfg_mode,
     input  wire                                   cfg_epoch,
+    output wire                                   m_dep_idle,
     input  wire                                   link_clk,
     input  wire                                   link_rst,
     input  wire                                   link_core_rst,
@@ -65,6 +66,26 @@ module mcq_credit (
       assign dep_class_stage[stage+1] = class_reg;
     end
   endgenerate
+
+  // Report an empty departure path
+  reg dep_idle_reg;
+
+  integer idle_stage;
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      dep_idle_reg <= 1'b0;
+    end else begin
+      dep_idle_reg <= 1'b1;
+      for (idle_stage = 0; idle_stage <= `MCQ_DEP_STAGES; idle_stage = idle_stage + 1) begin
+        if (dep_valid_stage[idle_stage] != {NUM_PORTS{1'b0}}) begin
+          dep_idle_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign m_dep_idle = dep_idle_reg;
 
   // Register the row configuration
 

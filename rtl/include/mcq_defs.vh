@@ -199,12 +199,16 @@
 `define MCQ_QUANTUM_W                   8
 `define MCQ_TIMEOUT_W                   16
 `define MCQ_TIMEOUT_TICK                1024
+`define MCQ_TICK_W                      10
+`define MCQ_MIN_REGION                  10
 `define MCQ_COMMIT_INDEX_W              5
 `define MCQ_COMMIT_GO                   31
 `define MCQ_DRAIN_INDEX_W               5
 `define MCQ_DRAIN_DISCARD               8
 `define MCQ_DRAIN_RESUME                30
 `define MCQ_DRAIN_GO                    31
+`define MCQ_DRAIN_CONFIRM               32
+`define MCQ_DRAIN_CONFIRM_W             6
 `define MCQ_INJECT_ROW_LSB              0
 `define MCQ_INJECT_COL_LSB              8
 `define MCQ_INJECT_INDEX_W              5

@@ -16,6 +16,7 @@ module mcq_ingress (
     input  wire [   `MCQ_MODE_W-1:0] cfg_mode,
     input  wire [`MCQ_NUM_PORTS-1:0] cfg_out_enable,
     input  wire                      cfg_in_enable,
+    input  wire                      ctl_hold,
     output wire                      m_row_valid,
     output wire                      m_row_first,
     output wire                      m_row_last,
@@ -31,7 +32,11 @@ module mcq_ingress (
     output wire                      m_evt_marked,
     output wire                      m_evt_link_loss,
     output wire                      m_evt_length,
-    output wire                      m_evt_packet_in
+    output wire                      m_evt_packet_in,
+    output wire [  `MCQ_CLASS_W-1:0] m_evt_in_class,
+    output wire [    `MCQ_LEN_W-1:0] m_evt_in_bytes,
+    output wire                      m_evt_disabled,
+    output wire                      m_ingress_idle
 );
 
   localparam NUM_PORTS = `MCQ_NUM_PORTS;
@@ -55,14 +60,10 @@ module mcq_ingress (
   wire [          ENTRY_W-1:0] rd_entry;
   wire [`MCQ_IN_FIFO_ADDR_W:0] rd_count;
 
-  // Tie off unused inputs
-  // Input disable is not acted on in this unit, and the read-side count is
-  // not needed.
-  wire                         unused_in_enable;
+  // The read-side count is not needed
   wire [`MCQ_IN_FIFO_ADDR_W:0] unused_rd_count;
 
-  assign unused_in_enable = cfg_in_enable;
-  assign unused_rd_count  = rd_count;
+  assign unused_rd_count = rd_count;
 
   // Frame the link side
   mcq_ingress_link u_link (
@@ -74,6 +75,7 @@ module mcq_ingress (
       .s_axis_tready(s_axis_tready),
       .s_axis_tlast (s_axis_tlast),
       .s_axis_tuser (s_axis_tuser),
+      .ctl_hold     (ctl_hold),
       .m_fifo_valid (wr_valid),
       .m_fifo_data  (wr_data),
       .m_fifo_last  (wr_last),
@@ -114,6 +116,7 @@ module mcq_ingress (
       .core_rst       (core_rst),
       .cfg_mode       (cfg_mode),
       .cfg_out_enable (cfg_out_enable),
+      .cfg_in_enable  (cfg_in_enable),
       .s_fifo_ready   (rd_ready),
       .s_fifo_empty   (rd_empty),
       .s_fifo_data    (rd_entry[`MCQ_WORD_W-1:0]),
@@ -135,7 +138,11 @@ module mcq_ingress (
       .m_evt_marked   (m_evt_marked),
       .m_evt_link_loss(m_evt_link_loss),
       .m_evt_length   (m_evt_length),
-      .m_evt_packet_in(m_evt_packet_in)
+      .m_evt_packet_in(m_evt_packet_in),
+      .m_evt_in_class (m_evt_in_class),
+      .m_evt_in_bytes (m_evt_in_bytes),
+      .m_evt_disabled (m_evt_disabled),
+      .m_idle         (m_ingress_idle)
   );
 
 endmodule

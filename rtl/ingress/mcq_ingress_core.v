@@ -9,6 +9,7 @@ module mcq_ingress_core #(
     input  wire                    core_rst,
     input  wire [ `MCQ_MODE_W-1:0] cfg_mode,
     input  wire [   NUM_PORTS-1:0] cfg_out_enable,
+    input  wire                    cfg_in_enable,
     output wire                    s_fifo_ready,
     input  wire                    s_fifo_empty,
     input  wire [ `MCQ_WORD_W-1:0] s_fifo_data,
@@ -30,7 +31,11 @@ module mcq_ingress_core #(
     output wire                    m_evt_marked,
     output wire                    m_evt_link_loss,
     output wire                    m_evt_length,
-    output wire                    m_evt_packet_in
+    output wire                    m_evt_packet_in,
+    output wire [`MCQ_CLASS_W-1:0] m_evt_in_class,
+    output wire [  `MCQ_LEN_W-1:0] m_evt_in_bytes,
+    output wire                    m_evt_disabled,
+    output wire                    m_idle
 );
 
   // Size the length arithmetic
@@ -75,6 +80,7 @@ module mcq_ingress_core #(
   reg  [   `MCQ_UNITS_W-1:0] hdr_units_reg;
   wire [      NUM_PORTS-1:0] in_mask;
   wire [   `MCQ_CLASS_W-1:0] in_class;
+  wire [     `MCQ_LEN_W-1:0] in_len;
 
   // Packet state
   reg                        open_reg;
@@ -96,7 +102,9 @@ module mcq_ingress_core #(
   wire                       is_word;
   wire                       is_marker;
   wire                       start;
+  wire                       start_disabled;
   wire                       start_kept;
+  wire                       close_disabled;
   wire                       cont;
   wire                       skip;
   wire [   `MCQ_WORDS_W-1:0] beat_count;
@@ -126,6 +134,13 @@ module mcq_ingress_core #(
   reg                        evt_link_loss_reg;
   reg                        evt_length_reg;
   reg                        evt_packet_in_reg;
+  reg  [   `MCQ_CLASS_W-1:0] evt_in_class_reg;
+  reg  [     `MCQ_LEN_W-1:0] evt_in_bytes_reg;
+  reg                        evt_disabled_reg;
+
+  // Row bus occupancy
+  reg  [`MCQ_ROW_STAGES-1:0] row_busy_reg;
+  reg                        idle_reg;
 
   wire [          ROW_W-1:0] row_in;
   wire [          ROW_W-1:0] row_out;
@@ -202,13 +217,16 @@ module mcq_ingress_core #(
 
   assign in_mask = in_data_reg[`MCQ_HDR_MASK_LSB+:NUM_PORTS];
   assign in_class = in_data_reg[`MCQ_HDR_CLASS_LSB+:`MCQ_HDR_CLASS_W];
+  assign in_len = in_data_reg[`MCQ_HDR_LEN_LSB+:`MCQ_HDR_LEN_W];
 
   // Classify the entry
   assign is_word = in_valid_reg && in_kind_reg == `MCQ_KIND_WORD;
   assign is_marker = in_valid_reg && in_kind_reg == `MCQ_KIND_TRUNCATE;
   assign start = is_word && !open_reg && !drop_reg;
-  assign start_kept = start && !hdr_drop_reg;
+  assign start_disabled = start && !cfg_in_enable;
+  assign start_kept = start && cfg_in_enable && !hdr_drop_reg;
   assign cont = is_word && open_reg;
+  assign close_disabled = cont && !cfg_in_enable;
   assign skip = is_word && drop_reg;
   assign beat_count = start ? {{(`MCQ_WORDS_W - 1) {1'b0}}, 1'b1} : beats_reg + 1'b1;
   assign cur_words = start ? hdr_words_reg : pkt_words_reg;
@@ -233,6 +251,12 @@ module mcq_ingress_core #(
       emit_error = 1'b1;
       open_next  = 1'b0;
       drop_next  = 1'b0;
+    end else if (close_disabled) begin
+      emit       = 1'b1;
+      emit_last  = 1'b1;
+      emit_error = 1'b1;
+      open_next  = 1'b0;
+      drop_next  = !in_last_reg;
     end else if (start_kept || cont) begin
       length_error   = in_last_reg != at_declared;
       emit           = 1'b1;
@@ -248,8 +272,9 @@ module mcq_ingress_core #(
   end
 
   // Encode the four lanes
-  // A filler word carries zero data, whose code word is also zero.
-  assign emit_data = is_marker ? {`MCQ_WORD_W{1'b0}} : in_data_reg;
+  // A filler word carries zero data, whose code word is also zero. An input
+  // disable turns the next word of an open packet into such a filler.
+  assign emit_data = (is_marker || close_disabled) ? {`MCQ_WORD_W{1'b0}} : in_data_reg;
 
   generate
     for (lane = 0; lane < `MCQ_LANES; lane = lane + 1) begin : g_lane
@@ -302,13 +327,34 @@ module mcq_ingress_core #(
       evt_link_loss_reg <= 1'b0;
       evt_length_reg    <= 1'b0;
       evt_packet_in_reg <= 1'b0;
+      evt_disabled_reg  <= 1'b0;
     end else begin
       out_valid_reg     <= emit;
-      evt_protocol_reg  <= start && hdr_drop_reg;
+      evt_protocol_reg  <= start && cfg_in_enable && hdr_drop_reg;
       evt_marked_reg    <= start_kept && hdr_mark_reg;
-      evt_link_loss_reg <= is_marker && (open_reg || drop_reg);
+      evt_link_loss_reg <= (is_marker && (open_reg || drop_reg)) || close_disabled;
       evt_length_reg    <= length_error;
       evt_packet_in_reg <= start_kept;
+      evt_disabled_reg  <= start_disabled;
+    end
+  end
+
+  always @(posedge core_clk) begin
+    evt_in_class_reg <= in_class;
+    evt_in_bytes_reg <= in_len;
+  end
+
+  // Track the row bus stages
+  // The shift register mirrors the valid bits of the row pipeline, so the
+  // idle flag covers every word that has left the check stage.
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      row_busy_reg <= {`MCQ_ROW_STAGES{1'b0}};
+      idle_reg     <= 1'b0;
+    end else begin
+      row_busy_reg <= {row_busy_reg[`MCQ_ROW_STAGES-2:0], out_valid_reg};
+      idle_reg     <= s_fifo_empty && !in_valid_reg && !open_reg && !drop_reg && !out_valid_reg
+          && row_busy_reg == {`MCQ_ROW_STAGES{1'b0}};
     end
   end
 
@@ -376,5 +422,9 @@ module mcq_ingress_core #(
   assign m_evt_link_loss = evt_link_loss_reg;
   assign m_evt_length = evt_length_reg;
   assign m_evt_packet_in = evt_packet_in_reg;
+  assign m_evt_in_class = evt_in_class_reg;
+  assign m_evt_in_bytes = evt_in_bytes_reg;
+  assign m_evt_disabled = evt_disabled_reg;
+  assign m_idle = idle_reg;
 
 endmodule

@@ -11,6 +11,7 @@ module mcq_ingress_link (
     output wire                         s_axis_tready,
     input  wire                         s_axis_tlast,
     input  wire                         s_axis_tuser,
+    input  wire                         ctl_hold,
     output wire                         m_fifo_valid,
     output wire [      `MCQ_WORD_W-1:0] m_fifo_data,
     output wire                         m_fifo_last,
@@ -23,6 +24,8 @@ module mcq_ingress_link (
   localparam COUNT_W = `MCQ_IN_FIFO_ADDR_W + 1;
 
   wire             framing_rst;
+  wire             hold_sync;
+  wire             hold_now;
   wire             accept;
   wire             gap;
   wire             word_push;
@@ -39,11 +42,29 @@ module mcq_ingress_link (
   reg              ready_reg;
   wire             ready_next;
 
+  // Bring the drain hold into the link clock
+  // The synchronizer leaves reset holding, so tready stays low until the
+  // core's real hold value has arrived.
+  mcq_sync2 #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b1)
+  ) u_hold_sync (
+      .clk(link_clk),
+      .rst(framing_rst),
+      .d  (ctl_hold),
+      .q  (hold_sync)
+  );
+
+  // Apply the hold between packets only
+  // Words of an open or broken packet still pass up to tlast, so a held port
+  // never shows a gap inside a packet.
+  assign hold_now      = hold_sync && !in_packet_reg && !discard_reg;
+
   // Drive tready
   // The reset terms are applied directly as well as through the register so
   // that no word is taken in the first cycle of either reset.
   assign framing_rst   = link_rst || link_core_rst;
-  assign s_axis_tready = ready_reg && !framing_rst;
+  assign s_axis_tready = ready_reg && !framing_rst && !hold_now;
   assign accept        = s_axis_tvalid && s_axis_tready;
 
   // Detect link loss inside a packet

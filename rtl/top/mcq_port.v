@@ -17,6 +17,9 @@ module mcq_port (
     input  wire                                   cfg_epoch,
     input  wire [             `MCQ_NUM_PORTS-1:0] cfg_out_enable,
     input  wire                                   cfg_in_enable,
+    input  wire                                   ctl_hold,
+    output wire                                   m_ingress_idle,
+    output wire                                   m_dep_idle,
     output wire                                   m_row_valid,
     output wire                                   m_row_first,
     output wire                                   m_row_last,
@@ -33,6 +36,9 @@ module mcq_port (
     output wire                                   m_evt_link_loss,
     output wire                                   m_evt_length,
     output wire                                   m_evt_packet_in,
+    output wire [               `MCQ_CLASS_W-1:0] m_evt_in_class,
+    output wire [                 `MCQ_LEN_W-1:0] m_evt_in_bytes,
+    output wire                                   m_evt_disabled,
     input  wire [             `MCQ_NUM_PORTS-1:0] s_dep_valid,
     input  wire [`MCQ_NUM_PORTS*`MCQ_CLASS_W-1:0] s_dep_class,
     output wire [              `MCQ_CREDIT_W-1:0] m_credit_tdata,
@@ -55,6 +61,7 @@ module mcq_port (
       .cfg_mode       (cfg_mode),
       .cfg_out_enable (cfg_out_enable),
       .cfg_in_enable  (cfg_in_enable),
+      .ctl_hold       (ctl_hold),
       .m_row_valid    (m_row_valid),
       .m_row_first    (m_row_first),
       .m_row_last     (m_row_last),
@@ -70,7 +77,11 @@ module mcq_port (
       .m_evt_marked   (m_evt_marked),
       .m_evt_link_loss(m_evt_link_loss),
       .m_evt_length   (m_evt_length),
-      .m_evt_packet_in(m_evt_packet_in)
+      .m_evt_packet_in(m_evt_packet_in),
+      .m_evt_in_class (m_evt_in_class),
+      .m_evt_in_bytes (m_evt_in_bytes),
+      .m_evt_disabled (m_evt_disabled),
+      .m_ingress_idle (m_ingress_idle)
   );
 
   // Credit unit of the row
@@ -81,6 +92,7 @@ module mcq_port (
       .s_dep_class    (s_dep_class),
       .cfg_mode       (cfg_mode),
       .cfg_epoch      (cfg_epoch),
+      .m_dep_idle     (m_dep_idle),
       .link_clk       (link_clk),
       .link_rst       (link_rst),
       .link_core_rst  (link_core_rst),

@@ -66,10 +66,29 @@ module mcq_top (
   wire [                 NUM_PORTS*THR_W-1:0] cfg_col_ct_threshold;
   wire [              NUM_PORTS*QUANTA_W-1:0] cfg_col_quanta;
 
-  // The head-of-line timeout, statistics and the drop events have no
-  // consumer until the containment and statistics units are built.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Row drain and containment
   wire [                  `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout;
+  wire [                       NUM_PORTS-1:0] cfg_row_apply;
+  wire                                        ctl_drain_go;
+  wire [              `MCQ_DRAIN_INDEX_W-1:0] ctl_drain_row;
+  wire                                        ctl_drain_discard;
+  wire                                        ctl_drain_resume;
+  wire [                       NUM_PORTS-1:0] ctl_row_apply;
+  wire [                       NUM_PORTS-1:0] ctl_row_hold;
+  wire [                       NUM_PORTS-1:0] ctl_row_discard;
+  wire                                        ctl_hol_tick;
+  wire [                       NUM_PORTS-1:0] drain_status;
+  wire [                       NUM_PORTS-1:0] ingress_idle;
+  wire [                       NUM_PORTS-1:0] dep_idle;
+  wire [             NUM_PORTS*NUM_PORTS-1:0] column_empty;
+
+  // The statistics and the drop events have no consumer until the
+  // statistics unit is built.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                       NUM_PORTS-1:0] evt_drain_done;
+  wire [                       NUM_PORTS-1:0] evt_disabled;
+  wire [          NUM_PORTS*`MCQ_CLASS_W-1:0] evt_in_class;
+  wire [            NUM_PORTS*`MCQ_LEN_W-1:0] evt_in_bytes;
   wire [                       NUM_PORTS-1:0] evt_marked;
   wire [                       NUM_PORTS-1:0] evt_length;
   wire [                       NUM_PORTS-1:0] evt_packet_in;
@@ -128,6 +147,13 @@ module mcq_top (
       .cfg_row_base        (cfg_row_base),
       .cfg_row_size        (cfg_row_size),
       .cfg_row_epoch       (cfg_row_epoch),
+      .cfg_row_apply       (cfg_row_apply),
+      .ctl_drain_go        (ctl_drain_go),
+      .ctl_drain_row       (ctl_drain_row),
+      .ctl_drain_discard   (ctl_drain_discard),
+      .ctl_drain_resume    (ctl_drain_resume),
+      .ctl_row_apply       (ctl_row_apply),
+      .s_drain_status      (drain_status),
       .cfg_col_ct_enable   (cfg_col_ct_enable),
       .cfg_col_ct_threshold(cfg_col_ct_threshold),
       .cfg_col_quanta      (cfg_col_quanta),
@@ -139,6 +165,27 @@ module mcq_top (
       .s_evt_data_corr     (evt_data_corr),
       .s_evt_data_uncorr   (evt_data_uncorr),
       .irq                 (irq)
+  );
+
+  // Row drains and the head-of-line tick
+  mcq_contain #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_contain (
+      .clk            (core_clk),
+      .rst            (core_rst),
+      .s_drain_go     (ctl_drain_go),
+      .s_drain_row    (ctl_drain_row),
+      .s_drain_discard(ctl_drain_discard),
+      .s_drain_resume (ctl_drain_resume),
+      .s_ingress_idle (ingress_idle),
+      .s_dep_idle     (dep_idle),
+      .s_column_empty (column_empty),
+      .ctl_row_hold   (ctl_row_hold),
+      .ctl_row_discard(ctl_row_discard),
+      .ctl_row_apply  (ctl_row_apply),
+      .m_drain_status (drain_status),
+      .evt_drain_done (evt_drain_done),
+      .ctl_hol_tick   (ctl_hol_tick)
   );
 
   // Hold the handshakes while a reset pin is low
@@ -185,6 +232,9 @@ module mcq_top (
           .cfg_epoch      (cfg_row_epoch[port]),
           .cfg_out_enable (cfg_out_enable),
           .cfg_in_enable  (cfg_in_enable[port]),
+          .ctl_hold       (ctl_row_hold[port]),
+          .m_ingress_idle (ingress_idle[port]),
+          .m_dep_idle     (dep_idle[port]),
           .m_row_valid    (row_valid[port]),
           .m_row_first    (row_first[port]),
           .m_row_last     (row_last[port]),
@@ -201,6 +251,9 @@ module mcq_top (
           .m_evt_link_loss(evt_link_loss[port]),
           .m_evt_length   (evt_length[port]),
           .m_evt_packet_in(evt_packet_in[port]),
+          .m_evt_in_class (evt_in_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_evt_in_bytes (evt_in_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W]),
+          .m_evt_disabled (evt_disabled[port]),
           .s_dep_valid    (credit_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
           .s_dep_class    (credit_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
           .m_credit_tdata (m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W]),
@@ -243,6 +296,11 @@ module mcq_top (
           .cfg_ct_threshold (cfg_col_ct_threshold[port*THR_W+:THR_W]),
           .cfg_quanta       (cfg_col_quanta[port*QUANTA_W+:QUANTA_W]),
           .cfg_out_enable   (cfg_out_enable[port]),
+          .cfg_row_apply    (cfg_row_apply),
+          .ctl_row_discard  (ctl_row_discard),
+          .ctl_hol_tick     (ctl_hol_tick),
+          .cfg_hol_timeout  (cfg_hol_timeout),
+          .m_row_empty      (column_empty[port*NUM_PORTS+:NUM_PORTS]),
           .m_dep_valid      (column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
           .m_dep_class      (column_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
           .m_evt_credit_viol(evt_credit_viol[port]),

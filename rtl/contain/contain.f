@@ -1,0 +1,1 @@
+rtl/contain/mcq_contain.v
