@@ -97,12 +97,15 @@ Units
    * - ``mcq_port``
      - N
      - The port slice: one row's ingress and credit unit
+   * - ``mcq_contain``
+     - 1
+     - One drain controller per row, row-empty detection, ingress hold,
+       apply request, head-of-line tick
    * - ``mcq_top``
      - 1
      - Instance array, clock-domain boundary, ``mcq_reset``
 
-Containment (row drain, input disable, output drain, head-of-line timeout)
-and statistics are specified and not built yet.
+Statistics are specified and not built yet.
 
 Common wrappers sit in ``rtl/common``: the 1R1W RAM, the two-flop
 synchronizer, the async FIFO with Gray pointers, the SECDED (72,64) encoder
@@ -157,23 +160,38 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
    * - Signal
      - From, to
      - Meaning
+   * - ``ctl_drain_go``, ``ctl_drain_row``, ``ctl_drain_discard``,
+       ``ctl_drain_resume``
+     - Cfg to contain
+     - A ``DRAIN_CTRL`` write with go, in the cycle of the write
    * - ``ctl_row_hold``
      - Contain to ingress
-     - Hold ``s_axis_tready`` low, the row is drained and held
-   * - ``ingress_idle``
+     - Hold ``s_axis_tready`` low at the next packet boundary. Set while
+       the drain confirms an empty row and while the row is held
+   * - ``m_ingress_idle``
      - Ingress to contain
-     - Ingress FIFO empty, no packet open, row bus stages empty
-   * - ``dep_idle``
+     - Registered: ingress FIFO empty, no packet open or being dropped,
+       check stage and row bus stages empty
+   * - ``m_dep_idle``
      - Port slice to contain
-     - No departure pulse in the row's departure stages
-   * - ``column_empty``
+     - Registered: no departure pulse at the credit unit input or in its
+       departure stages
+   * - ``m_row_empty``
      - Column to contain
      - One bit per row, registered: every crosspoint class of the row in
        this column is empty
    * - ``ctl_row_apply``
-     - Contain to columns and cfg
-     - One-cycle pulse per row: load the committed row settings. The
-       crosspoints of the row re-base their class pointers in the same cycle
+     - Contain to cfg
+     - One-cycle pulse per row at the end of a drain: load the pending row
+       commit
+   * - ``cfg_row_apply``
+     - Cfg to columns
+     - One-cycle pulse per row in the first cycle that shows the row
+       settings loaded by ``ctl_row_apply``. The crosspoints of the row
+       re-base their class pointers on it
+   * - ``drain_status``
+     - Contain to cfg
+     - ``DRAIN_STATUS``, set in the same cycle as ``cfg_row_apply``
    * - ``ctl_row_discard``
      - Contain to columns
      - Rows in a drain with discard. The scheduler discards their complete
@@ -196,6 +214,46 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
 Pipelines
 ---------
 
+Row drain
+~~~~~~~~~
+
+``mcq_contain`` runs one small state machine per row: idle, draining,
+confirming and held. A go moves an idle row to draining. Every core cycle
+the row-empty term is formed from the row's ``m_ingress_idle`` and
+``m_dep_idle`` and the row's bit of every column's ``m_row_empty``. The
+column bits are reduced in two register stages (groups of eight, then the
+groups), so the AND over 32 columns is never a single deep cone, and the
+idle flags are delayed to line up with them.
+
+When the term is first seen true, the row goes to confirming and
+``ctl_row_hold`` is raised. The hold crosses to the link clock through a
+two-flop synchronizer, and the link side applies it only between packets,
+so a packet that has started is never cut. The term must then stay true for
+32 consecutive core cycles. If it drops, the hold is released and the row
+goes back to draining. After the window the row goes to held,
+``ctl_row_apply`` pulses, and one cycle later ``mcq_cfg`` shows the new
+settings with ``cfg_row_apply`` while the status bit and ``evt_drain_done``
+rise.
+
+A row seen empty is really empty for the following reasons. Every place
+that holds a word or a count of the row is covered by one sampled term: the
+link-side FIFO entries once their write pointer has crossed (``rd_empty``),
+the core-side pop and check stages and the four row bus stages
+(``m_ingress_idle``), the crosspoint words and any open packet
+(``m_row_empty``), and the departure pulses on their way to the credit unit
+(``m_dep_idle``). A crosspoint frees its words in the cycle after the free
+command and sends the departure pulse in the cycle of the command, so a
+departure is already in the credit unit's stages when the crosspoint turns
+empty. The only place not sampled is a word accepted at the port whose
+write pointer has not yet crossed, and that window is closed by the hold.
+Words can still be accepted for about three link cycles after the hold is
+raised. Any word accepted before the hold took effect, whether just before
+or just after the empty sample, shows up in ``m_ingress_idle`` within about
+twelve core cycles of the hold, and the 32-cycle window covers this more than
+twice. The checker ``mcq_contain_check`` asserts that every raw term was
+empty for the full window before each apply, and that the status bit is set
+only while every term is empty.
+
 Ingress
 ~~~~~~~
 
@@ -205,6 +263,15 @@ rest of a broken packet up to ``tlast``. The core side reads one entry per
 core cycle. On a first word it checks the header CRC and fields, and on every
 word it counts beats against the declared length. It encodes the word, adds
 the stamp and drives the row bus. A truncate marker becomes one filler word.
+
+The input enable is sampled in the check stage. A first word of a disabled
+input starts a dropped packet, and the next word of a packet that is open
+when the input is disabled is replaced by a filler word, after which the
+rest of the packet is dropped. A registered idle flag (FIFO empty, pop and
+check stages empty, no packet open or being dropped, and a shift register
+that mirrors the four row bus stages) feeds the row drain. The drain hold
+reaches the link side through a two-flop synchronizer and lowers ``tready``
+only while no packet is open on the link, so a hold never makes a gap.
 
 Crosspoint
 ~~~~~~~~~~
@@ -492,8 +559,8 @@ the held-packet condition on a timeout request above, the done tag reset to
 all ones, and the done-export compare on every unfinished packet including a
 push in flight. They also found that with a one-bit epoch a second row drain
 must wait until the adapter has taken its base count in the current epoch, or
-a stale word from two drains earlier is accepted. The drain is not built, and
-this rule is part of its specification.
+a stale word from two drains earlier is accepted. This rule is part of the
+drain's specification.
 
 The models leave out the credit unit's group choice and sweep (one group at
 this size), four classes and multicast, byte-deficit arbitration, output

@@ -224,8 +224,10 @@ the whole packet errored, and the error is carried on its last word.
 ``s_axis_tready`` is low while either reset is in effect, while a truncate
 marker waits to enter the port's 16-word ingress FIFO (for a cycle or two
 after a gap or a reset), while the FIFO is full, and while a row drain holds
-the port. The core reads faster than the link writes, so the FIFO never fills
-in normal operation and ``s_axis_tready`` stays high inside a packet.
+the port. A drain hold takes effect only between packets, so a packet whose
+first word has been accepted is still accepted up to its ``tlast``. The core
+reads faster than the link writes, so the FIFO never fills in normal
+operation and ``s_axis_tready`` stays high inside a packet.
 
 Header checks
 ~~~~~~~~~~~~~
@@ -242,8 +244,8 @@ that applies decides the outcome.
      - Outcome
    * - 1
      - Input disabled
-     - Dropped unwritten up to its ``tlast`` and counted in ``IN_DROPS``,
-       with no interrupt. No count advances. Not built yet
+     - Dropped unwritten up to its ``tlast`` and counted in
+       ``IN_DISABLED``, with no interrupt. No count advances
    * - 2
      - Header CRC fails, class not below the row's class count, length 0 or
        over 320, mask empty, or a mask bit at or above ``NUM_PORTS`` set
@@ -943,16 +945,21 @@ written while one is pending is merged with it.
      - At once. Each ingress and column acts on a port enable at its next
        packet boundary
 
-A row commit is refused, with its bit set in ``COMMIT_ERROR`` and nothing
-pending, when the mode is 3 or when the four region sizes add up to more than
-128 words. Sizes of classes that the mode does not use must be written as
-zero. The region of class ``k`` starts at the sum of the sizes of the classes
-below it. A class must be given at least 10 words to take packets of every
-size.
+A row commit is refused, with its bit set in ``COMMIT_ERROR``, nothing
+pending and nothing changed, when any of the following holds:
 
-The row drain is specified here and not built yet. Until it is, a valid row
-commit stays pending, and every row runs in one-class mode with one region of
-128 words at base 0.
+- the mode is 3;
+- the four region sizes add up to more than 128 words;
+- a class that the mode uses has less than 10 words, the size of the largest
+  packet;
+- a class that the mode does not use has a nonzero size.
+
+The region of class ``k`` starts at the sum of the sizes of the classes below
+it. After a core reset every row runs in one-class mode with one region of
+128 words at base 0. A valid row commit stays pending until the end of the
+row's next drain (see *Row drain*). If you rewrite the row's shadow registers
+after the commit with values that fail these checks, that drain applies
+nothing, clears the pending bit and sets the row's ``COMMIT_ERROR`` bit.
 
 A cut-through threshold of 0 or 1 makes a packet eligible on its first word.
 A threshold above a packet's word count makes that packet wait until it is
@@ -983,10 +990,11 @@ credit and drops them, frees the packet and counts it in
 ``m_axis_tready`` returns, the egress port sends them and ends the open
 packet with a filler word (zero data, ``tlast`` and ``tuser`` high).
 
-An input disable closes an open packet as for link loss, and later packets
-are dropped unwritten under header rule 1. Re-enabling the input needs a row
-drain and an adapter reset. The input disable is specified here and not built
-yet, and ``IN_ENABLE`` has no effect in this build.
+An input disable closes an open packet as for link loss. The next word of
+that packet to reach the core is replaced by a filler word (zero data, last,
+error flag set), the rest of the packet is discarded up to its ``tlast``, and
+the ``LINK_LOSS`` cause is set. Later packets are dropped unwritten under
+header rule 1. Re-enabling the input needs a row drain and an adapter reset.
 
 With ``HOL_TIMEOUT`` at T ticks, a head packet that has been complete and
 unchosen for more than T x 1,024 core cycles is discarded, counted, and the
@@ -1001,7 +1009,7 @@ Row drain
 
 The row drain is the one quiesce operation, used to repartition a row and to
 recover it after a protocol error, a credit violation or an input disable.
-It is specified here and not built yet. You run it as follows:
+You run it as follows:
 
 1. Stop the adapter from sending to the row, and let it finish every packet
    it has already charged.
@@ -1019,9 +1027,25 @@ adapter charged is written and returns its count. The row is reported empty
 only in a cycle in which its ingress FIFO is empty, no ingress packet is
 open, its row bus holds no word, every crosspoint of the row is empty, and no
 departure is on its way to the row's credit unit. The switch then holds
-``s_axis_tready`` low, applies any pending row commit, toggles the row's
-epoch if it did, and sets the status bit. The ingress stays stopped until you
-write resume, which clears the status bit. Other rows run on untouched.
+``s_axis_tready`` low at the next packet boundary and checks that the row
+stays empty for 32 more core cycles, which covers every word that the port
+accepted before the hold took effect. If a word appears, the hold is
+released and the drain goes on waiting. Once the row has stayed empty, the
+switch applies any pending row commit, toggles the row's epoch if it applied
+one, and sets the status bit and the ``DRAIN_DONE`` cause. ``ROW_PENDING``
+is clear and the credit words carry the new mode and epoch from the cycle
+in which the status bit is set. The ingress stays stopped until you write
+resume, which clears the status bit. Other rows run on untouched.
+
+A drain with discard discards the row's complete packets at the heads of
+their crosspoints instead of sending them, and clears a crosspoint stopped
+by a descriptor double-bit error once its pushed packets have left. Packets
+that arrive during such a drain are written and then discarded, so their
+counts still advance.
+
+The counts are never reset by a drain. The adapter takes the first count of
+each crosspoint and class that it accepts in the new mode and epoch as its
+base. An idle row is reported drained about 40 core cycles after go.
 
 Start the next drain of a row only after the adapter has accepted a credit
 word of the current epoch. The epoch is one bit, so a word still in flight
@@ -1071,6 +1095,24 @@ Requests that meet
    * - Drain and arriving packets
      - Accepted and written. The row is not reported empty while any of its
        words is in flight
+   * - Go written twice to a draining row
+     - The drain goes on. The discard bit of the later write replaces the
+       earlier one
+   * - Go written to a drained and held row
+     - The status bit clears at once, the row stays held, and the drain runs
+       again. It reports the row drained within about 40 core cycles,
+       applying any commit made since the last drain
+   * - Resume to a row that is not draining
+     - No effect
+   * - Resume to a row whose drain has not finished
+     - The drain is cancelled and the ingress released. A pending commit
+       stays pending and the epoch does not change
+   * - Row commit during a drain
+     - A commit accepted before ``DRAIN_STATUS`` shows the row drained is
+       applied by that drain. A later one stays pending until the next drain
+       of the row
+   * - Go and a read of ``DRAIN_STATUS`` right after it
+     - The read shows the row's bit clear
    * - Core reset and link reset together
      - The core reset governs, and the order of release is free. No port
        moves a word until both are released
@@ -1127,8 +1169,6 @@ Not built yet
 
 The following parts of this page are specified and not built yet:
 
-- the row drain, ``DRAIN_CTRL``, ``DRAIN_STATUS`` and the ``DRAIN_DONE``
-  cause, and with them the epoch, which stays 0;
+- the ``DRAIN_DONE`` cause, whose event the row drain produces;
 - the head-of-line timeout and the ``TIMEOUT`` cause;
-- the input disable (``IN_ENABLE`` and header rule 1);
 - the statistics counters.

@@ -2,5 +2,5 @@
 
 EXPECTED_FAILURES = {
     "test_uniform_four_classes": "the test waits for row commits to apply without a row drain, and a row commit applies only at the end of a drain",
-    "test_stuck_output_drain": "the column drain of an output disable and the row drain are not in the RTL yet",
+    "test_stuck_output_drain": "a whole packet already in the egress FIFO leaves before the filler-ended one, and the test expects only filler-ended frames",
 }

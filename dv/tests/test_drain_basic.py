@@ -1,16 +1,19 @@
-"""Directed row drain tests: commit checks, drain of an idle row, drain under light traffic."""
+"""Directed row drain tests: commit checks, idle and loaded drains, input disable."""
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiStreamFrame
 
 from adapter import Adapter, decode_credit, group_slots
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
-from model import FabricModel
+from model import DROP_ERROR, DROP_PROTOCOL, FabricModel
 from traffic import stream
 
 DRAIN_LIMIT = 2000
 MODE_RESERVED = 3
+PROTOCOL = 1 << D["INT_PROTOCOL"]
+LINK_LOSS = 1 << D["INT_LINK_LOSS"]
 
 
 def row_register(row, offset):
@@ -187,9 +190,9 @@ async def test_drain_light_traffic(dut):
     # Run light traffic on every row
     start = env.cycle
     for src in everyone:
-        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.3,
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.4,
                                start=start, stop=start + 3000))
-    await settle(env, 600)
+    await settle(env, 603)
 
     # Stop the row's adapter, keeping its queued packets, and drain at once
     env.generators[row] = None
@@ -199,6 +202,13 @@ async def test_drain_light_traffic(dut):
     old.order.clear()
     env.log.info("drain: row %d stopped with %d packets in flight, %d held back",
                  row, len(env.inflight[row]), len(held))
+
+    # Let the link finish the charged packets, then drain while they are inside
+    while env.inflight[row] or not env.sources[row].idle():
+        await RisingEdge(dut.link_clk)
+    inside = [packet for packet in env.scoreboard.packets.values()
+              if packet.src == row and set(packet.outputs(ports)) - set(packet.delivered)]
+    env.log.info("drain: go with %d packets of row %d not yet delivered", len(inside), row)
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     status = await wait_status(env, row, 1)
     env.log.info("drain: row %d drained at link cycle %d", row, env.cycle)
@@ -221,4 +231,82 @@ async def test_drain_light_traffic(dut):
         old.enqueue(packet)
     env.log.info("drain: row %d resumed with %d packets", row, len(held))
     await env.drain(limit=20000)
+    env.finish()
+
+
+def send_uncharged(env, packet):
+    """Put a packet on the link that the adapter never charged and the switch must drop."""
+    packet.outcome = DROP_PROTOCOL
+    packet.sent_cycle = env.cycle
+    env.scoreboard.expect(packet)
+    env.inflight[packet.src].append(packet)
+    env.sources[packet.src].send_nowait(AxiStreamFrame(tdata=list(packet.words),
+                                                       tuser=list(packet.tuser)))
+
+
+async def wait_accepted(env, packets, limit=500):
+    start = env.cycle
+    while not all(packet.in_cycle is not None for packet in packets):
+        if env.cycle - start > limit:
+            env.error(f"{len(packets)} packets not accepted within {limit} link cycles")
+            return
+        await RisingEdge(env.dut.link_clk)
+
+
+@cocotb.test()
+async def test_input_disable(dut):
+    env = FabricEnv(dut, seed=2103, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    everyone = (1 << ports) - 1
+    row = 0
+    out = 1 % ports
+
+    # Disable the input while its packet is on the link
+    env.log.info("disable: closing an open packet of input %d", row)
+    adapter = env.adapters[row]
+    victim = env.new_packet(row, 1 << out, 0, MAX_BYTES)
+    adapter.charge(victim, env.model.charge(victim))
+    victim.outcome = DROP_ERROR
+    victim.sent_cycle = env.cycle
+    env.scoreboard.expect(victim)
+    env.inflight[row].append(victim)
+    env.sources[row].send_nowait(AxiStreamFrame(tdata=list(victim.words),
+                                                tuser=list(victim.tuser)))
+    while env.in_words[row] == 0:
+        await RisingEdge(dut.link_clk)
+    await settle(env, 3)
+    await env.write_reg(D["REG_IN_ENABLE"], everyone & ~(1 << row))
+    await wait_accepted(env, [victim])
+    await settle(env, 100)
+    status = await env.read_reg(D["REG_INT_STATUS"])
+    if not status & LINK_LOSS:
+        env.error(f"INT_STATUS {status:#x}, LINK_LOSS not set by the closing filler")
+    await env.write_reg(D["REG_INT_STATUS"], status)
+
+    # Expect packets of the disabled input dropped, a bad header under rule 1 too
+    env.log.info("disable: sending two packets to the disabled input")
+    dropped = [env.new_packet(row, 1 << out, 0, 64),
+               env.new_packet(row, 1 << out, 0, 96, crc_ok=False)]
+    for packet in dropped:
+        send_uncharged(env, packet)
+    await wait_accepted(env, dropped)
+    await settle(env, 200)
+    status = await env.read_reg(D["REG_INT_STATUS"])
+    if status & (PROTOCOL | LINK_LOSS):
+        env.error(f"INT_STATUS {status:#x} after packets dropped under header rule 1")
+    if not adapter.settled():
+        for line in adapter.shortfall()[:4]:
+            env.error(f"adapter {row}: closed packet did not return its count, {line}")
+
+    # Re-enable through a drain and resume
+    env.log.info("disable: re-enabling input %d through a row drain", row)
+    await env.write_reg(D["REG_IN_ENABLE"], everyone)
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await wait_status(env, row, 1)
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await wait_status(env, row, 0)
+    for index in range(6):
+        env.offer(env.new_packet(row, 1 << (index % ports), 0, MAX_BYTES))
+    await env.drain(limit=6000)
     env.finish()

@@ -49,11 +49,12 @@ includes `sw/mcq_regs.h`.
 | Three-stage read tree, data SECDED, poison marking, no-gap egress | Built |
 | Cumulative 8-bit counts, changed-first pick, forced sweep, CRC-16, mode and epoch | Built |
 | Unicast and multicast in one-class mode, store-and-forward | Built and tested at 32 ports |
-| Shadow registers with row, column and global commit | Built (row settings wait for the drain) |
+| Shadow registers with row, column and global commit | Built |
 | Core and link resets, each alone, in mid-traffic | Built and tested |
 | Classes 2 and 4 per row, byte-deficit round robin, cut-through | RTL present, not tested at top level (see known issues) |
 | Column drain of a disabled output with the stuck-egress rule, row-drain and timeout discards in the column | Built, tested in the scheduler's unit test |
-| Row drain, repartition, input disable, head-of-line timeout | Not built |
+| Row drain, repartition with mode and epoch change, input disable | Built, tested at 4 ports |
+| Head-of-line timeout | Built, not tested at top level |
 | Statistics counters | Not built, registers read zero |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
@@ -132,13 +133,13 @@ within five minutes).
 Each line is a feature not built yet, a target not met or not measured, a
 test that fails, or a weakness found by a test, a model or by reading.
 
-- The row drain and repartition are not built. `DRAIN_CTRL` has no effect,
-  `DRAIN_STATUS` reads zero, a row commit stays pending, and the epoch stays 0,
-  so two- and four-class rows cannot be applied at the top level. The expected
-  failures `test_repartition_drain` and `test_uniform_four_classes` show it.
-- The expected failure `test_stuck_output_drain` needs the row drain as well
-  as the column drain of a disabled output, and the row drain is not built.
-- The input disable is not built: the ingress ignores `IN_ENABLE`.
+- The expected failure `test_uniform_four_classes` waits for row commits to
+  apply without a row drain, which the specification does not allow, so the
+  test itself must drain each row.
+- The expected failure `test_stuck_output_drain` now drains its row, but after
+  the output is released it receives a whole packet that was already in the
+  egress FIFO before the packet that ends with the filler word, and the test
+  expects every frame to end with a filler.
 - The head-of-line timeout is not built: `HOL_TIMEOUT` has no effect, and the
   `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The timeout rule
   that the pipeline model found (a request crossing a chosen packet of the
