@@ -55,9 +55,7 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        reset brings a row and its adapter back in step.
      - Row outage
      - The row drain is the one quiesce operation, shared with repartition.
-       Not built yet.
-     - ``test_repartition_drain``, an expected failure until the drain is
-       built
+     - ``test_repartition_drain``, ``test_input_disable``
    * - 6
      - An untagged progress value makes the scheduler gate an older
        cut-through packet on a newer packet's progress, so it waits forever
@@ -165,10 +163,10 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Packet loss, credit leak
      - The adapter is stopped first and the ingress keeps accepting. The
        drain reports empty only when the ingress FIFO, row bus, every
-       crosspoint of the row and the departure path are empty, and the
-       ingress restarts only on a resume command. Not built yet.
-     - ``test_repartition_drain``, an expected failure until the drain is
-       built
+       crosspoint of the row and the departure path are empty and stay
+       empty for a confirm window with the port held, and the ingress
+       restarts only on a resume command.
+     - ``test_repartition_drain``, ``test_drain_light_traffic``
    * - 20
      - A core reset hits an ingress inside a packet. The reset adapter never
        sends the tail, so the next packet it sends is discarded as that tail
@@ -185,11 +183,10 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Data loss
      - Every credit word carries the row's mode and an epoch bit that
        toggles when new row settings are applied. The adapter ignores words
-       that do not match its setting. The epoch stays 0 until the drain is
-       built.
+       that do not match its setting.
      - ``test_credit_word_fields`` (mode and epoch fields),
-       ``test_repartition_drain`` (epoch change, an expected failure until
-       the drain is built)
+       ``test_repartition_drain`` and ``test_drain_idle_commit`` (epoch
+       change)
 
 Rows 22 to 25 were found by the protocol models in ``model/`` before the
 crosspoint and scheduler RTL was final.

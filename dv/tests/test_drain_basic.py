@@ -4,7 +4,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
-from adapter import Adapter, decode_credit, group_slots
+from adapter import Adapter, decode_credit, group_count, group_slots
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
 from model import DROP_ERROR, DROP_PROTOCOL, FabricModel
@@ -32,9 +32,13 @@ def packed(sizes):
 
 
 class FieldTap:
-    """Credit tap that keeps the mode and epoch of the last word of every port."""
+    """Credit tap that keeps the mode and epoch of the last word of every port.
+
+    It also reports any word whose group is out of range for the mode it carries.
+    """
 
     def __init__(self, env):
+        self.env = env
         self.last = [None] * env.num_ports
         self.words = [0] * env.num_ports
 
@@ -43,6 +47,9 @@ class FieldTap:
         if fields["crc_ok"]:
             self.last[port] = (fields["mode"], fields["epoch"])
             self.words[port] += 1
+            if fields["group"] >= group_count(fields["mode"], self.env.num_ports):
+                self.env.error(f"credit port {port}: word {word:#018x} has group "
+                               f"{fields['group']} in mode {fields['mode']}")
         return word
 
 
@@ -309,4 +316,40 @@ async def test_input_disable(dut):
     for index in range(6):
         env.offer(env.new_packet(row, 1 << (index % ports), 0, MAX_BYTES))
     await env.drain(limit=6000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_drain_back_to_one(dut):
+    env = FabricEnv(dut, seed=2104, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    row = 3 % ports
+    tap = FieldTap(env)
+    env.credit_tap = tap
+
+    # Go to four classes and back to one, checking every word's group
+    steps = [(MODE_FOUR, [32, 32, 32, 32], 1), (MODE_ONE, [128, 0, 0, 0], 0)]
+    for mode, sizes, epoch in steps:
+        env.log.info("mode change: row %d to mode %d with regions %s", row, mode, sizes)
+        await env.write_reg(row_register(row, D["REG_ROW_MODE"]), mode)
+        await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(sizes))
+        await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await wait_status(env, row, 1)
+        await settle(env, 100)
+        if tap.last[row] != (mode, epoch):
+            env.error(f"credit port {row}: last word mode and epoch {tap.last[row]}, "
+                      f"expected {(mode, epoch)}")
+        env.model.mode = mode
+        fresh = RebasedAdapter(row, ports, FabricModel(ports, mode=mode), sizes, epoch=epoch)
+        env.adapters[row] = fresh
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await wait_status(env, row, 0)
+
+        # Send a few packets of every class the mode has
+        classes = 4 if mode == MODE_FOUR else 1
+        for index in range(8):
+            env.offer(env.new_packet(row, 1 << (index % ports), index % classes, MAX_BYTES))
+        await env.drain(limit=6000)
     env.finish()

@@ -130,7 +130,11 @@ module mcq_credit (
   wire [          NUM_PORTS-1:0] column_clear;
   wire [             COUNTS-1:0] changed_next;
 
-  assign build_now = pick_valid_reg && !fifo_full;
+  // Skip a pick left over from the old class mode
+  // After a mode change the registered pick can name a group past the new
+  // last group for a cycle or two. It is not built, so such a group is never
+  // sent, and the next pick is made in the new layout.
+  assign build_now = pick_valid_reg && !fifo_full && pick_group_reg <= last_group;
 
   // Count departures and flag changes
   // A flag set in the cycle its group is built survives the clear, because
