@@ -1045,7 +1045,7 @@ counts still advance.
 
 The counts are never reset by a drain. The adapter takes the first count of
 each crosspoint and class that it accepts in the new mode and epoch as its
-base. An idle row is reported drained about 40 core cycles after go.
+base.
 
 Start the next drain of a row only after the adapter has accepted a credit
 word of the current epoch. The epoch is one bit, so a word still in flight
@@ -1095,13 +1095,16 @@ Requests that meet
    * - Drain and arriving packets
      - Accepted and written. The row is not reported empty while any of its
        words is in flight
+   * - Go to an idle row
+     - The status bit is set within 40 core cycles of the write, with any
+       pending commit applied
    * - Go written twice to a draining row
      - The drain goes on. The discard bit of the later write replaces the
        earlier one
    * - Go written to a drained and held row
      - The status bit clears at once, the row stays held, and the drain runs
-       again. It reports the row drained within about 40 core cycles,
-       applying any commit made since the last drain
+       again. It sets the status bit within 40 core cycles, applying any
+       commit made since the last drain
    * - Resume to a row that is not draining
      - No effect
    * - Resume to a row whose drain has not finished

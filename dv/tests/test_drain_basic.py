@@ -11,6 +11,8 @@ from model import DROP_ERROR, DROP_PROTOCOL, FabricModel
 from traffic import stream
 
 DRAIN_LIMIT = 2000
+IDLE_DRAIN_CYCLES = 40
+READ_CYCLES = 4
 MODE_RESERVED = 3
 PROTOCOL = 1 << D["INT_PROTOCOL"]
 LINK_LOSS = 1 << D["INT_LINK_LOSS"]
@@ -81,6 +83,32 @@ async def wait_status(env, row, want):
     return None
 
 
+async def count_core_cycles(dut, counter):
+    while True:
+        await RisingEdge(dut.core_clk)
+        counter[0] += 1
+
+
+async def timed_idle_drain(env, row):
+    """Drain an idle row and check the status bit within the idle bound."""
+    counter = [0]
+    task = cocotb.start_soon(count_core_cycles(env.dut, counter))
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    start = counter[0]
+    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    if (status >> row) & 1:
+        env.error(f"DRAIN_STATUS bit {row} set in the first read after go")
+    while not (status >> row) & 1 and counter[0] - start < DRAIN_LIMIT:
+        status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    elapsed = counter[0] - start
+    task.cancel()
+    env.log.info("drain: idle row %d drained within %d core cycles of go", row, elapsed)
+    if elapsed > IDLE_DRAIN_CYCLES + READ_CYCLES:
+        env.error(f"idle row {row} drained after {elapsed} core cycles, bound "
+                  f"{IDLE_DRAIN_CYCLES} plus one read")
+    return status
+
+
 async def settle(env, cycles):
     for _ in range(cycles):
         await RisingEdge(env.dut.link_clk)
@@ -136,8 +164,7 @@ async def test_drain_idle_commit(dut):
 
     # Drain the idle row
     env.log.info("drain: draining idle row %d", row)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
-    status = await wait_status(env, row, 1)
+    status = await timed_idle_drain(env, row)
     if status is not None and status != 1 << row:
         env.error(f"DRAIN_STATUS {status:#x}, expected only bit {row}")
     if (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
@@ -155,8 +182,7 @@ async def test_drain_idle_commit(dut):
     env.log.info("drain: credit words of row %d carry mode %d epoch 1", row, MODE_FOUR)
 
     # A second go on the held row reports it drained again, with no commit
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
-    await wait_status(env, row, 1)
+    await timed_idle_drain(env, row)
     await settle(env, 100)
     if tap.last[row] != (MODE_FOUR, 1):
         env.error(f"credit port {row}: epoch moved on a drain without a commit")
