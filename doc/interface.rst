@@ -389,10 +389,11 @@ single-bit descriptor error is corrected and counted in ``ECC_CORR``. A
 syndrome that names one of the zero padding bits cannot come from a single
 flipped bit of the entry and is treated as a double-bit error. A double-bit
 error sets the ``DESC_UNCORR`` cause, counts in ``ECC_UNCORR`` and
-stops further pushes from that crosspoint until a core reset. Packets already
-pushed to the scheduler are still read or discarded normally, so their output
-keeps running and no egress packet has a gap. The packets left in that
-crosspoint stay there, and their counts do not advance.
+stops further pushes from that crosspoint. Packets already pushed to the
+scheduler are still read or discarded normally, so their output keeps running
+and no egress packet has a gap. The packets left in that crosspoint stay
+there, and their counts do not advance. A core reset or a row drain with
+discard clears the crosspoint (see *Row drain*).
 
 Credit sideband
 ---------------
@@ -1047,6 +1048,18 @@ The counts are never reset by a drain. The adapter takes the first count of
 each crosspoint and class that it accepts in the new mode and epoch as its
 base.
 
+A crosspoint stopped by a descriptor double-bit error (see *Data protection*)
+holds packets that can never leave, so a drain without discard never reports
+its row empty. You recover the row with a drain with discard. The crosspoint
+clears itself in the first cycle in which the drain has discard set, every
+packet it pushed to the scheduler has been read or discarded, and no packet
+is being written into it. The packets it still holds are dropped without
+returning their counts, its class regions restart at their bases, and it
+takes and pushes new packets again. The dropped packets are not counted in
+any statistic, because the descriptor error was counted once when it was
+found. The adapter must be reset after such a drain (step 5), and it takes
+its new base from the counts.
+
 Start the next drain of a row only after the adapter has accepted a credit
 word of the current epoch. The epoch is one bit, so a word still in flight
 from two drains earlier would otherwise carry the current epoch and be taken
@@ -1092,6 +1105,10 @@ Requests that meet
      - The packet is sent with ``m_axis_tuser`` on its last word
    * - Descriptor double-bit error and commands for pushed packets
      - Pushed packets are still read or discarded. Only later pushes stop
+   * - Clear of a stopped crosspoint and an arriving packet
+     - The clear waits until no packet is being written into the crosspoint.
+       A packet written after the clear is kept, and its count advances when
+       the drain discards it
    * - Drain and arriving packets
      - Accepted and written. The row is not reported empty while any of its
        words is in flight
