@@ -58,7 +58,8 @@ Units
    mcq_xpoint[0..N-1][c] --push, progress--> mcq_osched[c]
    mcq_osched[c] --commands--> mcq_xpoint[0..N-1][c]
    mcq_xpoint[0..N-1][c] --read data--> mcq_colread[c] -> m_axis[c]
-   mcq_cfg (APB, irq) fans settings out, mcq_reset makes the domain resets
+   mcq_cfg (APB) fans settings out, mcq_reset makes the domain resets
+   mcq_ingress[r], mcq_column[c] --events--> mcq_stats (counters, irq)
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +90,11 @@ Units
        with CRC, 8-entry core-to-link FIFO, sideband port
    * - ``mcq_cfg``
      - 1
-     - APB4 slave, shadow registers and commits, interrupt
+     - APB4 slave, shadow registers and commits, forwarding of the
+       statistics space
+   * - ``mcq_stats``
+     - 1
+     - Statistics counters, interrupt status and ``irq``, ``ECC_INJECT``
    * - ``mcq_column``
      - N
      - The physical unit: one column of crosspoints with its scheduler and
@@ -102,7 +107,7 @@ Units
      - Instance array, clock-domain boundary, ``mcq_reset``
 
 Containment (row drain, input disable, output drain, head-of-line timeout)
-and statistics are specified and not built yet.
+is specified and not built yet.
 
 Common wrappers sit in ``rtl/common``: the 1R1W RAM, the two-flop
 synchronizer, the async FIFO with Gray pointers, the SECDED (72,64) encoder
@@ -315,6 +320,51 @@ other word, packed with mode, epoch and CRC, and sent through an 8-entry
 async FIFO. Six entries would carry one word per link cycle across the
 pointer synchronizers, and eight leave margin.
 
+Statistics and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mcq_stats`` registers every event input once and then counts it. Counters
+that take one event per port and cycle (packets, bytes, drops by reason,
+data ECC, ``OUT_POISONED``) add in the next cycle. The ingress and egress
+packet counts of the four classes of a port share one 32-bit incrementer and
+one 48-bit adder per direction, because a port reports at most one packet
+per direction in a cycle.
+
+Events that several crosspoints report in one cycle are summed first, in two
+register stages of groups of eight: a row's credit violations over all
+columns (``IN_CREDIT_VIOL``), a column's descriptor events over all rows
+(``ECC_DESC_CORR``, ``ECC_DESC_UNCORR``), and for the switch-wide counters
+the row and column sums again (at most 1,056 events a cycle into
+``ECC_CORR``). Each stage holds a short adder tree, and the add into a
+counter has a register in front of it, so no cycle holds a popcount and a
+32-bit carry chain together. An increment reaches its counter at most six
+cycles after the event, and the order in which the increments of different
+sources land does not matter to a count.
+
+The counters are flops. A port can advance up to twelve counters in one
+cycle, and a RAM with a read-modify-write pipeline would need one bank per
+counter and a bypass between a read and an update of the same word. The
+unit holds 1,168 counter bits per port (37,376 at 32 ports), 128 bits of
+switch-wide counters and the 16-bit byte latch.
+
+``mcq_cfg`` forwards an access to ``INT_STATUS``, ``INT_ENABLE``,
+``INT_SET``, ``ECC_INJECT``, 0x800 to 0x80F and the per-port space, in the
+cycle it would otherwise capture it, as a one-cycle request. ``mcq_stats``
+registers the request, selects the word within every port in the next
+cycle, merges the ports and returns the acknowledge with data and error one
+cycle later. ``s_apb_pready`` follows the acknowledge, so a forwarded access
+has two wait states. Writes act in the cycle after the request. A read of
+``MAX_RES`` clears it in the cycle its word is selected, and a residence
+reported in that cycle starts the new maximum. A read of a low byte-counter
+word latches the high bits taken in the same cycle.
+
+``INT_STATUS`` is set from the registered events one cycle after they
+arrive, and a clearing write keeps any cause raised in its own cycle.
+``irq`` is a register of the enabled status. ``ECC_INJECT`` decodes its
+column into one registered arm bit per column. Row, target, lane and double
+go to every column, and the OR of the columns' done pulses clears the arm
+bit in the next cycle.
+
 Clocking and resets
 -------------------
 
@@ -460,6 +510,7 @@ Area
 ----
 
 At 32 ports the array holds 5,120 data macros and 1,024 descriptor macros,
-and windows and FIFOs stay in flops (about 1.1 million). The 4-port build for
+and windows and FIFOs stay in flops (about 1.1 million). The statistics
+counters add about 38,000 flops. The 4-port build for
 place and route has 16 crosspoints and 96 macros. The RAM wrapper maps arrays
 to the macros in synthesis and uses a behavioral model in simulation.

@@ -242,21 +242,21 @@ that applies decides the outcome.
      - Outcome
    * - 1
      - Input disabled
-     - Dropped unwritten up to its ``tlast`` and counted in ``IN_DROPS``,
+     - Dropped unwritten up to its ``tlast`` and counted in ``IN_DISABLED``,
        with no interrupt. No count advances. Not built yet
    * - 2
      - Header CRC fails, class not below the row's class count, length 0 or
        over 320, mask empty, or a mask bit at or above ``NUM_PORTS`` set
      - The packet cannot be charged. It is dropped unwritten up to its
        ``tlast``, counted as a protocol error (``PROTO_ERRORS``, the input's
-       ``IN_DROPS``), and the ``PROTOCOL`` interrupt cause is set. No count
+       ``IN_PROTO``), and the ``PROTOCOL`` interrupt cause is set. No count
        advances
    * - 3
      - Length below 32 or not a multiple of 4, or the mask names a disabled
        output
      - The packet is written with a discard mark into every crosspoint of its
        mask and discarded at every head in order, so every count in the mask
-       advances once. Counted in ``IN_MARKED`` and each column's ``OUT_DISC``
+       advances once. Counted in ``IN_MARKED`` and each column's ``OUT_DISC_MARKED``
    * - 4
      - None of the above
      - Written normally
@@ -312,7 +312,7 @@ is errored. A packet is errored when:
 - a core reset ended it (see *Resets*).
 
 A packet that is already complete and errored when it becomes eligible is
-discarded at the head and counted in ``OUT_DISC`` instead of being sent. In a
+discarded at the head and counted in ``OUT_DISC_ERRORED`` instead of being sent. In a
 store-and-forward column this applies to every packet with a link error, a
 length error or a filler word.
 
@@ -963,7 +963,7 @@ Containment
 
 A crosspoint refuses a first word whose declared words exceed the free words
 of its class region. None of that packet is written there, its count does not
-advance, it is counted in ``CREDIT_VIOL``, and the ``CREDIT_VIOL`` cause is
+advance, it is counted in ``CREDIT_VIOL`` and the input's ``IN_CREDIT_VIOL``, and the ``CREDIT_VIOL`` cause is
 set. The other crosspoints of a multicast mask take the packet as usual. The
 adapter is out of step, and you recover the row by a row drain and an adapter
 reset.
@@ -974,7 +974,7 @@ column is then discarded and counted, and new packets to that output are
 marked by the header check. If egress is stuck (``m_axis_tready`` held low),
 the column instead completes the remaining words of the packet in progress
 without egress credit and drops them, frees the packet and counts it in
-``OUT_DISC``. When ``m_axis_tready`` returns, the egress port ends its open
+``OUT_DISC_DISABLED``. When ``m_axis_tready`` returns, the egress port ends its open
 packet with a filler word (zero data, ``tlast`` and ``tuser`` high). The
 column drain of an output disable, with its stuck-egress rule, is specified
 here and not built yet. In this build an output disable only marks new
@@ -1051,6 +1051,11 @@ Requests that meet
        increment is never lost
    * - ``INT_STATUS`` clear and a new event of the same cause
      - The cause stays set
+   * - ``MAX_RES`` read and a new residence on that output
+     - The residence is in the value read or starts the new maximum, never
+       lost
+   * - ``ECC_INJECT`` write and the corruption of the armed setting
+     - The write takes effect, and the arm bit reads as written
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens
@@ -1126,4 +1131,11 @@ The following parts of this page are specified and not built yet:
 - the head-of-line timeout and the ``TIMEOUT`` cause;
 - the column drain of an output disable and its stuck-egress rule;
 - the input disable (``IN_ENABLE`` and header rule 1);
-- the statistics counters.
+- the class, length, poison and residence events of the ingress and the
+  columns, the discard reasons, the per-crosspoint event vectors and the
+  injection ports of the columns. Until they are, ``IN_PKTS`` and
+  ``OUT_PKTS`` count every packet under class 0 with no bytes, every column
+  discard counts in ``OUT_DISC_MARKED``, a column's credit violations and
+  descriptor events count against row 0, ``IN_DISABLED``,
+  ``OUT_POISONED`` and ``MAX_RES`` stay zero, and an armed ``ECC_INJECT``
+  stays armed and corrupts nothing.

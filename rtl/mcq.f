@@ -6,4 +6,5 @@
 -f rtl/colread/colread.f
 -f rtl/credit/credit.f
 -f rtl/cfg/cfg.f
+-f rtl/stats/stats.f
 -f rtl/top/top.f

@@ -1,4 +1,4 @@
-# Unit testbenches of mcq_xpoint and mcq_osched
+# Unit testbenches of mcq_xpoint, mcq_osched and mcq_stats
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
@@ -7,11 +7,11 @@ SEED ?= 7
 
 ifeq ($(BENCH),)
 
-.PHONY: test xpoint osched clean
+.PHONY: test xpoint osched stats stats4 clean
 
-test: xpoint osched
+test: xpoint osched stats stats4
 
-xpoint osched:
+xpoint osched stats stats4:
 	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED)
 
 clean:
@@ -28,16 +28,28 @@ CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv
 SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/osched/osched.f)
 CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv
+SOURCES_stats := $(call flist,$(REPO)/rtl/stats/stats.f)
+CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv
+
+# The statistics bench runs at the full size and at the small one, where
+# the index refusals of ECC_INJECT can be reached
+UNIT_stats4 := stats
+PORTS_stats := 32
+PORTS_stats4 := 4
+UNIT := $(or $(UNIT_$(BENCH)),$(BENCH))
+ifneq ($(PORTS_$(BENCH)),)
+COMPILE_ARGS += -GNUM_PORTS=$(PORTS_$(BENCH))
+endif
 
 # Bind every checker of the bench; a missing one fails the build
-CHECK_SOURCES := $(addprefix $(REPO)/rtl/check/,$(CHECKERS_$(BENCH)))
+CHECK_SOURCES := $(addprefix $(REPO)/rtl/check/,$(CHECKERS_$(UNIT)))
 
 SIM := verilator
 TOPLEVEL_LANG := verilog
-COCOTB_TOPLEVEL := mcq_$(BENCH)
-COCOTB_TEST_MODULES := test_$(BENCH)
+COCOTB_TOPLEVEL := mcq_$(UNIT)
+COCOTB_TEST_MODULES := test_$(UNIT)
 COCOTB_RANDOM_SEED := $(SEED)
-VERILOG_SOURCES := $(SOURCES_$(BENCH)) $(CHECK_SOURCES)
+VERILOG_SOURCES := $(SOURCES_$(UNIT)) $(CHECK_SOURCES)
 VERILOG_INCLUDE_DIRS := $(REPO)/rtl/include
 SIM_BUILD := $(BUILD)/$(BENCH)
 COCOTB_RESULTS_FILE := $(BUILD)/$(BENCH)/results.xml

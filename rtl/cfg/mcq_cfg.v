@@ -27,14 +27,14 @@ module mcq_cfg #(
     output wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     output wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
     output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
-    input  wire [                            NUM_PORTS-1:0] s_evt_protocol,
-    input  wire [                            NUM_PORTS-1:0] s_evt_link_loss,
-    input  wire [                            NUM_PORTS-1:0] s_evt_credit_viol,
-    input  wire [                            NUM_PORTS-1:0] s_evt_desc_corr,
-    input  wire [                            NUM_PORTS-1:0] s_evt_desc_uncorr,
-    input  wire [                            NUM_PORTS-1:0] s_evt_data_corr,
-    input  wire [                            NUM_PORTS-1:0] s_evt_data_uncorr,
-    output wire                                             irq
+    output wire                                             m_fwd_valid,
+    output wire [                      `MCQ_APB_ADDR_W-1:0] m_fwd_addr,
+    output wire                                             m_fwd_write,
+    output wire [                      `MCQ_APB_DATA_W-1:0] m_fwd_wdata,
+    output wire [                    `MCQ_APB_DATA_W/8-1:0] m_fwd_strb,
+    input  wire                                             s_fwd_ack,
+    input  wire [                      `MCQ_APB_DATA_W-1:0] s_fwd_rdata,
+    input  wire                                             s_fwd_error
 );
 
   localparam DATA_W = `MCQ_APB_DATA_W;
@@ -63,10 +63,8 @@ module mcq_cfg #(
   localparam [ADDR_W-1:0] STAT_END = `MCQ_REG_STAT_BASE + STAT_SPAN_VALUE[ADDR_W-1:0];
   localparam integer ROW_FIELD_VALUE = `MCQ_REG_ROW_STRIDE - 1;
   localparam integer COL_FIELD_VALUE = `MCQ_REG_COL_STRIDE - 1;
-  localparam integer STAT_FIELD_VALUE = `MCQ_REG_STAT_STRIDE - 1;
   localparam [ADDR_W-1:0] ROW_FIELD_MASK = ROW_FIELD_VALUE[ADDR_W-1:0];
   localparam [ADDR_W-1:0] COL_FIELD_MASK = COL_FIELD_VALUE[ADDR_W-1:0];
-  localparam [ADDR_W-1:0] STAT_FIELD_MASK = STAT_FIELD_VALUE[ADDR_W-1:0];
 
   // Constant fields
   localparam integer PORTS_VALUE = NUM_PORTS;
@@ -105,12 +103,10 @@ module mcq_cfg #(
   // Decode the address
   wire [ADDR_W-1:0] row_offset = s_apb_paddr - `MCQ_REG_ROW_BASE;
   wire [ADDR_W-1:0] col_offset = s_apb_paddr - `MCQ_REG_COL_BASE;
-  wire [ADDR_W-1:0] stat_offset = s_apb_paddr - `MCQ_REG_STAT_BASE;
   wire [ADDR_W-1:0] row_index = row_offset >> ROW_SHIFT;
   wire [ADDR_W-1:0] col_index = col_offset >> COL_SHIFT;
   wire [ADDR_W-1:0] row_field = row_offset & ROW_FIELD_MASK;
   wire [ADDR_W-1:0] col_field = col_offset & COL_FIELD_MASK;
-  wire [ADDR_W-1:0] stat_field = stat_offset & STAT_FIELD_MASK;
 
   wire aligned = s_apb_paddr[1:0] == 2'b00;
   wire in_row = s_apb_paddr >= `MCQ_REG_ROW_BASE && s_apb_paddr < ROW_END;
@@ -121,7 +117,12 @@ module mcq_cfg #(
   wire sel_row_region = in_row && row_field == `MCQ_REG_ROW_REGION;
   wire sel_col_mode = in_col && col_field == `MCQ_REG_COL_MODE;
   wire sel_col_quanta = in_col && col_field == `MCQ_REG_COL_QUANTA;
-  wire sel_stat = in_stat && stat_field <= `MCQ_REG_STAT_MAX_RES;
+
+  // Statistics, interrupt and injection registers answer from mcq_stats
+  wire in_global_stat = s_apb_paddr >= `MCQ_REG_ECC_CORR && s_apb_paddr <= `MCQ_REG_PROTO_ERRORS;
+  wire forward = aligned && (in_stat || in_global_stat || s_apb_paddr == `MCQ_REG_INT_STATUS ||
+      s_apb_paddr == `MCQ_REG_INT_ENABLE || s_apb_paddr == `MCQ_REG_INT_SET ||
+      s_apb_paddr == `MCQ_REG_ECC_INJECT);
 
   wire [INDEX_W-1:0] commit_index = s_apb_pwdata[INDEX_W-1:0];
   wire commit_go = s_apb_pwdata[`MCQ_COMMIT_GO];
@@ -132,10 +133,6 @@ module mcq_cfg #(
   reg [NUM_PORTS-1:0] out_enable_reg;
   reg [`MCQ_TIMEOUT_W-1:0] timeout_shadow_reg;
   reg [`MCQ_TIMEOUT_W-1:0] timeout_reg;
-  reg [`MCQ_INT_W-1:0] int_status_reg;
-  reg [`MCQ_INT_W-1:0] int_enable_reg;
-  reg [`MCQ_INT_W-1:0] int_cause_reg;
-  reg irq_reg;
   reg [NUM_PORTS-1:0] row_pending_reg;
   reg [NUM_PORTS-1:0] commit_error_reg;
   reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_shadow_reg;
@@ -150,6 +147,7 @@ module mcq_cfg #(
   reg [DATA_W-1:0] prdata_reg;
   reg pslverr_reg;
   reg captured_reg;
+  reg forward_pending_reg;
 
   // Per-port read words, merged by OR below
   wire [NUM_PORTS*DATA_W-1:0] port_read;
@@ -180,8 +178,6 @@ module mcq_cfg #(
     end else if (in_col) begin
       mapped     = sel_col_mode || sel_col_quanta;
       read_value = port_read_value;
-    end else if (in_stat) begin
-      mapped = sel_stat;
     end else begin
       case (s_apb_paddr)
         `MCQ_REG_ID: read_value = `MCQ_ID_VALUE;
@@ -192,13 +188,10 @@ module mcq_cfg #(
         `MCQ_REG_IN_ENABLE: read_value[NUM_PORTS-1:0] = in_enable_reg;
         `MCQ_REG_OUT_ENABLE: read_value[NUM_PORTS-1:0] = out_enable_reg;
         `MCQ_REG_HOL_TIMEOUT: read_value[`MCQ_TIMEOUT_W-1:0] = timeout_shadow_reg;
-        `MCQ_REG_INT_STATUS: read_value[`MCQ_INT_W-1:0] = int_status_reg;
-        `MCQ_REG_INT_ENABLE: read_value[`MCQ_INT_W-1:0] = int_enable_reg;
         `MCQ_REG_ROW_PENDING: read_value[NUM_PORTS-1:0] = row_pending_reg;
         `MCQ_REG_COMMIT_ERROR: read_value[NUM_PORTS-1:0] = commit_error_reg;
-        `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_INT_SET, `MCQ_REG_COL_PENDING, `MCQ_REG_DRAIN_CTRL,
-            `MCQ_REG_DRAIN_STATUS, `MCQ_REG_GLOBAL_PENDING, `MCQ_REG_ECC_CORR,
-            `MCQ_REG_ECC_UNCORR, `MCQ_REG_CREDIT_VIOL, `MCQ_REG_PROTO_ERRORS:
+        `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_COL_PENDING, `MCQ_REG_DRAIN_CTRL,
+            `MCQ_REG_DRAIN_STATUS, `MCQ_REG_GLOBAL_PENDING:
         read_value = {DATA_W{1'b0}};
         `MCQ_REG_ROW_COMMIT, `MCQ_REG_COL_COMMIT:
         write_refused = s_apb_pwrite && commit_go && !commit_in_range;
@@ -215,11 +208,20 @@ module mcq_cfg #(
   // The capture normally lands in the setup phase, so pready is high in the
   // first access cycle. A transfer that begins while the core is still in
   // reset waits with pready low and is captured in the first cycle after it.
+  // A forwarded transfer is sent to mcq_stats instead and completes in the
+  // cycle of its acknowledge, two wait states after a setup phase.
+  wire forward_start = s_apb_psel && !captured_reg && !forward_pending_reg && forward;
+
   always @(posedge clk) begin
     if (rst) begin
-      prdata_reg   <= {DATA_W{1'b0}};
-      pslverr_reg  <= 1'b0;
-      captured_reg <= 1'b0;
+      prdata_reg          <= {DATA_W{1'b0}};
+      pslverr_reg         <= 1'b0;
+      captured_reg        <= 1'b0;
+      forward_pending_reg <= 1'b0;
+    end else if (forward_pending_reg) begin
+      forward_pending_reg <= !s_fwd_ack;
+    end else if (forward_start) begin
+      forward_pending_reg <= 1'b1;
     end else if (s_apb_psel && !captured_reg) begin
       prdata_reg   <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
       pslverr_reg  <= !mapped || write_refused;
@@ -229,9 +231,17 @@ module mcq_cfg #(
     end
   end
 
-  assign s_apb_prdata  = prdata_reg;
-  assign s_apb_pready  = captured_reg;
-  assign s_apb_pslverr = pslverr_reg && captured_reg;
+  wire forward_done = forward_pending_reg && s_fwd_ack;
+
+  assign s_apb_prdata = forward_pending_reg ? s_fwd_rdata : prdata_reg;
+  assign s_apb_pready = captured_reg || forward_done;
+  assign s_apb_pslverr = pslverr_reg && captured_reg || forward_done && s_fwd_error;
+
+  assign m_fwd_valid = forward_start;
+  assign m_fwd_addr = s_apb_paddr;
+  assign m_fwd_write = s_apb_pwrite;
+  assign m_fwd_wdata = s_apb_pwdata;
+  assign m_fwd_strb = s_apb_pstrb;
 
   // Protection attributes are not checked
   /* verilator lint_off UNUSEDSIGNAL */
@@ -247,9 +257,6 @@ module mcq_cfg #(
   wire write_timeout = write && s_apb_paddr == `MCQ_REG_HOL_TIMEOUT;
   wire write_go = write_bits[`MCQ_COMMIT_GO];
   wire write_global_commit = write && s_apb_paddr == `MCQ_REG_GLOBAL_COMMIT && write_go;
-  wire write_int_status = write && s_apb_paddr == `MCQ_REG_INT_STATUS;
-  wire write_int_enable = write && s_apb_paddr == `MCQ_REG_INT_ENABLE;
-  wire write_int_set = write && s_apb_paddr == `MCQ_REG_INT_SET;
   wire write_row_commit = write && s_apb_paddr == `MCQ_REG_ROW_COMMIT && write_go;
   wire write_col_commit = write && s_apb_paddr == `MCQ_REG_COL_COMMIT && write_go;
   wire write_commit_error = write && s_apb_paddr == `MCQ_REG_COMMIT_ERROR;
@@ -261,7 +268,6 @@ module mcq_cfg #(
       out_enable_reg     <= {NUM_PORTS{1'b1}};
       timeout_shadow_reg <= {`MCQ_TIMEOUT_W{1'b0}};
       timeout_reg        <= {`MCQ_TIMEOUT_W{1'b0}};
-      int_enable_reg     <= {`MCQ_INT_W{1'b0}};
     end else begin
       if (write_in_enable) begin
         in_enable_reg <= (in_enable_reg & ~write_mask[NUM_PORTS-1:0]) | write_bits[NUM_PORTS-1:0];
@@ -276,42 +282,8 @@ module mcq_cfg #(
       if (write_global_commit) begin
         timeout_reg <= timeout_shadow_reg;
       end
-      if (write_int_enable) begin
-        int_enable_reg <= (int_enable_reg & ~write_mask[`MCQ_INT_W-1:0]) |
-            write_bits[`MCQ_INT_W-1:0];
-      end
     end
   end
-
-  // Set and clear the interrupt status
-  // An event in the same cycle as a clearing write keeps its bit set.
-  wire [`MCQ_INT_W-1:0] int_cause;
-  wire [`MCQ_INT_W-1:0] int_bits = write_bits[`MCQ_INT_W-1:0];
-  wire [`MCQ_INT_W-1:0] int_clear = write_int_status ? int_bits : {`MCQ_INT_W{1'b0}};
-  wire [`MCQ_INT_W-1:0] int_set = write_int_set ? int_bits : {`MCQ_INT_W{1'b0}};
-
-  assign int_cause[`MCQ_INT_PROTOCOL]    = |s_evt_protocol;
-  assign int_cause[`MCQ_INT_CREDIT_VIOL] = |s_evt_credit_viol;
-  assign int_cause[`MCQ_INT_DESC_UNCORR] = |s_evt_desc_uncorr;
-  assign int_cause[`MCQ_INT_DATA_UNCORR] = |s_evt_data_uncorr;
-  assign int_cause[`MCQ_INT_CORRECTED]   = |s_evt_desc_corr || |s_evt_data_corr;
-  assign int_cause[`MCQ_INT_DRAIN_DONE]  = 1'b0;
-  assign int_cause[`MCQ_INT_TIMEOUT]     = 1'b0;
-  assign int_cause[`MCQ_INT_LINK_LOSS]   = |s_evt_link_loss;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      int_cause_reg  <= {`MCQ_INT_W{1'b0}};
-      int_status_reg <= {`MCQ_INT_W{1'b0}};
-      irq_reg        <= 1'b0;
-    end else begin
-      int_cause_reg  <= int_cause;
-      int_status_reg <= (int_status_reg & ~int_clear) | int_cause_reg | int_set;
-      irq_reg        <= |(int_status_reg & int_enable_reg);
-    end
-  end
-
-  assign irq = irq_reg;
 
   // Per-row and per-column registers
   genvar port;

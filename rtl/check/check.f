@@ -7,3 +7,6 @@ rtl/check/mcq_osched_check.sv
 rtl/check/mcq_colread_check.sv
 rtl/check/mcq_credit_check.sv
 rtl/check/mcq_top_check.sv
+rtl/check/mcq_stats_port_check.sv
+rtl/check/mcq_stats_check.sv
+rtl/check/mcq_cfg_check.sv

@@ -66,25 +66,58 @@ module mcq_top (
   wire [                 NUM_PORTS*THR_W-1:0] cfg_col_ct_threshold;
   wire [              NUM_PORTS*QUANTA_W-1:0] cfg_col_quanta;
 
-  // The head-of-line timeout, statistics and the drop events have no
-  // consumer until the containment and statistics units are built.
+  // The head-of-line timeout has no consumer until containment is built
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                  `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout;
-  wire [                       NUM_PORTS-1:0] evt_marked;
-  wire [                       NUM_PORTS-1:0] evt_length;
-  wire [                       NUM_PORTS-1:0] evt_packet_in;
-  wire [                       NUM_PORTS-1:0] evt_discard;
-  wire [                       NUM_PORTS-1:0] evt_packet_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Events for the interrupt status
+  // Register accesses forwarded to the statistics unit
+  wire                                        fwd_valid;
+  wire [                 `MCQ_APB_ADDR_W-1:0] fwd_addr;
+  wire                                        fwd_write;
+  wire [                 `MCQ_APB_DATA_W-1:0] fwd_wdata;
+  wire [               `MCQ_APB_DATA_W/8-1:0] fwd_strb;
+  wire                                        fwd_ack;
+  wire [                 `MCQ_APB_DATA_W-1:0] fwd_rdata;
+  wire                                        fwd_error;
+
+  // Ingress events, one per row
+  wire [                       NUM_PORTS-1:0] evt_packet_in;
+  wire [          NUM_PORTS*`MCQ_CLASS_W-1:0] evt_in_class;
+  wire [            NUM_PORTS*`MCQ_LEN_W-1:0] evt_in_bytes;
   wire [                       NUM_PORTS-1:0] evt_protocol;
+  wire [                       NUM_PORTS-1:0] evt_disabled;
+  wire [                       NUM_PORTS-1:0] evt_marked;
   wire [                       NUM_PORTS-1:0] evt_link_loss;
-  wire [                       NUM_PORTS-1:0] evt_credit_viol;
-  wire [                       NUM_PORTS-1:0] evt_desc_corr;
-  wire [                       NUM_PORTS-1:0] evt_desc_uncorr;
+  wire [                       NUM_PORTS-1:0] evt_length;
+
+  // Column events, per row vectors at [c*N +: N]
+  wire [             NUM_PORTS*NUM_PORTS-1:0] evt_credit_viol;
+  wire [             NUM_PORTS*NUM_PORTS-1:0] evt_desc_corr;
+  wire [             NUM_PORTS*NUM_PORTS-1:0] evt_desc_uncorr;
   wire [                       NUM_PORTS-1:0] evt_data_corr;
   wire [                       NUM_PORTS-1:0] evt_data_uncorr;
+  wire [                       NUM_PORTS-1:0] evt_discard;
+  wire [           NUM_PORTS*`MCQ_DISC_W-1:0] evt_discard_reason;
+  wire [                       NUM_PORTS-1:0] evt_packet_out;
+  wire [          NUM_PORTS*`MCQ_CLASS_W-1:0] evt_out_class;
+  wire [            NUM_PORTS*`MCQ_LEN_W-1:0] evt_out_bytes;
+  wire [                       NUM_PORTS-1:0] evt_out_poisoned;
+  wire [                       NUM_PORTS-1:0] evt_res_valid;
+  wire [          NUM_PORTS*`MCQ_STAMP_W-1:0] evt_res_time;
+  wire [                       NUM_PORTS-1:0] evt_drain_done;
+
+  // Error injection, armed per column
+  // The columns have no injection port in this build, so the setting has
+  // no reader and the done pulses are tied low.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                       NUM_PORTS-1:0] inject_arm;
+  wire [             `MCQ_INJECT_INDEX_W-1:0] inject_row;
+  wire [            `MCQ_INJECT_TARGET_W-1:0] inject_target;
+  wire [              `MCQ_INJECT_LANE_W-1:0] inject_lane;
+  wire                                        inject_double;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                       NUM_PORTS-1:0] inject_done;
 
   // Row buses, row r at [r*W +: W]
   wire [                       NUM_PORTS-1:0] row_valid;
@@ -131,15 +164,68 @@ module mcq_top (
       .cfg_col_ct_enable   (cfg_col_ct_enable),
       .cfg_col_ct_threshold(cfg_col_ct_threshold),
       .cfg_col_quanta      (cfg_col_quanta),
+      .m_fwd_valid         (fwd_valid),
+      .m_fwd_addr          (fwd_addr),
+      .m_fwd_write         (fwd_write),
+      .m_fwd_wdata         (fwd_wdata),
+      .m_fwd_strb          (fwd_strb),
+      .s_fwd_ack           (fwd_ack),
+      .s_fwd_rdata         (fwd_rdata),
+      .s_fwd_error         (fwd_error)
+  );
+
+  // Statistics and interrupts
+  mcq_stats #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_stats (
+      .clk                 (core_clk),
+      .rst                 (core_rst),
+      .s_fwd_valid         (fwd_valid),
+      .s_fwd_addr          (fwd_addr),
+      .s_fwd_write         (fwd_write),
+      .s_fwd_wdata         (fwd_wdata),
+      .s_fwd_strb          (fwd_strb),
+      .m_fwd_ack           (fwd_ack),
+      .m_fwd_rdata         (fwd_rdata),
+      .m_fwd_error         (fwd_error),
+      .s_evt_packet_in     (evt_packet_in),
+      .s_evt_in_class      (evt_in_class),
+      .s_evt_in_bytes      (evt_in_bytes),
       .s_evt_protocol      (evt_protocol),
+      .s_evt_disabled      (evt_disabled),
+      .s_evt_marked        (evt_marked),
       .s_evt_link_loss     (evt_link_loss),
+      .s_evt_length        (evt_length),
       .s_evt_credit_viol   (evt_credit_viol),
       .s_evt_desc_corr     (evt_desc_corr),
       .s_evt_desc_uncorr   (evt_desc_uncorr),
       .s_evt_data_corr     (evt_data_corr),
       .s_evt_data_uncorr   (evt_data_uncorr),
+      .s_evt_discard       (evt_discard),
+      .s_evt_discard_reason(evt_discard_reason),
+      .s_evt_packet_out    (evt_packet_out),
+      .s_evt_out_class     (evt_out_class),
+      .s_evt_out_bytes     (evt_out_bytes),
+      .s_evt_out_poisoned  (evt_out_poisoned),
+      .s_evt_res_valid     (evt_res_valid),
+      .s_evt_res_time      (evt_res_time),
+      .s_evt_drain_done    (evt_drain_done),
+      .cfg_inject_arm      (inject_arm),
+      .cfg_inject_row      (inject_row),
+      .cfg_inject_target   (inject_target),
+      .cfg_inject_lane     (inject_lane),
+      .cfg_inject_double   (inject_double),
+      .s_inject_done       (inject_done),
       .irq                 (irq)
   );
+
+  // Tie off the events of units not built yet
+  // The row drain reports no completion, and ingress packets carry no class
+  // or length on their event.
+  assign evt_drain_done = {NUM_PORTS{1'b0}};
+  assign evt_disabled   = {NUM_PORTS{1'b0}};
+  assign evt_in_class   = {NUM_PORTS * `MCQ_CLASS_W{1'b0}};
+  assign evt_in_bytes   = {NUM_PORTS * `MCQ_LEN_W{1'b0}};
 
   // Hold the handshakes while a reset pin is low
   // The synchronized resets reach the port registers a few cycles after the
@@ -218,6 +304,29 @@ module mcq_top (
             column_dep_class[(other*NUM_PORTS+port)*`MCQ_CLASS_W+:`MCQ_CLASS_W];
       end
 
+      // Spread the merged column events over the row vectors
+      // The column reports one merged bit per event kind, so the event is
+      // counted against row 0, and the switch-wide counters and causes stay
+      // exact while at most one crosspoint of the column reports at a time.
+      wire column_credit_viol;
+      wire column_desc_corr;
+      wire column_desc_uncorr;
+
+      assign evt_credit_viol[port*NUM_PORTS+:NUM_PORTS] = {
+        {NUM_PORTS - 1{1'b0}}, column_credit_viol
+      };
+      assign evt_desc_corr[port*NUM_PORTS+:NUM_PORTS] = {{NUM_PORTS - 1{1'b0}}, column_desc_corr};
+      assign evt_desc_uncorr[port*NUM_PORTS+:NUM_PORTS] = {
+        {NUM_PORTS - 1{1'b0}}, column_desc_uncorr
+      };
+      assign evt_discard_reason[port*`MCQ_DISC_W+:`MCQ_DISC_W] = `MCQ_DISC_MARKED;
+      assign evt_out_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W] = {`MCQ_CLASS_W{1'b0}};
+      assign evt_out_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W] = {`MCQ_LEN_W{1'b0}};
+      assign evt_out_poisoned[port] = 1'b0;
+      assign evt_res_valid[port] = 1'b0;
+      assign evt_res_time[port*`MCQ_STAMP_W+:`MCQ_STAMP_W] = {`MCQ_STAMP_W{1'b0}};
+      assign inject_done[port] = 1'b0;
+
       // Place the column of output port
       mcq_column u_column (
           .core_clk         (core_clk),
@@ -245,9 +354,9 @@ module mcq_top (
           .cfg_out_enable   (cfg_out_enable[port]),
           .m_dep_valid      (column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
           .m_dep_class      (column_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
-          .m_evt_credit_viol(evt_credit_viol[port]),
-          .m_evt_desc_corr  (evt_desc_corr[port]),
-          .m_evt_desc_uncorr(evt_desc_uncorr[port]),
+          .m_evt_credit_viol(column_credit_viol),
+          .m_evt_desc_corr  (column_desc_corr),
+          .m_evt_desc_uncorr(column_desc_uncorr),
           .m_evt_data_corr  (evt_data_corr[port]),
           .m_evt_data_uncorr(evt_data_uncorr[port]),
           .m_evt_discard    (evt_discard[port]),

@@ -1,0 +1,535 @@
+# Statistics unit tests
+
+from collections import deque
+
+import cocotb
+
+from stats_model import CLASS_STRIDE, CLASSES, STAT_BASE, STAT_STRIDE, Events, StatsModel
+from unit_bench import Bench, get
+from unit_defs import D, pack
+
+INT_W = D["INT_W"]
+ALL_CAUSES = (1 << INT_W) - 1
+LOW_MASK = (1 << D["STAT_W"]) - 1
+HIGH_SHIFT = D["STAT_W"]
+DISC_CODES = [D["DISC_MARKED"], D["DISC_ERRORED"], D["DISC_DISABLED"], D["DISC_DRAIN"],
+              D["DISC_TIMEOUT"]]
+
+# Wait states allowed on a forwarded access, and the cycles after which an
+# event is certain to be visible in every counter
+MAX_WAIT = 3
+LAG = 8
+QUIET = 12
+
+ARM = 1 << D["INJECT_ARM"]
+
+
+def inject_word(row, column, target, lane=0, double=0, arm=1):
+    return (row << D["INJECT_ROW_LSB"] | column << D["INJECT_COL_LSB"]
+            | target << D["INJECT_TARGET_LSB"] | lane << D["INJECT_LANE_LSB"]
+            | double << D["INJECT_DOUBLE"] | arm << D["INJECT_ARM"])
+
+
+class StatsBench(Bench):
+
+    def __init__(self, dut, seed, max_cycles):
+        super().__init__(dut, seed, max_cycles)
+        self.ports = len(dut.s_evt_packet_in)
+        self.model = StatsModel(self.ports)
+        self.lagged = StatsModel(self.ports)
+        self.recent = deque()
+        self.density = 0.0
+        self.burst_every = 0
+        self.forced = None
+        self.causes = 0
+        self.cause_cycles = []
+
+    # Reset the unit and quiet every input
+    async def reset(self):
+        dut = self.dut
+        dut.rst.value = 1
+        dut.s_fwd_valid.value = 0
+        dut.s_fwd_addr.value = 0
+        dut.s_fwd_write.value = 0
+        dut.s_fwd_wdata.value = 0
+        dut.s_fwd_strb.value = 0
+        dut.s_inject_done.value = 0
+        self.drive(Events(self.ports))
+        for _ in range(6):
+            await self.step()
+        dut.rst.value = 0
+        await self.step()
+
+    # Draw the events of one cycle
+    def random_events(self):
+        rng = self.rng
+        ports = self.ports
+        events = Events(ports)
+        burst = self.burst_every and rng.randrange(self.burst_every) == 0
+        density = 1.0 if burst else self.density
+        if density == 0.0:
+            return events
+        rare = 1.0 if burst else density / 4
+        for port in range(ports):
+            if rng.random() < density:
+                events.packet_in[port] = (rng.randrange(CLASSES), rng.randrange(32, 321, 4))
+            if rng.random() < density:
+                events.packet_out[port] = (rng.randrange(CLASSES), rng.randrange(32, 321, 4),
+                                           int(rng.random() < 0.3))
+            if rng.random() < density:
+                events.discard[port] = rng.choice(DISC_CODES)
+            if rng.random() < density:
+                events.residence[port] = rng.randrange(1 << D["STAMP_W"])
+            for name in ("protocol", "disabled", "marked", "link_loss", "length", "data_corr",
+                         "data_uncorr"):
+                if rng.random() < rare:
+                    getattr(events, name).add(port)
+            if rng.random() < rare / 8:
+                events.drain_done.add(port)
+            for other in range(ports):
+                for name in ("credit_viol", "desc_corr", "desc_uncorr"):
+                    if rng.random() < rare:
+                        getattr(events, name).add((port, other))
+        return events
+
+    def drive(self, events):
+        dut = self.dut
+        ports = self.ports
+
+        def vector(items):
+            return sum(1 << item for item in items)
+
+        def matrix(items):
+            return sum(1 << (column * ports + row) for column, row in items)
+
+        dut.s_evt_packet_in.value = vector(events.packet_in)
+        dut.s_evt_in_class.value = pack([events.packet_in.get(p, (0, 0))[0] for p in range(ports)],
+                                        D["CLASS_W"])
+        dut.s_evt_in_bytes.value = pack([events.packet_in.get(p, (0, 0))[1] for p in range(ports)],
+                                        D["LEN_W"])
+        dut.s_evt_protocol.value = vector(events.protocol)
+        dut.s_evt_disabled.value = vector(events.disabled)
+        dut.s_evt_marked.value = vector(events.marked)
+        dut.s_evt_link_loss.value = vector(events.link_loss)
+        dut.s_evt_length.value = vector(events.length)
+        dut.s_evt_credit_viol.value = matrix(events.credit_viol)
+        dut.s_evt_desc_corr.value = matrix(events.desc_corr)
+        dut.s_evt_desc_uncorr.value = matrix(events.desc_uncorr)
+        dut.s_evt_data_corr.value = vector(events.data_corr)
+        dut.s_evt_data_uncorr.value = vector(events.data_uncorr)
+        dut.s_evt_discard.value = vector(events.discard)
+        dut.s_evt_discard_reason.value = pack(
+            [events.discard.get(p, 0) for p in range(ports)], D["DISC_W"])
+        out = [events.packet_out.get(p, (0, 0, 0)) for p in range(ports)]
+        dut.s_evt_packet_out.value = vector(events.packet_out)
+        dut.s_evt_out_class.value = pack([item[0] for item in out], D["CLASS_W"])
+        dut.s_evt_out_bytes.value = pack([item[1] for item in out], D["LEN_W"])
+        dut.s_evt_out_poisoned.value = pack([item[2] for item in out], 1)
+        dut.s_evt_res_valid.value = vector(events.residence)
+        dut.s_evt_res_time.value = pack([events.residence.get(p, 0) for p in range(ports)],
+                                        D["STAMP_W"])
+        dut.s_evt_drain_done.value = vector(events.drain_done)
+
+    # Advance one cycle with the current traffic
+    async def tick(self):
+        events = self.forced if self.forced is not None else self.random_events()
+        self.forced = None
+        self.drive(events)
+        self.model.apply(events)
+        self.recent.append(events)
+        if len(self.recent) > LAG:
+            self.lagged.apply(self.recent.popleft())
+        causes = events.causes()
+        if causes:
+            self.causes |= causes
+            self.cause_cycles.append((self.cycle, causes))
+        await self.step()
+
+    async def quiet(self, cycles=QUIET):
+        density, burst = self.density, self.burst_every
+        self.density, self.burst_every = 0.0, 0
+        for _ in range(cycles):
+            await self.tick()
+        self.density, self.burst_every = density, burst
+
+    # Make one forwarded access and check its wait states
+    async def access(self, address, write=False, data=0, strobe=0xF):
+        dut = self.dut
+        dut.s_fwd_valid.value = 1
+        dut.s_fwd_addr.value = address
+        dut.s_fwd_write.value = int(write)
+        dut.s_fwd_wdata.value = data
+        dut.s_fwd_strb.value = strobe
+        request_cycle = self.cycle
+        await self.tick()
+        dut.s_fwd_valid.value = 0
+        cycles = 1
+        while not get(dut.m_fwd_ack):
+            if cycles > MAX_WAIT + 1:
+                self.error(f"access {address:#06x}: no acknowledge after {cycles} cycles")
+                return 0, 1
+            await self.tick()
+            cycles += 1
+        rdata = get(dut.m_fwd_rdata)
+        error = get(dut.m_fwd_error)
+        if error and rdata:
+            self.error(f"access {address:#06x}: error returned data {rdata:#x}")
+        self.last_request = request_cycle
+        return rdata, error
+
+    async def read(self, address):
+        return await self.access(address)
+
+    async def write(self, address, data, strobe=0xF):
+        return await self.access(address, True, data, strobe)
+
+    # Read a counter and check it lies between the lagged and current model
+    async def check_counter(self, address, exact=False):
+        decoded = self.model.decode(address)
+        low = self.lagged.full_value(decoded)
+        kind, _port, key = decoded
+        value, error = await self.read(address)
+        if kind == "class" and key[0].endswith("bytes"):
+            high, high_error = await self.read(address + 4)
+            error |= high_error
+            value |= high << HIGH_SHIFT
+        high_bound = self.model.full_value(decoded)
+        if error:
+            self.error(f"counter {address:#06x}: error on a mapped counter")
+        elif exact and value != high_bound:
+            self.error(f"counter {address:#06x} {key}: read {value:#x}, model {high_bound:#x}")
+        elif not exact and not low <= value <= high_bound:
+            self.error(f"counter {address:#06x} {key}: read {value:#x}, model between "
+                       f"{low:#x} and {high_bound:#x}")
+        return value
+
+    # Preload byte counters near the carry into bit 32
+    def preload(self, ports):
+        for port in ports:
+            unit = self.dut.g_port[port].u_port
+            for name in ("in_bytes", "out_bytes"):
+                values = [(self.rng.randrange(1, 0x7FFF) << 32) | (LOW_MASK - self.rng.randrange(4000))
+                          for _ in range(CLASSES)]
+                getattr(unit, name + "_reg").value = pack(values, D["BYTES_W"])
+                for cls, value in enumerate(values):
+                    self.model.classes[name][port][cls] = value
+                    self.lagged.classes[name][port][cls] = value
+
+
+def stat(port, offset):
+    return STAT_BASE + port * STAT_STRIDE + offset
+
+
+@cocotb.test()
+async def test_counters_random(dut):
+    """Random simultaneous events on every row and column with reads in between."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED, 40000)
+    await bench.start()
+    await bench.reset()
+    preloaded = sorted(bench.rng.sample(range(bench.ports), min(4, bench.ports)))
+    bench.preload(preloaded)
+    bench.log.info("ports %d, byte counters preloaded near the 32-bit carry on ports %s",
+                   bench.ports, preloaded)
+
+    # Run traffic with every source at once now and then, and read as it runs
+    bench.density = 0.3
+    bench.burst_every = 40
+    addresses = bench.model.all_counters()
+    for round_index in range(600):
+        address = bench.rng.choice(addresses)
+        await bench.check_counter(address)
+        if round_index % 100 == 99:
+            bench.log.info("random reads: %d done at cycle %d", round_index + 1, bench.cycle)
+
+    # Stop the traffic, let the pipelines settle and read every counter exactly
+    bench.density = 0.0
+    bench.burst_every = 0
+    await bench.quiet()
+    bench.log.info("exact read of %d counters", len(addresses))
+    for address in addresses:
+        await bench.check_counter(address, exact=True)
+
+    # Read every maximum residence twice, the second after its clear
+    for port in range(bench.ports):
+        address = stat(port, D["REG_STAT_MAX_RES"])
+        expected = bench.model.events[port]["MAX_RES"]
+        first, _ = await bench.read(address)
+        second, _ = await bench.read(address)
+        bench.model.clear_max_res(port)
+        if first != expected or second != 0:
+            bench.error(f"MAX_RES port {port}: read {first:#x} then {second:#x}, "
+                        f"model {expected:#x} then 0")
+
+    # Check the causes seen
+    status, _ = await bench.read(D["REG_INT_STATUS"])
+    bench.log.info("INT_STATUS %#04x, model %#04x", status, bench.causes)
+    if status != bench.causes:
+        bench.error(f"INT_STATUS {status:#04x}, model {bench.causes:#04x}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_max_res_clear(dut):
+    """A residence reported around a clearing read is never lost."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 1, 4000)
+    await bench.start()
+    await bench.reset()
+    port = bench.rng.randrange(bench.ports)
+    address = stat(port, D["REG_STAT_MAX_RES"])
+
+    for offset in range(-4, 8):
+        # Clear the maximum and report an old time
+        old = bench.rng.randrange(1, 1000)
+        new = bench.rng.randrange(1001, 1 << D["STAMP_W"])
+        await bench.read(address)
+        events = Events(bench.ports)
+        events.residence[port] = old
+        bench.forced = events
+        await bench.quiet()
+
+        # Report the new time at the given offset from the read request
+        first, second = await max_res_race(bench, address, port, offset, new)
+        expected_first = {old, new} if -2 <= offset <= 3 else ({new} if offset < -2 else {old})
+        bench.log.info("MAX_RES offset %+d: read %d then %d (old %d, new %d)",
+                       offset, first, second, old, new)
+        if first not in expected_first:
+            bench.error(f"MAX_RES offset {offset}: first read {first}, expected one of "
+                        f"{sorted(expected_first)}")
+        elif second != (0 if first == new else new):
+            bench.error(f"MAX_RES offset {offset}: second read {second} after {first}, "
+                        f"residence {new} lost or counted twice")
+    bench.finish()
+
+
+async def max_res_race(bench, address, port, offset, time):
+    """Read MAX_RES with a residence reported offset cycles after the request."""
+    dut = bench.dut
+    events = Events(bench.ports)
+    events.residence[port] = time
+    if offset < 0:
+        bench.forced = events
+        for _ in range(-offset - 1):
+            await bench.tick()
+            bench.forced = Events(bench.ports)
+        await bench.tick()
+    schedule = {offset: events} if offset >= 0 else {}
+    dut.s_fwd_valid.value = 1
+    dut.s_fwd_addr.value = address
+    dut.s_fwd_write.value = 0
+    dut.s_fwd_strb.value = 0xF
+    first = None
+    for step in range(offset + MAX_WAIT + 3 if offset >= 0 else MAX_WAIT + 3):
+        bench.forced = schedule.get(step, Events(bench.ports))
+        await bench.tick()
+        dut.s_fwd_valid.value = 0
+        if first is None and get(dut.m_fwd_ack):
+            first = get(dut.m_fwd_rdata)
+    await bench.quiet()
+    second, _ = await bench.read(address)
+    return first, second
+
+
+@cocotb.test()
+async def test_int_status_race(dut):
+    """An event in the cycle of its clearing write keeps the cause set."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 2, 6000)
+    await bench.start()
+    await bench.reset()
+    dut = bench.dut
+
+    # Enable every cause and set them all with INT_SET
+    await bench.write(D["REG_INT_ENABLE"], ALL_CAUSES)
+    enable, _ = await bench.read(D["REG_INT_ENABLE"])
+    if enable != ALL_CAUSES:
+        bench.error(f"INT_ENABLE read {enable:#04x}")
+    await bench.write(D["REG_INT_SET"], ALL_CAUSES)
+    set_read, _ = await bench.read(D["REG_INT_SET"])
+    status, _ = await bench.read(D["REG_INT_STATUS"])
+    await bench.quiet(3)
+    if status != ALL_CAUSES or set_read != 0 or not get(dut.irq):
+        bench.error(f"after INT_SET: INT_STATUS {status:#04x}, INT_SET read {set_read:#x}, "
+                    f"irq {get(dut.irq)}")
+
+    # Clear one cause with its event at each offset from the write
+    makers = {
+        D["INT_PROTOCOL"]: lambda e, p: e.protocol.add(p),
+        D["INT_CREDIT_VIOL"]: lambda e, p: e.credit_viol.add((p, bench.ports - 1 - p)),
+        D["INT_DESC_UNCORR"]: lambda e, p: e.desc_uncorr.add((p, 0)),
+        D["INT_DATA_UNCORR"]: lambda e, p: e.data_uncorr.add(p),
+        D["INT_CORRECTED"]: lambda e, p: e.desc_corr.add((p, p)),
+        D["INT_DRAIN_DONE"]: lambda e, p: e.drain_done.add(p),
+        D["INT_TIMEOUT"]: lambda e, p: e.discard.__setitem__(p, D["DISC_TIMEOUT"]),
+        D["INT_LINK_LOSS"]: lambda e, p: e.link_loss.add(p),
+    }
+    for cause, make in makers.items():
+        await bench.write(D["REG_INT_STATUS"], ALL_CAUSES)
+        outcomes = []
+        for offset in range(-6, 7):
+            await bench.write(D["REG_INT_SET"], 1 << cause)
+            await bench.quiet(4)
+            events = Events(bench.ports)
+            make(events, bench.rng.randrange(bench.ports))
+            kept = await clear_race(bench, cause, offset, events)
+            outcomes.append(kept)
+            await bench.quiet(4)
+            irq = get(dut.irq)
+            status, _ = await bench.read(D["REG_INT_STATUS"])
+            if irq != int(status != 0):
+                bench.error(f"cause {cause}: irq {irq} with INT_STATUS {status:#04x}")
+            await bench.write(D["REG_INT_STATUS"], ALL_CAUSES)
+        bench.log.info("cause %d: kept at offsets -6..+6: %s", cause,
+                       "".join(str(int(kept)) for kept in outcomes))
+
+        # An event well before the write is cleared, one after the acknowledge is kept
+        if outcomes[0] or not outcomes[-1]:
+            bench.error(f"cause {cause}: event before the clear kept or after it lost: {outcomes}")
+        first_kept = outcomes.index(True)
+        if not all(outcomes[first_kept:]):
+            bench.error(f"cause {cause}: outcome not monotonic in the offset: {outcomes}")
+
+    # Check irq against the enable
+    await bench.write(D["REG_INT_SET"], 1 << D["INT_LINK_LOSS"])
+    await bench.write(D["REG_INT_ENABLE"], ALL_CAUSES ^ (1 << D["INT_LINK_LOSS"]))
+    await bench.quiet(3)
+    if get(dut.irq):
+        bench.error("irq high with its only set cause disabled")
+    await bench.write(D["REG_INT_ENABLE"], ALL_CAUSES)
+    await bench.quiet(3)
+    if not get(dut.irq):
+        bench.error("irq low with a set and enabled cause")
+    bench.finish()
+
+
+async def clear_race(bench, cause, offset, events):
+    """Clear a cause with its event offset cycles from the write request."""
+    dut = bench.dut
+    if offset < 0:
+        bench.forced = events
+        for _ in range(-offset):
+            await bench.tick()
+    dut.s_fwd_valid.value = 1
+    dut.s_fwd_addr.value = D["REG_INT_STATUS"]
+    dut.s_fwd_write.value = 1
+    dut.s_fwd_wdata.value = 1 << cause
+    dut.s_fwd_strb.value = 0xF
+    for step in range(max(offset, 0) + MAX_WAIT + 2):
+        bench.forced = events if step == offset else Events(bench.ports)
+        await bench.tick()
+        dut.s_fwd_valid.value = 0
+    await bench.quiet(4)
+    status, _ = await bench.read(D["REG_INT_STATUS"])
+    return bool(status >> cause & 1)
+
+
+@cocotb.test()
+async def test_inject(dut):
+    """ECC_INJECT arms one column, clears on done and refuses bad settings."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 3, 4000)
+    await bench.start()
+    await bench.reset()
+    dut = bench.dut
+    ports = bench.ports
+    address = D["REG_ECC_INJECT"]
+
+    for trial in range(8):
+        row = bench.rng.randrange(ports)
+        column = bench.rng.randrange(ports)
+        target = bench.rng.randrange(3)
+        lane = bench.rng.randrange(4)
+        double = bench.rng.randrange(2)
+        word = inject_word(row, column, target, lane, double)
+        _, error = await bench.write(address, word)
+        value, _ = await bench.read(address)
+        arm = get(dut.cfg_inject_arm)
+        outputs = (get(dut.cfg_inject_row), get(dut.cfg_inject_target), get(dut.cfg_inject_lane),
+                   get(dut.cfg_inject_double))
+        bench.log.info("inject %d: wrote %#010x, read %#010x, arm vector %#x", trial, word,
+                       value, arm)
+        if error or value != word or arm != 1 << column or outputs != (row, target, lane, double):
+            bench.error(f"inject {trial}: wrote {word:#010x}, error {error}, read {value:#010x}, "
+                        f"arm {arm:#x}, outputs {outputs}")
+
+        # Report the corruption from the armed column, or disarm by a write
+        # The disarming write clears the whole top byte, double included.
+        if trial % 2 == 0:
+            dut.s_inject_done.value = 1 << column
+            await bench.tick()
+            dut.s_inject_done.value = 0
+            expected = word & ~ARM
+        else:
+            await bench.write(address, 0, strobe=0x8)
+            expected = word & 0x00FF_FFFF
+        await bench.quiet(2)
+        value, _ = await bench.read(address)
+        if value != expected or get(dut.cfg_inject_arm):
+            bench.error(f"inject {trial}: after done or disarm read {value:#010x}, "
+                        f"arm vector {get(dut.cfg_inject_arm):#x}")
+
+    # Refuse an arming write with target 3 or an index past the ports
+    before, _ = await bench.read(address)
+    refused = [inject_word(0, 0, 3)]
+    if ports < 32:
+        refused += [inject_word(ports, 0, 0), inject_word(0, ports, 0)]
+    else:
+        bench.log.info("inject: index refusals need fewer than 32 ports, not run at %d", ports)
+    for word in refused:
+        _, error = await bench.write(address, word)
+        value, _ = await bench.read(address)
+        if not error or value != before or get(dut.cfg_inject_arm):
+            bench.error(f"inject: write {word:#010x} not refused (error {error}, "
+                        f"read {value:#010x})")
+
+    # Accept target 3 while not arming
+    word = inject_word(1, 1, 3, arm=0)
+    _, error = await bench.write(address, word)
+    value, _ = await bench.read(address)
+    if error or value != word:
+        bench.error(f"inject: disarmed write {word:#010x} gave error {error}, read {value:#010x}")
+
+    # Keep a new arming write that meets the done pulse of the old setting
+    await bench.write(address, inject_word(0, 0, 0))
+    dut.s_fwd_valid.value = 1
+    dut.s_fwd_addr.value = address
+    dut.s_fwd_write.value = 1
+    dut.s_fwd_wdata.value = inject_word(1, 1, 2)
+    await bench.tick()
+    dut.s_fwd_valid.value = 0
+    dut.s_inject_done.value = 1
+    await bench.tick()
+    dut.s_inject_done.value = 0
+    await bench.quiet(4)
+    value, _ = await bench.read(address)
+    if value != inject_word(1, 1, 2) or get(dut.cfg_inject_arm) != 2:
+        bench.error(f"inject: write meeting a done pulse read {value:#010x}, "
+                    f"arm vector {get(dut.cfg_inject_arm):#x}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_unmapped(dut):
+    """Gaps of the statistics space answer with an error, counters ignore writes."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 4, 3000)
+    await bench.start()
+    await bench.reset()
+    ports = bench.ports
+    gaps = [stat(0, 0x18), stat(0, 0x1C), stat(ports - 1, 3 * CLASS_STRIDE + 0x18),
+            stat(0, D["REG_STAT_LAST"] + 4), stat(ports - 1, 0xFC), stat(ports, 0),
+            D["REG_PROTO_ERRORS"] + 4, stat(0, 2)]
+    for address in gaps:
+        value, error = await bench.read(address)
+        bench.log.info("unmapped %#06x: error %d, data %#x", address, error, value)
+        if not error or value:
+            bench.error(f"unmapped {address:#06x}: error {error}, data {value:#x}")
+
+    # Count a few events, then write the counter and read it unchanged
+    bench.density = 0.5
+    for _ in range(20):
+        await bench.tick()
+    await bench.quiet()
+    address = stat(0, D["REG_STAT_IN_PKTS"])
+    _, error = await bench.write(address, 0)
+    if error:
+        bench.error("write to a counter gave an error")
+    await bench.check_counter(address, exact=True)
+    bench.finish()
+

@@ -144,7 +144,10 @@ test that fails, or a weakness found by a test, a model or by reading.
   `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The timeout rule
   that the pipeline model found (a request crossing a chosen packet of the
   same class and tag) is specified and has no directed test yet.
-- The statistics counters are not built and read zero.
+- The statistics counters are built, but the ingress and the columns do not
+  report class, length, poison, residence, discard reason or the crosspoint
+  of an event yet, and the columns take no `ECC_INJECT` setting. The
+  counters that need them read as the interface specification lists.
 - Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
   cycles are tested only in the scheduler's unit test. The class 0 latency
   target is not measured, and the uniform throughput target is measured in
