@@ -870,8 +870,10 @@ stored bit ``72l`` (and ``72l + 1`` for double) for a data lane ``l``,
 stored bit 288 (bit 0 of the stamp) for the side bits, and bit 0 (and bit 1)
 of the 21-bit descriptor entry. The arm bit then clears. A write that arms
 with target 3, or with a row or column of ``NUM_PORTS`` or more, is refused
-with ``s_apb_pslverr``. A single-bit data error is corrected on read and the
-packet is delivered intact. A double-bit data error and a side parity error
+with ``s_apb_pslverr``. The check applies to the value that the write would
+leave, so a partial write that keeps the arm bit set is checked too. A
+single-bit data error is corrected on read and the packet is delivered
+intact. A double-bit data error and a side parity error
 deliver the word as stored and mark the packet on its last word. A
 double-bit descriptor error stops that crosspoint's pushes (see *Data
 protection*).

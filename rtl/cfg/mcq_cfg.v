@@ -237,7 +237,7 @@ module mcq_cfg #(
   assign s_apb_pready = captured_reg || forward_done;
   assign s_apb_pslverr = pslverr_reg && captured_reg || forward_done && s_fwd_error;
 
-  assign m_fwd_valid = forward_start;
+  assign m_fwd_valid = forward_start && !rst;
   assign m_fwd_addr = s_apb_paddr;
   assign m_fwd_write = s_apb_pwrite;
   assign m_fwd_wdata = s_apb_pwdata;

@@ -17,7 +17,9 @@ module mcq_stats_check #(
     input wire [`MCQ_STAT_W-1:0] ecc_corr_reg,
     input wire [`MCQ_STAT_W-1:0] ecc_uncorr_reg,
     input wire [`MCQ_STAT_W-1:0] credit_viol_total_reg,
-    input wire [`MCQ_STAT_W-1:0] proto_total_reg
+    input wire [`MCQ_STAT_W-1:0] proto_total_reg,
+    input wire [ `MCQ_INT_W-1:0] int_cause,
+    input wire [ `MCQ_INT_W-1:0] int_status_reg
 );
 
   localparam STAT_W = `MCQ_STAT_W;
@@ -48,6 +50,15 @@ module mcq_stats_check #(
   assert property (@(posedge clk) disable iff (rst || !armed)
       expect_reg == {ecc_corr_reg, ecc_uncorr_reg, credit_viol_total_reg, proto_total_reg});
 
+  // Every raised cause reaches the status, a clear in the same cycle too
+  a_cause_kept :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      int_cause != '0 |=> (int_status_reg & $past(
+      int_cause
+  )) == $past(
+      int_cause
+  ));
+
   // Acknowledge in time for three wait states
   a_ack_bound :
   assert property (@(posedge clk) disable iff (rst || !armed) s_fwd_valid |-> ##[1:4] m_fwd_ack);
@@ -73,5 +84,7 @@ bind mcq_stats mcq_stats_check #(
     .ecc_corr_reg         (ecc_corr_reg),
     .ecc_uncorr_reg       (ecc_uncorr_reg),
     .credit_viol_total_reg(credit_viol_total_reg),
-    .proto_total_reg      (proto_total_reg)
+    .proto_total_reg      (proto_total_reg),
+    .int_cause            (int_cause),
+    .int_status_reg       (int_status_reg)
 );
