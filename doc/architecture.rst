@@ -341,7 +341,7 @@ counter has a register in front of it, so no cycle holds a popcount and a
 cycles after the event, and the order in which the increments of different
 sources land does not matter to a count.
 
-The counters are flops. A port can advance up to twelve counters in one
+The counters are flops. A port can advance up to 17 counters in one
 cycle, and a RAM with a read-modify-write pipeline would need one bank per
 counter and a bypass between a read and an update of the same word. The
 unit holds 1,168 counter bits per port (37,376 at 32 ports), 128 bits of

@@ -330,11 +330,13 @@ module mcq_stats #(
 
   reg timeout_discard;
 
+  integer discard_column;
+
   always @* begin
     timeout_discard = 1'b0;
-    for (column = 0; column < NUM_PORTS; column = column + 1) begin
-      if (discard_reg[column] &&
-          discard_reason_reg[column*DISC_W+:DISC_W] == `MCQ_DISC_TIMEOUT) begin
+    for (discard_column = 0; discard_column < NUM_PORTS; discard_column = discard_column + 1) begin
+      if (discard_reg[discard_column] &&
+          discard_reason_reg[discard_column*DISC_W+:DISC_W] == `MCQ_DISC_TIMEOUT) begin
         timeout_discard = 1'b1;
       end
     end
@@ -603,12 +605,14 @@ module mcq_stats #(
   reg [DATA_W-1:0] port_data;
   reg [HIGH_W-1:0] port_high;
 
+  integer read_index;
+
   always @* begin
     port_data = {DATA_W{1'b0}};
     port_high = {HIGH_W{1'b0}};
-    for (column = 0; column < NUM_PORTS; column = column + 1) begin
-      port_data = port_data | port_read_data[column*DATA_W+:DATA_W];
-      port_high = port_high | port_read_high[column*HIGH_W+:HIGH_W];
+    for (read_index = 0; read_index < NUM_PORTS; read_index = read_index + 1) begin
+      port_data = port_data | port_read_data[read_index*DATA_W+:DATA_W];
+      port_high = port_high | port_read_high[read_index*HIGH_W+:HIGH_W];
     end
   end
 

@@ -55,10 +55,12 @@ module mcq_stats_sum #(
   reg [OUT_W-1:0] sum_reg;
   reg [OUT_W-1:0] sum;
 
+  integer total_group;
+
   always @* begin
     sum = {OUT_W{1'b0}};
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      sum = sum + group_sum_reg[group*OUT_W+:OUT_W];
+    for (total_group = 0; total_group < GROUPS; total_group = total_group + 1) begin
+      sum = sum + group_sum_reg[total_group*OUT_W+:OUT_W];
     end
   end
 
