@@ -7,4 +7,5 @@
 -f rtl/credit/credit.f
 -f rtl/cfg/cfg.f
 -f rtl/stats/stats.f
+-f rtl/contain/contain.f
 -f rtl/top/top.f

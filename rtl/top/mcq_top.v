@@ -66,10 +66,21 @@ module mcq_top (
   wire [                 NUM_PORTS*THR_W-1:0] cfg_col_ct_threshold;
   wire [              NUM_PORTS*QUANTA_W-1:0] cfg_col_quanta;
 
-  // The head-of-line timeout has no consumer until containment is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Row drain and containment
   wire [                  `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                       NUM_PORTS-1:0] cfg_row_apply;
+  wire                                        ctl_drain_go;
+  wire [              `MCQ_DRAIN_INDEX_W-1:0] ctl_drain_row;
+  wire                                        ctl_drain_discard;
+  wire                                        ctl_drain_resume;
+  wire [                       NUM_PORTS-1:0] ctl_row_apply;
+  wire [                       NUM_PORTS-1:0] ctl_row_hold;
+  wire [                       NUM_PORTS-1:0] ctl_row_discard;
+  wire                                        ctl_hol_tick;
+  wire [                       NUM_PORTS-1:0] drain_status;
+  wire [                       NUM_PORTS-1:0] ingress_idle;
+  wire [                       NUM_PORTS-1:0] dep_idle;
+  wire [             NUM_PORTS*NUM_PORTS-1:0] column_empty;
 
   // Register accesses forwarded to the statistics unit
   wire                                        fwd_valid;
@@ -108,15 +119,11 @@ module mcq_top (
   wire [                       NUM_PORTS-1:0] evt_drain_done;
 
   // Error injection, armed per column
-  // The columns have no injection port in this build, so the setting has
-  // no reader and the done pulses are tied low.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                       NUM_PORTS-1:0] inject_arm;
   wire [             `MCQ_INJECT_INDEX_W-1:0] inject_row;
   wire [            `MCQ_INJECT_TARGET_W-1:0] inject_target;
   wire [              `MCQ_INJECT_LANE_W-1:0] inject_lane;
   wire                                        inject_double;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                       NUM_PORTS-1:0] inject_done;
 
   // Row buses, row r at [r*W +: W]
@@ -161,6 +168,13 @@ module mcq_top (
       .cfg_row_base        (cfg_row_base),
       .cfg_row_size        (cfg_row_size),
       .cfg_row_epoch       (cfg_row_epoch),
+      .cfg_row_apply       (cfg_row_apply),
+      .ctl_drain_go        (ctl_drain_go),
+      .ctl_drain_row       (ctl_drain_row),
+      .ctl_drain_discard   (ctl_drain_discard),
+      .ctl_drain_resume    (ctl_drain_resume),
+      .ctl_row_apply       (ctl_row_apply),
+      .s_drain_status      (drain_status),
       .cfg_col_ct_enable   (cfg_col_ct_enable),
       .cfg_col_ct_threshold(cfg_col_ct_threshold),
       .cfg_col_quanta      (cfg_col_quanta),
@@ -219,13 +233,27 @@ module mcq_top (
       .irq                 (irq)
   );
 
-  // Tie off the events of units not built yet
-  // The row drain reports no completion, and ingress packets carry no class
-  // or length on their event.
-  assign evt_drain_done = {NUM_PORTS{1'b0}};
-  assign evt_disabled   = {NUM_PORTS{1'b0}};
-  assign evt_in_class   = {NUM_PORTS * `MCQ_CLASS_W{1'b0}};
-  assign evt_in_bytes   = {NUM_PORTS * `MCQ_LEN_W{1'b0}};
+
+  // Row drains and the head-of-line tick
+  mcq_contain #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_contain (
+      .clk            (core_clk),
+      .rst            (core_rst),
+      .s_drain_go     (ctl_drain_go),
+      .s_drain_row    (ctl_drain_row),
+      .s_drain_discard(ctl_drain_discard),
+      .s_drain_resume (ctl_drain_resume),
+      .s_ingress_idle (ingress_idle),
+      .s_dep_idle     (dep_idle),
+      .s_column_empty (column_empty),
+      .ctl_row_hold   (ctl_row_hold),
+      .ctl_row_discard(ctl_row_discard),
+      .ctl_row_apply  (ctl_row_apply),
+      .m_drain_status (drain_status),
+      .evt_drain_done (evt_drain_done),
+      .ctl_hol_tick   (ctl_hol_tick)
+  );
 
   // Hold the handshakes while a reset pin is low
   // The synchronized resets reach the port registers a few cycles after the
@@ -271,6 +299,9 @@ module mcq_top (
           .cfg_epoch      (cfg_row_epoch[port]),
           .cfg_out_enable (cfg_out_enable),
           .cfg_in_enable  (cfg_in_enable[port]),
+          .ctl_hold       (ctl_row_hold[port]),
+          .m_ingress_idle (ingress_idle[port]),
+          .m_dep_idle     (dep_idle[port]),
           .m_row_valid    (row_valid[port]),
           .m_row_first    (row_first[port]),
           .m_row_last     (row_last[port]),
@@ -287,6 +318,9 @@ module mcq_top (
           .m_evt_link_loss(evt_link_loss[port]),
           .m_evt_length   (evt_length[port]),
           .m_evt_packet_in(evt_packet_in[port]),
+          .m_evt_in_class (evt_in_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_evt_in_bytes (evt_in_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W]),
+          .m_evt_disabled (evt_disabled[port]),
           .s_dep_valid    (credit_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
           .s_dep_class    (credit_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
           .m_credit_tdata (m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W]),
@@ -304,68 +338,62 @@ module mcq_top (
             column_dep_class[(other*NUM_PORTS+port)*`MCQ_CLASS_W+:`MCQ_CLASS_W];
       end
 
-      // Spread the merged column events over the row vectors
-      // The column reports one merged bit per event kind, so the event is
-      // counted against row 0, and the switch-wide counters and causes stay
-      // exact while at most one crosspoint of the column reports at a time.
-      wire column_credit_viol;
-      wire column_desc_corr;
-      wire column_desc_uncorr;
-
-      assign evt_credit_viol[port*NUM_PORTS+:NUM_PORTS] = {
-        {NUM_PORTS - 1{1'b0}}, column_credit_viol
-      };
-      assign evt_desc_corr[port*NUM_PORTS+:NUM_PORTS] = {{NUM_PORTS - 1{1'b0}}, column_desc_corr};
-      assign evt_desc_uncorr[port*NUM_PORTS+:NUM_PORTS] = {
-        {NUM_PORTS - 1{1'b0}}, column_desc_uncorr
-      };
-      assign evt_discard_reason[port*`MCQ_DISC_W+:`MCQ_DISC_W] = `MCQ_DISC_MARKED;
-      assign evt_out_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W] = {`MCQ_CLASS_W{1'b0}};
-      assign evt_out_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W] = {`MCQ_LEN_W{1'b0}};
-      assign evt_out_poisoned[port] = 1'b0;
-      assign evt_res_valid[port] = 1'b0;
-      assign evt_res_time[port*`MCQ_STAMP_W+:`MCQ_STAMP_W] = {`MCQ_STAMP_W{1'b0}};
-      assign inject_done[port] = 1'b0;
-
       // Place the column of output port
       mcq_column u_column (
-          .core_clk         (core_clk),
-          .core_rst         (core_rst),
-          .link_clk         (link_clk),
-          .link_rst         (link_rst),
-          .link_core_rst    (link_core_rst),
-          .s_row_valid      (row_valid),
-          .s_row_sel        (column_sel[port*NUM_PORTS+:NUM_PORTS]),
-          .s_row_first      (row_first),
-          .s_row_last       (row_last),
-          .s_row_data       (row_data),
-          .s_row_class      (row_class),
-          .s_row_words      (row_words),
-          .s_row_units      (row_units),
-          .s_row_mark       (row_mark),
-          .s_row_error      (row_error),
-          .s_row_stamp      (row_stamp),
-          .cfg_row_mode     (cfg_row_mode),
-          .cfg_row_base     (cfg_row_base),
-          .cfg_row_size     (cfg_row_size),
-          .cfg_ct_enable    (cfg_col_ct_enable[port]),
-          .cfg_ct_threshold (cfg_col_ct_threshold[port*THR_W+:THR_W]),
-          .cfg_quanta       (cfg_col_quanta[port*QUANTA_W+:QUANTA_W]),
-          .cfg_out_enable   (cfg_out_enable[port]),
-          .m_dep_valid      (column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
-          .m_dep_class      (column_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
-          .m_evt_credit_viol(column_credit_viol),
-          .m_evt_desc_corr  (column_desc_corr),
-          .m_evt_desc_uncorr(column_desc_uncorr),
-          .m_evt_data_corr  (evt_data_corr[port]),
+          .core_clk(core_clk),
+          .core_rst(core_rst),
+          .link_clk(link_clk),
+          .link_rst(link_rst),
+          .link_core_rst(link_core_rst),
+          .s_row_valid(row_valid),
+          .s_row_sel(column_sel[port*NUM_PORTS+:NUM_PORTS]),
+          .s_row_first(row_first),
+          .s_row_last(row_last),
+          .s_row_data(row_data),
+          .s_row_class(row_class),
+          .s_row_words(row_words),
+          .s_row_units(row_units),
+          .s_row_mark(row_mark),
+          .s_row_error(row_error),
+          .s_row_stamp(row_stamp),
+          .cfg_row_mode(cfg_row_mode),
+          .cfg_row_base(cfg_row_base),
+          .cfg_row_size(cfg_row_size),
+          .cfg_ct_enable(cfg_col_ct_enable[port]),
+          .cfg_ct_threshold(cfg_col_ct_threshold[port*THR_W+:THR_W]),
+          .cfg_quanta(cfg_col_quanta[port*QUANTA_W+:QUANTA_W]),
+          .cfg_out_enable(cfg_out_enable[port]),
+          .cfg_row_apply(cfg_row_apply),
+          .ctl_row_discard(ctl_row_discard),
+          .ctl_hol_tick(ctl_hol_tick),
+          .cfg_hol_timeout(cfg_hol_timeout),
+          .cfg_inject_arm(inject_arm[port]),
+          .cfg_inject_row(inject_row),
+          .cfg_inject_target(inject_target),
+          .cfg_inject_lane(inject_lane),
+          .cfg_inject_double(inject_double),
+          .m_inject_done(inject_done[port]),
+          .m_row_empty(column_empty[port*NUM_PORTS+:NUM_PORTS]),
+          .m_dep_valid(column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
+          .m_dep_class(column_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
+          .m_evt_credit_viol(evt_credit_viol[port*NUM_PORTS+:NUM_PORTS]),
+          .m_evt_desc_corr(evt_desc_corr[port*NUM_PORTS+:NUM_PORTS]),
+          .m_evt_desc_uncorr(evt_desc_uncorr[port*NUM_PORTS+:NUM_PORTS]),
+          .m_evt_data_corr(evt_data_corr[port]),
           .m_evt_data_uncorr(evt_data_uncorr[port]),
-          .m_evt_discard    (evt_discard[port]),
-          .m_evt_packet_out (evt_packet_out[port]),
-          .m_axis_tdata     (m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
-          .m_axis_tvalid    (column_tvalid[port]),
-          .m_axis_tready    (column_tready[port]),
-          .m_axis_tlast     (m_axis_tlast[port]),
-          .m_axis_tuser     (m_axis_tuser[port])
+          .m_evt_discard(evt_discard[port]),
+          .m_evt_discard_reason(evt_discard_reason[port*`MCQ_DISC_W+:`MCQ_DISC_W]),
+          .m_evt_packet_out(evt_packet_out[port]),
+          .m_evt_out_class(evt_out_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_evt_out_bytes(evt_out_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W]),
+          .m_evt_out_poisoned(evt_out_poisoned[port]),
+          .m_evt_res_valid(evt_res_valid[port]),
+          .m_evt_res_time(evt_res_time[port*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
+          .m_axis_tdata(m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
+          .m_axis_tvalid(column_tvalid[port]),
+          .m_axis_tready(column_tready[port]),
+          .m_axis_tlast(m_axis_tlast[port]),
+          .m_axis_tuser(m_axis_tuser[port])
       );
     end
   endgenerate
