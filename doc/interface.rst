@@ -251,14 +251,14 @@ that applies decides the outcome.
        over 320, mask empty, or a mask bit at or above ``NUM_PORTS`` set
      - The packet cannot be charged. It is dropped unwritten up to its
        ``tlast``, counted as a protocol error (``PROTO_ERRORS``, the input's
-       ``IN_DROPS``), and the ``PROTOCOL`` interrupt cause is set. No count
+       ``IN_PROTO``), and the ``PROTOCOL`` interrupt cause is set. No count
        advances
    * - 3
      - Length below 32 or not a multiple of 4, or the mask names a disabled
        output
      - The packet is written with a discard mark into every crosspoint of its
        mask and discarded at every head in order, so every count in the mask
-       advances once. Counted in ``IN_MARKED`` and each column's ``OUT_DISC``
+       advances once. Counted in ``IN_MARKED`` and each column's ``OUT_DISC_MARKED``
    * - 4
      - None of the above
      - Written normally
@@ -314,7 +314,7 @@ is errored. A packet is errored when:
 - a core reset ended it (see *Resets*).
 
 A packet that is already complete and errored when it becomes eligible is
-discarded at the head and counted in ``OUT_DISC`` instead of being sent. In a
+discarded at the head and counted in ``OUT_DISC_ERRORED`` instead of being sent. In a
 store-and-forward column this applies to every packet with a link error, a
 length error or a filler word.
 
@@ -873,8 +873,10 @@ stored bit ``72l`` (and ``72l + 1`` for double) for a data lane ``l``,
 stored bit 288 (bit 0 of the stamp) for the side bits, and bit 0 (and bit 1)
 of the 21-bit descriptor entry. The arm bit then clears. A write that arms
 with target 3, or with a row or column of ``NUM_PORTS`` or more, is refused
-with ``s_apb_pslverr``. A single-bit data error is corrected on read and the
-packet is delivered intact. A double-bit data error and a side parity error
+with ``s_apb_pslverr``. The check applies to the value that the write would
+leave, so a partial write that keeps the arm bit set is checked too. A
+single-bit data error is corrected on read and the packet is delivered
+intact. A double-bit data error and a side parity error
 deliver the word as stored and mark the packet on its last word. A
 double-bit descriptor error stops that crosspoint's pushes (see *Data
 protection*).
@@ -971,7 +973,7 @@ Containment
 
 A crosspoint refuses a first word whose declared words exceed the free words
 of its class region. None of that packet is written there, its count does not
-advance, it is counted in ``CREDIT_VIOL``, and the ``CREDIT_VIOL`` cause is
+advance, it is counted in ``CREDIT_VIOL`` and the input's ``IN_CREDIT_VIOL``, and the ``CREDIT_VIOL`` cause is
 set. The other crosspoints of a multicast mask take the packet as usual. The
 adapter is out of step, and you recover the row by a row drain and an adapter
 reset.
@@ -1093,6 +1095,11 @@ Requests that meet
        increment is never lost
    * - ``INT_STATUS`` clear and a new event of the same cause
      - The cause stays set
+   * - ``MAX_RES`` read and a new residence on that output
+     - The residence is in the value read or starts the new maximum, never
+       lost
+   * - ``ECC_INJECT`` write and the corruption of the armed setting
+     - The write takes effect, and the arm bit reads as written
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens
@@ -1182,12 +1189,3 @@ rest of that packet, up to the next first word. A first word that was offered
 and had not moved is offered again after the reset, and its packet is sent
 whole. Counts, egress credits and the words in the credit
 FIFO survive, and the refresh sweep resends every count.
-
-Not built yet
--------------
-
-The following parts of this page are specified and not built yet:
-
-- the ``DRAIN_DONE`` cause, whose event the row drain produces;
-- the head-of-line timeout and the ``TIMEOUT`` cause;
-- the statistics counters.

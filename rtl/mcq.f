@@ -6,5 +6,6 @@
 -f rtl/colread/colread.f
 -f rtl/credit/credit.f
 -f rtl/cfg/cfg.f
+-f rtl/stats/stats.f
 -f rtl/contain/contain.f
 -f rtl/top/top.f

@@ -55,7 +55,7 @@ includes `sw/mcq_regs.h`.
 | Column drain of a disabled output with the stuck-egress rule, row-drain and timeout discards in the column | Built, tested in the scheduler's unit test |
 | Row drain, repartition with mode and epoch change, input disable | Built, tested at 4 ports |
 | Head-of-line timeout | Built, not tested at top level |
-| Statistics counters | Not built, registers read zero |
+| Statistics counters per port and class, interrupt aggregation, `ECC_INJECT` | Built, tested in the statistics unit test |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 4 for the small build).
@@ -144,7 +144,6 @@ test that fails, or a weakness found by a test, a model or by reading.
   `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The timeout rule
   that the pipeline model found (a request crossing a chosen packet of the
   same class and tag) is specified and has no directed test yet.
-- The statistics counters are not built and read zero.
 - Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
   cycles are tested only in the scheduler's unit test. The class 0 latency
   target is not measured, and the uniform throughput target is measured in
