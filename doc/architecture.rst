@@ -455,6 +455,11 @@ other word, packed with mode, epoch and CRC, and sent through an 8-entry
 async FIFO. Six entries would carry one word per link cycle across the
 pointer synchronizers, and eight leave margin.
 
+The counts are never cleared by a mode change. The unit registers the row's
+mode and epoch from ``mcq_cfg``, and both change together, so every word
+carries a matching pair. A pick made in the old layout that names a group
+past the last group of the new mode is not built.
+
 Clocking and resets
 -------------------
 

@@ -379,3 +379,43 @@ async def test_drain_back_to_one(dut):
             env.offer(env.new_packet(row, 1 << (index % ports), index % classes, MAX_BYTES))
         await env.drain(limit=6000)
     env.finish()
+
+
+@cocotb.test()
+async def test_commit_rewritten(dut):
+    env = FabricEnv(dut, seed=2105, cycle_limit=20000)
+    await env.start()
+    row = 2 % env.num_ports
+    tap = FieldTap(env)
+    env.credit_tap = tap
+
+    # Commit two classes, then spoil the shadow before the drain
+    env.log.info("rewrite: committing two classes to row %d and spoiling the shadow", row)
+    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_TWO)
+    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed([64, 64, 0, 0]))
+    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+    if not (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
+        env.error(f"row {row} commit of two classes not pending")
+    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_RESERVED)
+
+    # Expect the drain to apply nothing and report the refusal
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await wait_status(env, row, 1)
+    error = await env.read_reg(D["REG_COMMIT_ERROR"])
+    pending = await env.read_reg(D["REG_ROW_PENDING"])
+    if not (error >> row) & 1:
+        env.error(f"spoiled commit of row {row} not reported in COMMIT_ERROR ({error:#x})")
+    if (pending >> row) & 1:
+        env.error(f"spoiled commit of row {row} still pending")
+    await settle(env, 100)
+    if tap.last[row] != (MODE_ONE, 0):
+        env.error(f"credit port {row}: mode and epoch {tap.last[row]} after a refused apply")
+    env.log.info("rewrite: refused at the drain, row %d stays in one class, epoch 0", row)
+
+    # Resume and run one-class traffic
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await wait_status(env, row, 0)
+    for index in range(4):
+        env.offer(env.new_packet(row, 1 << (index % env.num_ports), 0, MAX_BYTES))
+    await env.drain(limit=4000)
+    env.finish()
