@@ -1002,8 +1002,8 @@ unchosen for more than T x 1,024 core cycles is discarded, counted, and the
 ``TIMEOUT`` cause is set. A head packet that has waited less than
 (T - 1) x 1,024 core cycles is never discarded. The discard takes the first
 command slot of the column that no read or other discard uses, so a column
-that reads a word in every core cycle delays it. The head-of-line timeout is
-specified here and not built yet.
+that reads a word in every core cycle delays it. The ticks run from the end
+of the core reset, one every 1,024 core cycles.
 
 Row drain
 ~~~~~~~~~
@@ -1189,5 +1189,5 @@ Not built yet
 The following parts of this page are specified and not built yet:
 
 - the ``DRAIN_DONE`` cause, whose event the row drain produces;
-- the head-of-line timeout and the ``TIMEOUT`` cause;
+- the ``TIMEOUT`` cause, whose event the columns produce;
 - the statistics counters.

@@ -1,4 +1,4 @@
-"""Directed row drain tests: commit checks, idle and loaded drains, input disable."""
+"""Directed containment tests: commit checks, row drains, input disable, head-of-line timeout."""
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -418,4 +418,55 @@ async def test_commit_rewritten(dut):
     for index in range(4):
         env.offer(env.new_packet(row, 1 << (index % env.num_ports), 0, MAX_BYTES))
     await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_hol_timeout(dut):
+    env = FabricEnv(dut, seed=2106, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    out = 1 % ports
+    ticks = 2
+
+    # Set the timeout and hold the output
+    await env.write_reg(D["REG_HOL_TIMEOUT"], ticks)
+    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+    env.sinks[out].pause = True
+
+    # Fill the egress, start a second packet, let the scheduler choose a third
+    # as the next one, and queue a fourth that nothing has chosen
+    sources = [0, 2 % ports, 3 % ports, 1 % ports]
+    packets = []
+    for src in sources:
+        packet = env.new_packet(src, 1 << out, 0, MAX_BYTES)
+        packets.append(packet)
+        env.offer(packet)
+        await wait_accepted(env, [packet])
+        await settle(env, 200)
+    late = packets[-1]
+    late.outcome = DROP_ERROR
+    env.log.info("timeout: output %d held with four packets, waiting for the last to expire", out)
+
+    # Expect the last packet discarded and its count home while the output is held
+    adapter = env.adapters[late.src]
+    start = env.cycle
+    while env.cycle - start < (ticks + 2) * 1024:
+        if adapter.settled():
+            break
+        await env.cycles(50)
+    waited = env.cycle - late.in_cycle
+    if not adapter.settled():
+        env.error(f"packet {late.ident} of input {late.src} not discarded on timeout "
+                  f"within {waited} link cycles")
+    elif waited * 2560 < (ticks - 1) * 1024 * 2222:
+        env.error(f"packet {late.ident} discarded after {waited} link cycles, before "
+                  f"{ticks - 1} ticks")
+    env.log.info("timeout: count of input %d home after %d link cycles", late.src, waited)
+
+    # Release the output and expect the first three delivered
+    env.sinks[out].pause = False
+    await env.drain(limit=4000)
+    if late.delivered:
+        env.error(f"packet {late.ident} delivered after its timeout discard")
     env.finish()

@@ -2,6 +2,7 @@ rtl/check/mcq_check_arm.sv
 rtl/check/mcq_ram_1r1w_check.sv
 rtl/check/mcq_async_fifo_check.sv
 rtl/check/mcq_ingress_check.sv
+rtl/check/mcq_ingress_link_check.sv
 rtl/check/mcq_xpoint_check.sv
 rtl/check/mcq_osched_check.sv
 rtl/check/mcq_colread_check.sv

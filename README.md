@@ -140,10 +140,11 @@ test that fails, or a weakness found by a test, a model or by reading.
   the output is released it receives a whole packet that was already in the
   egress FIFO before the packet that ends with the filler word, and the test
   expects every frame to end with a filler.
-- The head-of-line timeout is not built: `HOL_TIMEOUT` has no effect, and the
-  `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The timeout rule
-  that the pipeline model found (a request crossing a chosen packet of the
-  same class and tag) is specified and has no directed test yet.
+- The head-of-line timeout has no top-level test, and the `TIMEOUT` and
+  `DRAIN_DONE` interrupt causes are not connected to their events, although
+  the columns and the row drain produce them. The timeout rule that the
+  pipeline model found (a request crossing a chosen packet of the same class
+  and tag) is specified and has no directed top-level test yet.
 - The statistics counters are not built and read zero.
 - Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
   cycles are tested only in the scheduler's unit test. The class 0 latency
