@@ -54,7 +54,7 @@ includes `sw/mcq_regs.h`.
 | Classes 2 and 4 per row, byte-deficit round robin, cut-through | RTL present, not tested at top level (see known issues) |
 | Column drain of a disabled output with the stuck-egress rule, row-drain and timeout discards in the column | Built, tested in the scheduler's unit test |
 | Row drain, repartition with mode and epoch change, input disable | Built, tested at 4 ports |
-| Head-of-line timeout | Built, not tested at top level |
+| Head-of-line timeout | Built, one directed test at 4 ports |
 | Statistics counters | Not built, registers read zero |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
@@ -140,11 +140,11 @@ test that fails, or a weakness found by a test, a model or by reading.
   the output is released it receives a whole packet that was already in the
   egress FIFO before the packet that ends with the filler word, and the test
   expects every frame to end with a filler.
-- The head-of-line timeout has no top-level test, and the `TIMEOUT` and
-  `DRAIN_DONE` interrupt causes are not connected to their events, although
-  the columns and the row drain produce them. The timeout rule that the
-  pipeline model found (a request crossing a chosen packet of the same class
-  and tag) is specified and has no directed top-level test yet.
+- The `TIMEOUT` and `DRAIN_DONE` interrupt causes are not connected to their
+  events, although the columns and the row drain produce them. The timeout
+  rule that the pipeline model found (a request crossing a chosen packet of
+  the same class and tag) is specified and has no directed top-level test
+  yet.
 - The statistics counters are not built and read zero.
 - Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
   cycles are tested only in the scheduler's unit test. The class 0 latency
