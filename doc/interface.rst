@@ -1034,9 +1034,11 @@ accepted before the hold took effect. If a word appears, the hold is
 released and the drain goes on waiting. Once the row has stayed empty, the
 switch applies any pending row commit, toggles the row's epoch if it applied
 one, and sets the status bit and the ``DRAIN_DONE`` cause. ``ROW_PENDING``
-is clear and the credit words carry the new mode and epoch from the cycle
-in which the status bit is set. The ingress stays stopped until you write
-resume, which clears the status bit. Other rows run on untouched.
+is clear in the cycle in which the status bit is set, and every credit word
+built from the next core cycle on carries the new mode and epoch. Words
+already queued in the row's credit FIFO still carry the old ones. The
+ingress stays stopped until you write resume, which clears the status bit.
+Other rows run on untouched.
 
 A drain with discard discards the row's complete packets at the heads of
 their crosspoints instead of sending them, and clears a crosspoint stopped

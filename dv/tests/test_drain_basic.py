@@ -145,7 +145,9 @@ async def test_drain_idle_commit(dut):
     await check_commit_refused(env, row, MODE_FOUR, [40, 40, 40, 9], "sizes above 128")
     await check_commit_refused(env, row, MODE_TWO, [120, 8, 0, 0], "a class below 10 words")
     await check_commit_refused(env, row, MODE_ONE, [100, 28, 0, 0], "an unused class sized")
-    await env.apb.write(D["REG_DRAIN_CTRL"], command(ports), error_expected=True)
+    # A row index past the port count exists only below 32 ports
+    if ports < 1 << D["DRAIN_INDEX_W"]:
+        await env.apb.write(D["REG_DRAIN_CTRL"], command(ports), error_expected=True)
 
     # Commit four classes and expect it pending
     env.log.info("drain: committing four classes %s to row %d", regions, row)
