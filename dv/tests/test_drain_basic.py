@@ -472,3 +472,54 @@ async def test_hol_timeout(dut):
     if late.delivered:
         env.error(f"packet {late.ident} delivered after its timeout discard")
     env.finish()
+
+
+@cocotb.test()
+async def test_two_rows_drain(dut):
+    env = FabricEnv(dut, seed=2107, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    rows = [0, 3 % ports]
+    everyone = list(range(ports))
+
+    # Run traffic on every row, then stop two of them
+    start = env.cycle
+    for src in everyone:
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.4,
+                               start=start, stop=start + 3000))
+    await settle(env, 500)
+    held = {}
+    for row in rows:
+        env.generators[row] = None
+        adapter = env.adapters[row]
+        held[row] = [packet for queue in adapter.voqs.values() for packet in queue]
+        adapter.voqs = {}
+        adapter.order.clear()
+    while any(env.inflight[row] or not env.sources[row].idle() for row in rows):
+        await RisingEdge(dut.link_clk)
+
+    # Drain both while the other rows keep sending
+    env.log.info("two rows: draining rows %s while the others run", rows)
+    for row in rows:
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    for row in rows:
+        await wait_status(env, row, 1)
+    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    want = sum(1 << row for row in rows)
+    if status != want:
+        env.error(f"DRAIN_STATUS {status:#x}, expected {want:#x}")
+    await settle(env, 300)
+    for row in rows:
+        if not env.adapters[row].settled():
+            for line in env.adapters[row].shortfall()[:4]:
+                env.error(f"adapter {row} short after the drain: {line}")
+
+    # Resume one row at a time and send the held packets
+    for row in rows:
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await wait_status(env, row, 0)
+        for packet in held[row]:
+            env.adapters[row].enqueue(packet)
+        env.log.info("two rows: row %d resumed with %d packets", row, len(held[row]))
+    await env.drain(limit=20000)
+    env.finish()
