@@ -166,7 +166,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        crosspoint of the row and the departure path are empty and stay
        empty for a confirm window with the port held, and the ingress
        restarts only on a resume command.
-     - ``test_repartition_drain``, ``test_drain_light_traffic``
+     - ``test_repartition_drain``, ``test_drain_light_traffic``,
+       ``test_drain_under_arrivals``
    * - 20
      - A core reset hits an ingress inside a packet. The reset adapter never
        sends the tail, so the next packet it sends is discarded as that tail

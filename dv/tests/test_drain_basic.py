@@ -523,3 +523,53 @@ async def test_two_rows_drain(dut):
         env.log.info("two rows: row %d resumed with %d packets", row, len(held[row]))
     await env.drain(limit=20000)
     env.finish()
+
+
+async def count_hold_drops(dut, row, drops):
+    """Count the link cycles in which the row's tready falls."""
+    was = 1
+    while True:
+        await RisingEdge(dut.link_clk)
+        now = (int(dut.s_axis_tready.value) >> row) & 1
+        if was and not now:
+            drops[0] += 1
+        was = now
+
+
+@cocotb.test()
+async def test_drain_under_arrivals(dut):
+    env = FabricEnv(dut, seed=2108, cycle_limit=60000)
+    await env.start()
+    ports = env.num_ports
+    row = 1 % ports
+    rounds = 16
+
+    # Keep short packets arriving at the row through every drain
+    start = env.cycle
+    env.attach(row, stream(env, env.rng, row, list(range(ports)), "min", load=0.04,
+                           start=start, stop=start + 30000))
+    await settle(env, 200)
+
+    # Drain and resume over and over without a commit
+    # A hold that falls more than once in a drain was released after a word
+    # appeared in the confirm window.
+    drops = [0]
+    monitor = cocotb.start_soon(count_hold_drops(dut, row, drops))
+    aborted = 0
+    for index in range(rounds):
+        drops[0] = 0
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        if await wait_status(env, row, 1) is None:
+            break
+        aborted += max(drops[0] - 1, 0)
+        await settle(env, env.rng.randrange(20, 60))
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await settle(env, env.rng.randrange(20, 120))
+    monitor.cancel()
+    env.log.info("arrivals: %d drains of row %d, %d confirm windows released", rounds, row,
+                 aborted)
+
+    # Stop the traffic and expect every packet delivered and every count home
+    env.generators[row] = None
+    await env.drain(limit=10000)
+    env.finish()
