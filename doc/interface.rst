@@ -1113,7 +1113,8 @@ Requests that meet
        the drain discards it
    * - Drain and arriving packets
      - Accepted and written. The row is not reported empty while any of its
-       words is in flight
+       words is in flight. A packet offered after the hold has taken effect
+       waits at the port until resume
    * - Go to an idle row
      - The status bit is set within 40 core cycles of the write, with any
        pending commit applied
