@@ -1004,8 +1004,8 @@ unchosen for more than T x 1,024 core cycles is discarded, counted, and the
 ``TIMEOUT`` cause is set. A head packet that has waited less than
 (T - 1) x 1,024 core cycles is never discarded. The discard takes the first
 command slot of the column that no read or other discard uses, so a column
-that reads a word in every core cycle delays it. The head-of-line timeout is
-specified here and not built yet.
+that reads a word in every core cycle delays it. The ticks run from the end
+of the core reset, one every 1,024 core cycles.
 
 Row drain
 ~~~~~~~~~
@@ -1036,9 +1036,11 @@ accepted before the hold took effect. If a word appears, the hold is
 released and the drain goes on waiting. Once the row has stayed empty, the
 switch applies any pending row commit, toggles the row's epoch if it applied
 one, and sets the status bit and the ``DRAIN_DONE`` cause. ``ROW_PENDING``
-is clear and the credit words carry the new mode and epoch from the cycle
-in which the status bit is set. The ingress stays stopped until you write
-resume, which clears the status bit. Other rows run on untouched.
+is clear in the cycle in which the status bit is set, and every credit word
+built from the next core cycle on carries the new mode and epoch. Words
+already queued in the row's credit FIFO still carry the old ones. The
+ingress stays stopped until you write resume, which clears the status bit.
+Other rows run on untouched.
 
 A drain with discard discards the row's complete packets at the heads of
 their crosspoints instead of sending them, and clears a crosspoint stopped
@@ -1118,7 +1120,8 @@ Requests that meet
        the drain discards it
    * - Drain and arriving packets
      - Accepted and written. The row is not reported empty while any of its
-       words is in flight
+       words is in flight. A packet offered after the hold has taken effect
+       waits at the port until resume
    * - Go to an idle row
      - The status bit is set within 40 core cycles of the write, with any
        pending commit applied

@@ -1,4 +1,4 @@
-"""Directed row drain tests: commit checks, idle and loaded drains, input disable."""
+"""Directed containment tests: commit checks, row drains, input disable, head-of-line timeout."""
 
 import cocotb
 from cocotb.triggers import RisingEdge
@@ -145,7 +145,9 @@ async def test_drain_idle_commit(dut):
     await check_commit_refused(env, row, MODE_FOUR, [40, 40, 40, 9], "sizes above 128")
     await check_commit_refused(env, row, MODE_TWO, [120, 8, 0, 0], "a class below 10 words")
     await check_commit_refused(env, row, MODE_ONE, [100, 28, 0, 0], "an unused class sized")
-    await env.apb.write(D["REG_DRAIN_CTRL"], command(ports), error_expected=True)
+    # A row index past the port count exists only below 32 ports
+    if ports < 1 << D["DRAIN_INDEX_W"]:
+        await env.apb.write(D["REG_DRAIN_CTRL"], command(ports), error_expected=True)
 
     # Commit four classes and expect it pending
     env.log.info("drain: committing four classes %s to row %d", regions, row)
@@ -378,4 +380,196 @@ async def test_drain_back_to_one(dut):
         for index in range(8):
             env.offer(env.new_packet(row, 1 << (index % ports), index % classes, MAX_BYTES))
         await env.drain(limit=6000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_commit_rewritten(dut):
+    env = FabricEnv(dut, seed=2105, cycle_limit=20000)
+    await env.start()
+    row = 2 % env.num_ports
+    tap = FieldTap(env)
+    env.credit_tap = tap
+
+    # Commit two classes, then spoil the shadow before the drain
+    env.log.info("rewrite: committing two classes to row %d and spoiling the shadow", row)
+    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_TWO)
+    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed([64, 64, 0, 0]))
+    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+    if not (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
+        env.error(f"row {row} commit of two classes not pending")
+    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_RESERVED)
+
+    # Expect the drain to apply nothing and report the refusal
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await wait_status(env, row, 1)
+    error = await env.read_reg(D["REG_COMMIT_ERROR"])
+    pending = await env.read_reg(D["REG_ROW_PENDING"])
+    if not (error >> row) & 1:
+        env.error(f"spoiled commit of row {row} not reported in COMMIT_ERROR ({error:#x})")
+    if (pending >> row) & 1:
+        env.error(f"spoiled commit of row {row} still pending")
+    await settle(env, 100)
+    if tap.last[row] != (MODE_ONE, 0):
+        env.error(f"credit port {row}: mode and epoch {tap.last[row]} after a refused apply")
+    env.log.info("rewrite: refused at the drain, row %d stays in one class, epoch 0", row)
+
+    # Resume and run one-class traffic
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await wait_status(env, row, 0)
+    for index in range(4):
+        env.offer(env.new_packet(row, 1 << (index % env.num_ports), 0, MAX_BYTES))
+    await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_hol_timeout(dut):
+    env = FabricEnv(dut, seed=2106, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    out = 1 % ports
+    ticks = 2
+
+    # Set the timeout and hold the output
+    await env.write_reg(D["REG_HOL_TIMEOUT"], ticks)
+    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+    env.sinks[out].pause = True
+
+    # Fill the egress, start a second packet, let the scheduler choose a third
+    # as the next one, and queue a fourth that nothing has chosen
+    sources = [0, 2 % ports, 3 % ports, 1 % ports]
+    packets = []
+    for src in sources:
+        packet = env.new_packet(src, 1 << out, 0, MAX_BYTES)
+        packets.append(packet)
+        env.offer(packet)
+        await wait_accepted(env, [packet])
+        await settle(env, 200)
+    late = packets[-1]
+    late.outcome = DROP_ERROR
+    env.log.info("timeout: output %d held with four packets, waiting for the last to expire", out)
+
+    # Expect the last packet discarded and its count home while the output is held
+    adapter = env.adapters[late.src]
+    start = env.cycle
+    while env.cycle - start < (ticks + 2) * 1024:
+        if adapter.settled():
+            break
+        await env.cycles(50)
+    waited = env.cycle - late.in_cycle
+    if not adapter.settled():
+        env.error(f"packet {late.ident} of input {late.src} not discarded on timeout "
+                  f"within {waited} link cycles")
+    elif waited * 2560 < (ticks - 1) * 1024 * 2222:
+        env.error(f"packet {late.ident} discarded after {waited} link cycles, before "
+                  f"{ticks - 1} ticks")
+    env.log.info("timeout: count of input %d home after %d link cycles", late.src, waited)
+
+    # Release the output and expect the first three delivered
+    env.sinks[out].pause = False
+    await env.drain(limit=4000)
+    if late.delivered:
+        env.error(f"packet {late.ident} delivered after its timeout discard")
+    env.finish()
+
+
+@cocotb.test()
+async def test_two_rows_drain(dut):
+    env = FabricEnv(dut, seed=2107, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    rows = [0, 3 % ports]
+    everyone = list(range(ports))
+
+    # Run traffic on every row, then stop two of them
+    start = env.cycle
+    for src in everyone:
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.4,
+                               start=start, stop=start + 3000))
+    await settle(env, 500)
+    held = {}
+    for row in rows:
+        env.generators[row] = None
+        adapter = env.adapters[row]
+        held[row] = [packet for queue in adapter.voqs.values() for packet in queue]
+        adapter.voqs = {}
+        adapter.order.clear()
+    while any(env.inflight[row] or not env.sources[row].idle() for row in rows):
+        await RisingEdge(dut.link_clk)
+
+    # Drain both while the other rows keep sending
+    env.log.info("two rows: draining rows %s while the others run", rows)
+    for row in rows:
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    for row in rows:
+        await wait_status(env, row, 1)
+    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    want = sum(1 << row for row in rows)
+    if status != want:
+        env.error(f"DRAIN_STATUS {status:#x}, expected {want:#x}")
+    await settle(env, 300)
+    for row in rows:
+        if not env.adapters[row].settled():
+            for line in env.adapters[row].shortfall()[:4]:
+                env.error(f"adapter {row} short after the drain: {line}")
+
+    # Resume one row at a time and send the held packets
+    for row in rows:
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await wait_status(env, row, 0)
+        for packet in held[row]:
+            env.adapters[row].enqueue(packet)
+        env.log.info("two rows: row %d resumed with %d packets", row, len(held[row]))
+    await env.drain(limit=20000)
+    env.finish()
+
+
+async def count_hold_drops(dut, row, drops):
+    """Count the link cycles in which the row's tready falls."""
+    was = 1
+    while True:
+        await RisingEdge(dut.link_clk)
+        now = (int(dut.s_axis_tready.value) >> row) & 1
+        if was and not now:
+            drops[0] += 1
+        was = now
+
+
+@cocotb.test()
+async def test_drain_under_arrivals(dut):
+    env = FabricEnv(dut, seed=2108, cycle_limit=60000)
+    await env.start()
+    ports = env.num_ports
+    row = 1 % ports
+    rounds = 16
+
+    # Keep short packets arriving at the row through every drain
+    start = env.cycle
+    env.attach(row, stream(env, env.rng, row, list(range(ports)), "min", load=0.04,
+                           start=start, stop=start + 30000))
+    await settle(env, 200)
+
+    # Drain and resume over and over without a commit
+    # A hold that falls more than once in a drain was released after a word
+    # appeared in the confirm window.
+    drops = [0]
+    monitor = cocotb.start_soon(count_hold_drops(dut, row, drops))
+    aborted = 0
+    for index in range(rounds):
+        drops[0] = 0
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        if await wait_status(env, row, 1) is None:
+            break
+        aborted += max(drops[0] - 1, 0)
+        await settle(env, env.rng.randrange(20, 60))
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await settle(env, env.rng.randrange(20, 120))
+    monitor.cancel()
+    env.log.info("arrivals: %d drains of row %d, %d confirm windows released", rounds, row,
+                 aborted)
+
+    # Stop the traffic and expect every packet delivered and every count home
+    env.generators[row] = None
+    await env.drain(limit=10000)
     env.finish()
