@@ -15,7 +15,8 @@ export MCQ_WARMUP = $(WARMUP)
 # Top-level test modules, at 32 ports unless a size follows the name. The
 # reset tests also run at 4 ports, where a directed case is easier to follow.
 # The review and cut-through tests are directed cases on a few ports, so they
-# run at 4 ports only to keep the suite short.
+# run at 4 ports only to keep the suite short. The drain tests run at 32 ports,
+# because the repartition of one row is measured against 31 loaded rows.
 TOP_TESTS ?= \
 	test_uniform \
 	test_permutation \
@@ -26,6 +27,7 @@ TOP_TESTS ?= \
 	test_back_to_back \
 	test_errors \
 	test_smoke \
+	test_drain \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \

@@ -52,16 +52,17 @@ def decode_credit(word):
 class Adapter:
     """One input port's adapter: VOQs, size FIFOs, free space and credit decode."""
 
-    def __init__(self, port, num_ports, model, region_sizes, credit_delay=0, epoch=0):
+    def __init__(self, port, num_ports, model, region_sizes, credit_delay=0, epoch=0, mode=None):
         self.port = port
         self.num_ports = num_ports
         self.model = model
-        self.mode = model.mode
+        self.mode = model.row_modes[port] if mode is None else mode
         self.classes = class_count(self.mode)
         self.region_sizes = list(region_sizes)
         self.credit_delay = credit_delay
         self.epoch = epoch
         self.errors = []
+        self.stopped = False
         self.reset()
 
     def reset(self):
@@ -80,6 +81,34 @@ class Adapter:
         self.words_accepted = 0
         self.words_ignored = 0
         self.counts_applied = 0
+        self.unbased = set()
+
+    def reconfigure(self, mode, region_sizes, epoch):
+        """Adapter reset after a row drain, with the VOQs kept.
+
+        No packet goes to a column whose group has no base yet, because its
+        departure would be folded into the base and its credit lost.
+        """
+        self.mode = mode
+        self.classes = class_count(mode)
+        self.region_sizes = list(region_sizes)
+        self.epoch = epoch
+        self.restart()
+        self.unbased = set(range(group_count(mode, self.num_ports)))
+
+    def core_reset(self, mode, region_sizes):
+        """Restart after a core reset, which returns the row to its reset mode and epoch 0."""
+        self.mode = mode
+        self.classes = class_count(mode)
+        self.region_sizes = list(region_sizes)
+        self.epoch = 0
+        self.restart()
+
+    def group_of(self, column):
+        return {MODE_ONE: column // 4, MODE_TWO: column // 2, MODE_FOUR: column}[self.mode]
+
+    def based(self):
+        return not self.unbased
 
     # Queue a packet that arrived at the adapter
     def enqueue(self, packet):
@@ -97,11 +126,12 @@ class Adapter:
         if words == 0:
             return True
         cls = packet.cls
-        return all(self.free[col][cls] >= words for col in packet.outputs(self.num_ports))
+        return all(self.free[col][cls] >= words and self.group_of(col) not in self.unbased
+                   for col in packet.outputs(self.num_ports))
 
     # Pick the next VOQ head with credit in every crosspoint of its mask
     def pick(self, now):
-        if self.blocked or not self.order:
+        if self.stopped or self.blocked or not self.order:
             return None
         for _ in range(len(self.order)):
             key = self.order[0]
@@ -150,6 +180,15 @@ class Adapter:
         self.words_accepted += 1
         if fields["reserved"]:
             self.errors.append(f"port {self.port}: credit word {word:#018x} has reserved bits set")
+
+        # Take the first counts of a group after a reconfigure as its base
+        if fields["group"] in self.unbased:
+            self.unbased.discard(fields["group"])
+            for (col, cls), count in zip(group_slots(self.mode, fields["group"]), fields["counts"]):
+                if cls < self.classes:
+                    self.saved[col][cls] = count
+            self.blocked = False
+            return True
         for (col, cls), count in zip(group_slots(self.mode, fields["group"]), fields["counts"]):
             if cls >= self.classes:
                 continue

@@ -12,6 +12,7 @@ from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from adapter import Adapter, decode_credit
+from drain import set_row_modes
 from mcq_defs import D, MODE_ONE, XP_DEPTH
 from model import (DELIVER, DROP_PROTOCOL, FabricModel, OutputQueuedReference, build_packet,
                    class_count, ident_of)
@@ -68,6 +69,7 @@ class FabricEnv:
         self.eg_words = [0] * self.num_ports
         self.window = None
         self.window_words = [0] * self.num_ports
+        self.window_skip = None
         self.trace_egress = set()
         self.egress_cycles = {}
         self.credit_tap = None
@@ -122,6 +124,10 @@ class FabricEnv:
         if self.egress_ready < 1.0 or self.credit_ready < 1.0:
             cocotb.start_soon(self._backpressure())
         await self.reset()
+
+        # Rows leave reset in one class, so any other setting takes a drain
+        if self.mode != MODE_ONE or self.region_sizes != [XP_DEPTH]:
+            await set_row_modes(self, range(self.num_ports), self.mode, self.region_sizes)
 
     # Apply both resets, release them, and wait for every ingress port to open
     async def reset(self, cycles=16):
@@ -279,10 +285,17 @@ class FabricEnv:
                     self.eg_ident[port] = ident_of(word)
                 self.eg_in_packet[port] = not (last >> port) & 1
                 self.eg_words[port] += 1
-                if self.window and self.window[0] <= self.cycle < self.window[1]:
+                if (self.window and self.window[0] <= self.cycle < self.window[1]
+                        and not self._skipped(self.eg_ident[port])):
                     self.window_words[port] += 1
                 if port in self.trace_egress:
                     self.egress_cycles.setdefault(port, []).append(self.cycle)
+
+    def _skipped(self, ident):
+        if self.window_skip is None:
+            return False
+        packet = self.scoreboard.packets.get(ident)
+        return packet is not None and packet.src in self.window_skip
 
     def _monitor_credit_hold(self):
         """A stalled sideband word must stay valid and unchanged until it moves."""

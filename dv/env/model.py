@@ -11,6 +11,7 @@ DROP_PROTOCOL = "protocol"
 DROP_MARKED = "marked"
 DROP_ERROR = "error"
 DELIVER_ERRORED = "errored"
+DRAIN_DISCARD = "drain"
 
 # Header fields
 MASK_LSB = D["HDR_MASK_LSB"]
@@ -106,13 +107,14 @@ class FabricModel:
     def __init__(self, num_ports, mode=None, out_enable=None, cut_through=False):
         self.num_ports = num_ports
         self.mode = D["MODE_ONE"] if mode is None else mode
+        self.row_modes = [self.mode] * num_ports
         self.out_enable = (1 << num_ports) - 1 if out_enable is None else out_enable
         self.cut_through = cut_through
         self.thresholds = {}
 
     def predict(self, packet):
         if (not packet.crc_ok
-                or packet.cls >= class_count(self.mode)
+                or packet.cls >= class_count(self.row_modes[packet.src])
                 or packet.length == 0
                 or packet.length > MAX_BYTES
                 or packet.mask == 0
@@ -128,6 +130,9 @@ class FabricModel:
         if errored:
             return DROP_ERROR
         return DELIVER
+
+    def set_row_mode(self, row, mode):
+        self.row_modes[row] = mode
 
     def set_column(self, column, cut_through, threshold):
         if cut_through:

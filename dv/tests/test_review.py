@@ -1,17 +1,15 @@
 """Directed tests of the design review cases."""
 
-from collections import deque
-
 import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
-from adapter import Adapter, decode_credit, group_count, group_slots
+from adapter import decode_credit, group_count, group_slots
 from crc16 import crc16
 from fabric_env import FabricEnv
 from mcq_defs import COUNT_MOD, D, MAX_BYTES, MODE_FOUR, MODE_ONE
-from model import (CHECKED_W, CRC_BITS, CRC_LSB, DELIVER, DROP_PROTOCOL, FabricModel,
-                   header_value)
+from model import CHECKED_W, CRC_BITS, CRC_LSB, DELIVER, DROP_PROTOCOL, header_value
+from test_drain import repartition_under_load
 from traffic import random_length, stream
 
 # The descriptor double-bit error is covered by the crosspoint unit test, because
@@ -64,10 +62,6 @@ async def core_cycles(env, count):
 
 async def read_status(env):
     return await env.read_reg(D["REG_INT_STATUS"])
-
-
-def row_register(row, offset):
-    return D["REG_ROW_BASE"] + D["REG_ROW_STRIDE"] * row + offset
 
 
 def go(index, *bits):
@@ -131,22 +125,6 @@ class FieldCheck:
             self.bad += 1
             self.env.error(f"credit port {port}: word {word:#018x} has wrong {', '.join(faults)}")
         return word
-
-
-class RebasedAdapter(Adapter):
-    """Adapter after a repartition, which takes the first counts of each group as its base."""
-
-    def restart(self):
-        super().restart()
-        self.based = set()
-
-    def apply_credit(self, word):
-        fields = decode_credit(word)
-        if self.accepts(fields) and fields["group"] not in self.based:
-            self.based.add(fields["group"])
-            for (col, cls), count in zip(group_slots(self.mode, fields["group"]), fields["counts"]):
-                self.saved[col][cls] = count
-        return super().apply_credit(word)
 
 
 class HeldSink:
@@ -505,72 +483,4 @@ async def test_stuck_output_drain(dut):
 
 @cocotb.test(expect_fail=True)
 async def test_repartition_drain(dut):
-    env = FabricEnv(dut, seed=1604, credit_delay=8, cycle_limit=60000)
-    await env.start()
-    ports = env.num_ports
-    row = 3 % ports
-    everyone = list(range(ports))
-    regions = [32, 32, 32, 32]
-
-    # Run traffic on every row
-    start = env.cycle
-    for src in everyone:
-        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.8,
-                               start=start, stop=start + 4000))
-    await env.cycles(300)
-
-    # Commit four classes to the row under traffic
-    packed = sum(size << (8 * cls) for cls, size in enumerate(regions))
-    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_FOUR)
-    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed)
-    await env.write_reg(D["REG_ROW_COMMIT"], go(row))
-    refused = (await env.read_reg(D["REG_COMMIT_ERROR"]) >> row) & 1
-    assert not refused, f"row {row} commit of four classes refused"
-    for _ in range(10):
-        await env.cycles(50)
-        pending = (await env.read_reg(D["REG_ROW_PENDING"]) >> row) & 1
-        assert pending, f"row {row} commit applied under traffic without a drain"
-    env.log.info("repartition: row %d commit pending under traffic at link cycle %d",
-                 row, env.cycle)
-
-    # Stop the row's adapter and drain while its last packet is in flight
-    old = env.adapters[row]
-    env.generators[row] = None
-    held = [packet for queue in old.voqs.values() for packet in queue]
-    old.voqs = {}
-    old.order = deque()
-    sent_before = [packet for packet in env.scoreboard.packets.values() if packet.src == row]
-    await env.write_reg(D["REG_DRAIN_CTRL"], go(row))
-    env.log.info("repartition: drain of row %d started, %d packets of the row in flight, "
-                 "%d held back", row, len(env.inflight[row]), len(held))
-    start = env.cycle
-    drained = False
-    while env.cycle - start < DRAIN_LIMIT:
-        if (await env.read_reg(D["REG_DRAIN_STATUS"]) >> row) & 1:
-            drained = True
-            break
-        await env.cycles(20)
-    env.log.info("repartition: drain of row %d %s after %d link cycles", row,
-                 "done" if drained else "not done", env.cycle - start)
-    assert drained, f"row {row} not drained {DRAIN_LIMIT} link cycles after the drain command"
-
-    # Expect the commit applied and every charged packet delivered
-    pending = (await env.read_reg(D["REG_ROW_PENDING"]) >> row) & 1
-    assert not pending, f"row {row} commit still pending after the drain"
-    lost = [packet.ident for packet in sent_before if packet.outcome == DELIVER
-            and set(packet.outputs(ports)) - set(packet.delivered)]
-    assert not lost, f"row {row} packets {lost[:8]} charged before the drain never left"
-
-    # Restart the adapter in four classes and resume
-    fresh = RebasedAdapter(row, ports, FabricModel(ports, mode=MODE_FOUR), regions,
-                           credit_delay=8, epoch=1)
-    env.adapters[row] = fresh
-    for packet in held:
-        fresh.enqueue(packet)
-    await env.write_reg(D["REG_DRAIN_CTRL"], go(row, D["DRAIN_RESUME"]))
-    start = env.cycle
-    env.attach(row, stream(env, env.rng, row, everyone, "random", load=0.8, classes=4,
-                           start=start, stop=start + 2000))
-    env.log.info("repartition: row %d resumed in four classes at link cycle %d", row, env.cycle)
-    await env.drain(limit=20000)
-    env.finish()
+    await repartition_under_load(dut, 1604)

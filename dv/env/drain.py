@@ -1,0 +1,239 @@
+"""Row drain procedure and row mode setup."""
+
+from cocotb.triggers import RisingEdge
+
+from mcq_defs import D, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
+from model import DELIVER, DRAIN_DISCARD, class_count
+
+DRAIN_LIMIT = 4000
+LINK_LIMIT = 2000
+BASE_LIMIT = 1000
+POLL_CYCLES = 8
+
+REGION_BITS = (1 << D["ROW_REGION_SIZE_W"]) - 1
+INDEX_BITS = (1 << D["DRAIN_INDEX_W"]) - 1
+
+
+class DrainError(AssertionError):
+    pass
+
+
+def default_regions(mode):
+    return [XP_DEPTH // class_count(mode)] * class_count(mode)
+
+
+def pack_regions(sizes):
+    value = 0
+    for cls, size in enumerate(sizes):
+        value |= (size & REGION_BITS) << (D["ROW_REGION_SIZE_W"] * cls)
+    return value
+
+
+def row_register(row, offset):
+    return D["REG_ROW_BASE"] + D["REG_ROW_STRIDE"] * row + offset
+
+
+def col_register(column, offset):
+    return D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + offset
+
+
+def command(index, *bits):
+    value = (1 << D["DRAIN_GO"]) | (index & INDEX_BITS)
+    for bit in bits:
+        value |= 1 << bit
+    return value
+
+
+async def read_bit(env, address, bit):
+    return (await env.read_reg(address) >> bit) & 1
+
+
+async def wait_until(env, condition, limit, what):
+    """Wait on the link clock for a condition, and fail the test past the bound."""
+    start = env.cycle
+    while not condition():
+        if env.cycle - start > limit:
+            raise DrainError(f"{what} not seen within {limit} link cycles")
+        await RisingEdge(env.dut.link_clk)
+    return env.cycle - start
+
+
+async def wait_register(env, address, bit, value, limit, what):
+    start = env.cycle
+    while await read_bit(env, address, bit) != value:
+        if env.cycle - start > limit:
+            raise DrainError(f"{what} not seen within {limit} link cycles")
+        await env.cycles(POLL_CYCLES)
+    return env.cycle - start
+
+
+def link_idle(env, row):
+    return not env.inflight[row] and env.sources[row].idle() and not env.in_packet[row]
+
+
+class RowDrain:
+    """One pass of the software procedure for a row, step by step.
+
+    A test that needs to act between the steps calls them itself; `drain_row`
+    runs them all in order.
+    """
+
+    def __init__(self, env, row, mode=None, regions=None, discard=False, commit=True,
+                 limit=DRAIN_LIMIT):
+        self.env = env
+        self.row = row
+        self.adapter = env.adapters[row]
+        self.mode = self.adapter.mode if mode is None else mode
+        if regions is None:
+            regions = self.adapter.region_sizes if mode is None else default_regions(self.mode)
+        self.regions = list(regions)
+        self.discard = discard
+        self.commit = commit
+        self.limit = limit
+        self.refused = False
+        self.cycles = None
+        self.old_mode = None
+        self.old_saved = None
+        self.old_sizes = None
+        self.started = None
+
+    # Keep the epoch rule before a drain starts
+    async def check_epoch(self):
+        if not self.adapter.words_accepted:
+            self.env.log.info("drain: row %d waits for a credit word of epoch %d first",
+                              self.row, self.adapter.epoch)
+            await wait_until(self.env, lambda: self.adapter.words_accepted > 0, BASE_LIMIT,
+                             f"row {self.row}: credit word of epoch {self.adapter.epoch}")
+
+    # Stop the adapter and let its link finish
+    async def stop(self, wait_link=True):
+        self.adapter.stopped = True
+        if wait_link:
+            await wait_until(self.env, lambda: link_idle(self.env, self.row), LINK_LIMIT,
+                             f"row {self.row}: link idle after the adapter stopped")
+
+    # Write the shadows and commit the row
+    async def write_commit(self):
+        env = self.env
+        if not self.commit:
+            return
+        await env.write_reg(row_register(self.row, D["REG_ROW_MODE"]), self.mode)
+        await env.write_reg(row_register(self.row, D["REG_ROW_REGION"]), pack_regions(self.regions))
+        await env.write_reg(D["REG_ROW_COMMIT"], command(self.row))
+        self.refused = bool(await read_bit(env, D["REG_COMMIT_ERROR"], self.row))
+        if self.refused:
+            env.error(f"row {self.row}: commit of mode {self.mode} regions {self.regions} refused")
+            await env.write_reg(D["REG_COMMIT_ERROR"], 1 << self.row)
+            self.commit = False
+
+    # Start the drain, marking packets that a discard may drop
+    async def start(self):
+        env = self.env
+        if self.discard:
+            for (src, _, _), flow in env.scoreboard.flows.items():
+                if src != self.row:
+                    continue
+                for packet in flow:
+                    if packet.outcome == DELIVER:
+                        packet.outcome = DRAIN_DISCARD
+        self.old_mode = self.adapter.mode
+        self.old_saved = [list(counts) for counts in self.adapter.saved]
+        self.old_sizes = [[len(queue) for queue in sizes] for sizes in self.adapter.sizes]
+        bits = [D["DRAIN_DISCARD"]] if self.discard else []
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(self.row, *bits))
+        self.started = env.cycle
+
+    async def wait(self):
+        env = self.env
+        self.cycles = await wait_register(env, D["REG_DRAIN_STATUS"], self.row, 1, self.limit,
+                                          f"row {self.row}: DRAIN_STATUS after the drain command")
+        env.log.info("drain: row %d drained and held after %d link cycles", self.row, self.cycles)
+        if self.commit and await read_bit(env, D["REG_ROW_PENDING"], self.row):
+            env.error(f"row {self.row}: ROW_PENDING still set with the row drained")
+
+    # Reset the adapter with the new mode, regions and epoch
+    def reset_adapter(self):
+        env = self.env
+        epoch = self.adapter.epoch ^ 1 if self.commit else self.adapter.epoch
+        env.model.set_row_mode(self.row, self.mode)
+        self.adapter.reconfigure(self.mode, self.regions, epoch)
+
+    async def wait_base(self):
+        await wait_until(self.env, self.adapter.based, BASE_LIMIT,
+                         f"row {self.row}: a base for every group in epoch {self.adapter.epoch}")
+
+    def check_counts(self):
+        """With the mode kept, each base must be the old count plus every packet outstanding."""
+        if self.old_saved is None or self.old_mode != self.mode or not self.adapter.based():
+            return
+        for col in range(self.env.num_ports):
+            for cls in range(min(self.adapter.classes, len(self.old_saved[col]))):
+                want = (self.old_saved[col][cls] + self.old_sizes[col][cls]) % 256
+                seen = self.adapter.saved[col][cls]
+                if seen != want:
+                    self.env.error(f"row {self.row} column {col} class {cls}: count {seen} "
+                                   f"after the drain, expected {want}")
+
+    async def resume(self):
+        env = self.env
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(self.row, D["DRAIN_RESUME"]))
+        if await read_bit(env, D["REG_DRAIN_STATUS"], self.row):
+            env.error(f"row {self.row}: DRAIN_STATUS still set after resume")
+        self.adapter.stopped = False
+        self.adapter.blocked = False
+        env.log.info("drain: row %d resumed in mode %d, regions %s, epoch %d", self.row,
+                     self.adapter.mode, self.adapter.region_sizes, self.adapter.epoch)
+
+
+async def drain_row(env, row, mode=None, regions=None, discard=False, commit=True,
+                    limit=DRAIN_LIMIT, wait_link=True, resume=True, in_step=True):
+    """Run the row drain procedure and return the finished RowDrain.
+
+    Without a commit the epoch stays, so the adapter keeps its accounting rather than
+    taking a base from words that may predate the drain. With `in_step`, a drain that
+    keeps the mode checks that every charged packet returned its count.
+    """
+    drain = RowDrain(env, row, mode, regions, discard, commit, limit)
+    env.log.info("drain: row %d to mode %s, regions %s, discard %d, commit %d", row,
+                 drain.mode, drain.regions, discard, commit)
+    await drain.check_epoch()
+    await drain.stop(wait_link)
+    await drain.write_commit()
+    await drain.start()
+    await drain.wait()
+    if drain.commit:
+        drain.reset_adapter()
+        await drain.wait_base()
+        if in_step:
+            drain.check_counts()
+    if resume:
+        await drain.resume()
+    return drain
+
+
+async def set_row_modes(env, rows, mode, regions=None, limit=DRAIN_LIMIT):
+    """Put idle rows into a mode at the start of a test, by one drain of each."""
+    if regions is None:
+        regions = default_regions(mode)
+    drains = [RowDrain(env, row, mode, regions, limit=limit) for row in rows]
+    env.log.info("drain: rows %s to mode %d with regions %s", list(rows), mode, regions)
+    for drain in drains:
+        await drain.stop(wait_link=False)
+    for drain in drains:
+        await drain.write_commit()
+    for drain in drains:
+        await drain.start()
+    for drain in drains:
+        await drain.wait()
+    for drain in drains:
+        if drain.commit:
+            drain.reset_adapter()
+    for drain in drains:
+        await drain.wait_base()
+    for drain in drains:
+        await drain.resume()
+    return drains
+
+
+__all__ = ["DrainError", "RowDrain", "command", "col_register", "default_regions", "drain_row",
+           "pack_regions", "row_register", "set_row_modes", "MODE_ONE", "MODE_TWO", "MODE_FOUR"]
