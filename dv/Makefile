@@ -32,6 +32,7 @@ TOP_TESTS ?= \
 	test_errors:4 \
 	test_resets:4 \
 	test_review:4 \
+	test_drain_cases:4 \
 	test_cut_through:4
 
 .PHONY: test unit top mutants

@@ -89,12 +89,16 @@ class Adapter:
         No packet goes to a column whose group has no base yet, because its
         departure would be folded into the base and its credit lost.
         """
+        in_flight = self.delay_line
         self.mode = mode
         self.classes = class_count(mode)
         self.region_sizes = list(region_sizes)
         self.epoch = epoch
         self.restart()
         self.unbased = set(range(group_count(mode, self.num_ports)))
+
+        # Keep the words still on the link, so the mode and epoch filter sees them
+        self.delay_line = in_flight
 
     def core_reset(self, mode, region_sizes):
         """Restart after a core reset, which returns the row to its reset mode and epoch 0."""

@@ -2,10 +2,13 @@
 
 from cocotb.triggers import RisingEdge
 
-from mcq_defs import D, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
+from adapter import decode_credit
+from mcq_defs import COUNT_MOD, D, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
 from model import DELIVER, DRAIN_DISCARD, class_count
 
-DRAIN_LIMIT = 4000
+# A full crosspoint of 128 words served once per round of 31 loaded inputs
+# takes about 4,000 link cycles to empty, so the bound leaves room above it.
+DRAIN_LIMIT = 6000
 LINK_LIMIT = 2000
 BASE_LIMIT = 1000
 POLL_CYCLES = 8
@@ -69,6 +72,32 @@ async def wait_register(env, address, bit, value, limit, what):
 
 def link_idle(env, row):
     return not env.inflight[row] and env.sources[row].idle() and not env.in_packet[row]
+
+
+class SettingWatch:
+    """Credit tap that records each change of mode and epoch in every row's good words."""
+
+    def __init__(self, env, inner=None):
+        self.env = env
+        self.inner = inner
+        self.seen = [None] * env.num_ports
+        self.history = [[] for _ in range(env.num_ports)]
+
+    def __call__(self, port, word, cycle):
+        fields = decode_credit(word)
+        if fields["crc_ok"]:
+            setting = (fields["mode"], fields["epoch"])
+            if setting != self.seen[port]:
+                self.seen[port] = setting
+                self.history[port].append(setting)
+        if self.inner is not None:
+            return self.inner(port, word, cycle)
+        return word
+
+    def expect(self, port, settings, what):
+        if self.history[port] != list(settings):
+            self.env.error(f"{what}: credit port {port} went through mode and epoch "
+                           f"{self.history[port]}, expected {list(settings)}")
 
 
 class RowDrain:
@@ -162,13 +191,18 @@ class RowDrain:
         await wait_until(self.env, self.adapter.based, BASE_LIMIT,
                          f"row {self.row}: a base for every group in epoch {self.adapter.epoch}")
 
-    def check_counts(self):
-        """With the mode kept, each base must be the old count plus every packet outstanding."""
+    def check_counts(self, lost=None):
+        """With the mode kept, each base is the old count plus the packets written since.
+
+        `lost` gives, by (column, class), the charged packets that the switch never wrote.
+        """
         if self.old_saved is None or self.old_mode != self.mode or not self.adapter.based():
             return
+        lost = lost or {}
         for col in range(self.env.num_ports):
             for cls in range(min(self.adapter.classes, len(self.old_saved[col]))):
-                want = (self.old_saved[col][cls] + self.old_sizes[col][cls]) % 256
+                written = self.old_sizes[col][cls] - lost.get((col, cls), 0)
+                want = (self.old_saved[col][cls] + written) % COUNT_MOD
                 seen = self.adapter.saved[col][cls]
                 if seen != want:
                     self.env.error(f"row {self.row} column {col} class {cls}: count {seen} "
@@ -186,12 +220,12 @@ class RowDrain:
 
 
 async def drain_row(env, row, mode=None, regions=None, discard=False, commit=True,
-                    limit=DRAIN_LIMIT, wait_link=True, resume=True, in_step=True):
+                    limit=DRAIN_LIMIT, wait_link=True, resume=True, in_step=True, lost=None):
     """Run the row drain procedure and return the finished RowDrain.
 
     Without a commit the epoch stays, so the adapter keeps its accounting rather than
     taking a base from words that may predate the drain. With `in_step`, a drain that
-    keeps the mode checks that every charged packet returned its count.
+    keeps the mode checks that every charged packet returned its count, less `lost`.
     """
     drain = RowDrain(env, row, mode, regions, discard, commit, limit)
     env.log.info("drain: row %d to mode %s, regions %s, discard %d, commit %d", row,
@@ -205,7 +239,7 @@ async def drain_row(env, row, mode=None, regions=None, discard=False, commit=Tru
         drain.reset_adapter()
         await drain.wait_base()
         if in_step:
-            drain.check_counts()
+            drain.check_counts(lost)
     if resume:
         await drain.resume()
     return drain
@@ -235,5 +269,5 @@ async def set_row_modes(env, rows, mode, regions=None, limit=DRAIN_LIMIT):
     return drains
 
 
-__all__ = ["DrainError", "RowDrain", "command", "col_register", "default_regions", "drain_row",
+__all__ = ["DrainError", "RowDrain", "SettingWatch", "command", "col_register", "default_regions", "drain_row",
            "pack_regions", "row_register", "set_row_modes", "MODE_ONE", "MODE_TWO", "MODE_FOUR"]

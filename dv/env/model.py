@@ -12,6 +12,10 @@ DROP_MARKED = "marked"
 DROP_ERROR = "error"
 DELIVER_ERRORED = "errored"
 DRAIN_DISCARD = "drain"
+CREDIT_REFUSED = "refused"
+
+# Outcomes where the packet is either delivered whole or never seen
+OPTIONAL = (DRAIN_DISCARD, CREDIT_REFUSED)
 
 # Header fields
 MASK_LSB = D["HDR_MASK_LSB"]

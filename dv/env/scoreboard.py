@@ -2,7 +2,7 @@
 
 from collections import Counter, defaultdict, deque
 
-from model import DELIVER, DELIVER_ERRORED, DRAIN_DISCARD, DROP_PROTOCOL, errored_frame, ident_of
+from model import DELIVER, DELIVER_ERRORED, DROP_PROTOCOL, OPTIONAL, errored_frame, ident_of
 
 DELIVERED = (DELIVER, DELIVER_ERRORED)
 
@@ -80,8 +80,7 @@ class Scoreboard:
         if outcome == DELIVER_ERRORED:
             self._errored(words, tuser, errored_frame(packet), where)
             return
-        # A packet caught by a drain with discard may still be sent whole
-        if outcome not in (DELIVER, DRAIN_DISCARD):
+        if outcome != DELIVER and outcome not in OPTIONAL:
             self.error(f"{where} delivered, model predicts drop ({outcome})")
             return
         expected = packet.words[:packet.declared_words]

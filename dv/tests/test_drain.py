@@ -4,11 +4,10 @@ from collections import deque
 
 import cocotb
 
-from adapter import decode_credit
-from drain import drain_row, link_idle
+from drain import SettingWatch, drain_row
 from fabric_env import FabricEnv, knob
 from mcq_defs import MODE_FOUR, MODE_ONE, MODE_TWO
-from model import DELIVER, OutputQueuedReference
+from model import DELIVER, DRAIN_DISCARD, OutputQueuedReference
 from traffic import stream
 
 TARGET = 0.99
@@ -16,32 +15,15 @@ CREDIT_DELAY = 72
 LOAD = 0.95
 
 
-class EpochWatch:
-    """Credit tap that follows the mode and epoch of every row's good words."""
-
-    def __init__(self, env):
-        self.env = env
-        self.seen = [None] * env.num_ports
-        self.history = [[] for _ in range(env.num_ports)]
-
-    def __call__(self, port, word, cycle):
-        fields = decode_credit(word)
-        if not fields["crc_ok"]:
-            return word
-        setting = (fields["mode"], fields["epoch"])
-        if setting != self.seen[port]:
-            if setting in self.history[port]:
-                self.env.error(f"credit port {port}: mode {setting[0]} epoch {setting[1]} "
-                               f"came back at link cycle {cycle}")
-            self.seen[port] = setting
-            self.history[port].append(setting)
-        return word
-
-
 def recorded(generator, sink):
     for packet in generator:
         sink.append(packet)
         yield packet
+
+
+async def release_later(env, port, cycles):
+    await env.cycles(cycles)
+    env.sinks[port].pause = False
 
 
 def clear_queues(adapter):
@@ -60,7 +42,7 @@ async def repartition_under_load(dut, seed):
     warmup = knob("MCQ_DRAIN_WARMUP", 1000)
     window = knob("MCQ_DRAIN_WINDOW", 4000)
     phase = window // 3
-    watch = EpochWatch(env)
+    watch = SettingWatch(env)
     env.credit_tap = watch
 
     # Run every row at load
@@ -115,15 +97,10 @@ async def repartition_under_load(dut, seed):
         env.error(f"repartition: output {worst[1]} delivered {worst[0]:.4f} of the other "
                   f"rows' offered load through the drains, target {TARGET}")
 
-    # Expect the row's words in the new setting and the others untouched
-    final = (MODE_TWO, env.adapters[row].epoch)
-    if watch.seen[row] != final:
-        env.error(f"row {row}: last credit word in mode and epoch {watch.seen[row]}, "
-                  f"expected {final}")
+    # Expect the row's words in each new setting in turn and the others untouched
+    watch.expect(row, [(MODE_ONE, 0), (MODE_FOUR, 1), (MODE_TWO, 0)], "repartition")
     for port in others:
-        if watch.history[port] != [(MODE_ONE, 0)]:
-            env.error(f"credit port {port}: settings {watch.history[port]}, expected one "
-                      f"class and epoch 0 throughout")
+        watch.expect(port, [(MODE_ONE, 0)], "repartition")
     await env.drain(limit=20000)
     env.finish()
 
@@ -131,3 +108,54 @@ async def repartition_under_load(dut, seed):
 @cocotb.test(expect_fail=True)
 async def test_repartition_load(dut):
     await repartition_under_load(dut, 1701)
+
+
+@cocotb.test(expect_fail=True)
+async def test_drain_discard_load(dut):
+    env = FabricEnv(dut, seed=1702, credit_delay=CREDIT_DELAY, cycle_limit=100000)
+    await env.start()
+    ports = env.num_ports
+    row = 5 % ports
+    held = 9 % ports
+    everyone = list(range(ports))
+    length = knob("MCQ_DRAIN_WINDOW", 4000)
+    watch = SettingWatch(env)
+    env.credit_tap = watch
+
+    # Run every row at load and hold one output so the row's packets wait there
+    start = env.cycle
+    for src in everyone:
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=LOAD,
+                               start=start, stop=start + length))
+    await env.cycles(length // 4)
+    env.sinks[held].pause = True
+    await env.cycles(300)
+    waiting = [packet for (src, port, _), flow in env.scoreboard.flows.items()
+               if src == row and port == held for packet in flow]
+    env.log.info("discard drain: output %d held with %d packets of row %d waiting for it",
+                 held, len(waiting), row)
+
+    # Drain the row with discard and release the output while it runs
+    env.generators[row] = None
+    timer = cocotb.start_soon(release_later(env, held, 200))
+    result = await drain_row(env, row, discard=True)
+    await timer
+    env.log.info("discard drain: row %d drained in %d link cycles", row, result.cycles)
+    env.attach(row, stream(env, env.rng, row, everyone, "random", load=LOAD,
+                           start=env.cycle, stop=start + length))
+
+    # Run out the traffic and count what the drain discarded
+    await env.drain(limit=30000)
+    discarded = sum(1 for packet in env.scoreboard.packets.values()
+                    if packet.src == row and packet.outcome == DRAIN_DISCARD
+                    for port in packet.outputs(ports) if port not in packet.delivered)
+    sent = sum(1 for packet in env.scoreboard.packets.values()
+               if packet.src == row and packet.outcome == DRAIN_DISCARD)
+    env.log.info("discard drain: %d packets of row %d were in the switch at the drain, "
+                 "%d copies discarded", sent, row, discarded)
+    if not discarded:
+        env.error(f"drain with discard of row {row} sent every packet, "
+                  f"{len(waiting)} of them waiting for held output {held}")
+    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], "discard drain")
+    env.finish()
+
