@@ -56,8 +56,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Row outage
      - The row drain is the one quiesce operation, shared with repartition.
        Not built yet.
-     - ``test_repartition_drain``, an expected failure until the drain is
-       built
+     - ``test_recover_protocol``, ``test_recover_credit_violation``, expected
+       failures until the drain is built
    * - 6
      - An untagged progress value makes the scheduler gate an older
        cut-through packet on a newer packet's progress, so it waits forever
@@ -139,7 +139,9 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - A header CRC is checked before the row broadcast. A failed check drops
        the packet unwritten as a protocol error and raises the interrupt.
        Recovery is a row drain (not built yet) and an adapter reset.
-     - ``test_header_checks``, ``test_header_crc_corruption``
+     - ``test_header_checks``, ``test_header_crc_corruption``,
+       ``test_recover_protocol`` (recovery, an expected failure until the
+       drain is built)
    * - 17
      - An output is disabled while its egress is stuck. The packet in
        progress never finishes, packets behind it never free, and a drain
@@ -167,8 +169,9 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        drain reports empty only when the ingress FIFO, row bus, every
        crosspoint of the row and the departure path are empty, and the
        ingress restarts only on a resume command. Not built yet.
-     - ``test_repartition_drain``, an expected failure until the drain is
-       built
+     - ``test_repartition_drain``, ``test_repartition_load``,
+       ``test_drain_idle``, ``test_drain_link_reset``, expected failures
+       until the drain is built
    * - 20
      - A core reset hits an ingress inside a packet. The reset adapter never
        sends the tail, so the next packet it sends is discarded as that tail
@@ -188,8 +191,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        that do not match its setting. The epoch stays 0 until the drain is
        built.
      - ``test_credit_word_fields`` (mode and epoch fields),
-       ``test_repartition_drain`` (epoch change, an expected failure until
-       the drain is built)
+       ``test_repartition_load`` and ``test_epoch_back_to_back`` (epoch
+       change, expected failures until the drain is built)
 
 Rows 22 to 25 were found by the protocol models in ``model/`` before the
 crosspoint and scheduler RTL was final.
@@ -234,7 +237,8 @@ crosspoint and scheduler RTL was final.
      - Credit error
      - The next drain of a row starts only after the adapter has accepted a
        word of the current epoch. The drain is not built yet.
-     - Credit model (``make model``). Directed test not written yet
+     - Credit model (``make model``), ``test_epoch_back_to_back``, an
+       expected failure until the drain is built
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound

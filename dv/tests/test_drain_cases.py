@@ -42,6 +42,12 @@ async def commit(env, row, mode, regions):
     await env.write_reg(D["REG_ROW_COMMIT"], command(row))
 
 
+async def hold_credit(env, row, cycles):
+    env.credit_sinks[row].pause = True
+    await env.cycles(cycles)
+    env.credit_sinks[row].pause = False
+
+
 def ingress_ready(env, row):
     return (int(env.dut.s_axis_tready.value) >> row) & 1
 
@@ -338,12 +344,16 @@ async def test_epoch_back_to_back(dut):
     start_traffic(env, 6000, rows=others, load=0.7)
 
     # Drain with a commit, again at once, once without a commit, then once more
+    # Each drain runs with the row's sideband held off, so words of the old epoch
+    # wait in the credit FIFO when the epoch toggles.
     plan = [(MODE_TWO, [64, 64], True), (MODE_ONE, RESET_REGIONS, True),
             (MODE_ONE, RESET_REGIONS, False), (MODE_ONE, RESET_REGIONS, True)]
     for mode, regions, with_commit in plan:
         burst(env, row, 1)
         await wait_until(env, lambda: env.inflight[row], 200, f"traffic on row {row}")
+        hold = cocotb.start_soon(hold_credit(env, row, 300))
         drain = await drain_row(env, row, mode, regions, commit=with_commit)
+        await hold
         env.log.info("epoch: row %d drained in %d link cycles, commit %d, now mode %d epoch %d",
                      row, drain.cycles, with_commit, env.adapters[row].mode,
                      env.adapters[row].epoch)
