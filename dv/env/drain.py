@@ -74,6 +74,11 @@ def link_idle(env, row):
     return not env.inflight[row] and env.sources[row].idle() and not env.in_packet[row]
 
 
+def link_started(env, row):
+    inflight = len(env.inflight[row])
+    return inflight == 0 or (inflight == 1 and env.in_packet[row])
+
+
 class SettingWatch:
     """Credit tap that records each change of mode and epoch in every row's good words."""
 
@@ -135,11 +140,17 @@ class RowDrain:
                              f"row {self.row}: credit word of epoch {self.adapter.epoch}")
 
     # Stop the adapter and let its link finish
+    # Without wait_link the drain may start inside the last packet, but never
+    # before its first word, because the switch cannot see a packet that has not
+    # begun and could report the row empty ahead of it.
     async def stop(self, wait_link=True):
         self.adapter.stopped = True
         if wait_link:
             await wait_until(self.env, lambda: link_idle(self.env, self.row), LINK_LIMIT,
                              f"row {self.row}: link idle after the adapter stopped")
+        else:
+            await wait_until(self.env, lambda: link_started(self.env, self.row), LINK_LIMIT,
+                             f"row {self.row}: last packet started after the adapter stopped")
 
     # Write the shadows and commit the row
     async def write_commit(self):
