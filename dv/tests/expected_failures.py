@@ -12,7 +12,7 @@ EXPECTED_FAILURES = {
     "test_commit_pending_busy": "the row drain is not in the RTL yet",
     "test_commit_errors": "the row drain is not in the RTL yet",
     "test_recover_protocol": "the row drain is not in the RTL yet",
-    "test_recover_credit_violation": "the row drain is not in the RTL yet",
+    "test_recover_credit_violation": "the row drain is not in the RTL yet and CREDIT_VIOL reads zero",
     "test_epoch_back_to_back": "the row drain is not in the RTL yet",
     "test_drain_link_reset": "the row drain is not in the RTL yet",
     "test_commit_error_regions": "a class below 10 words or an unused class with a nonzero size is not refused",

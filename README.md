@@ -134,7 +134,12 @@ test that fails, or a weakness found by a test, a model or by reading.
 - The row drain and repartition are not built. `DRAIN_CTRL` has no effect,
   `DRAIN_STATUS` reads zero, a row commit stays pending, and the epoch stays 0,
   so two- and four-class rows cannot be applied at the top level. The expected
-  failures `test_repartition_drain` and `test_uniform_four_classes` show it.
+  failures `test_repartition_drain`, `test_uniform_four_classes`, the drain
+  tests of `test_drain` and all but four tests of `test_drain_cases` show it.
+- A row commit that gives a class in use fewer than 10 words, or an unused
+  class a nonzero size, is not refused. The specification asks software not to
+  write these and does not say that the switch refuses them. The expected
+  failure `test_commit_error_regions` records it.
 - The column drain of a disabled output and its stuck-egress rule are not
   built. A packet whose mask names a disabled output is written with the
   discard mark, but complete packets already in the column are still sent.
