@@ -105,12 +105,12 @@ async def repartition_under_load(dut, seed):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_repartition_load(dut):
     await repartition_under_load(dut, 1701)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_drain_discard_load(dut):
     env = FabricEnv(dut, seed=1702, credit_delay=CREDIT_DELAY, cycle_limit=100000)
     await env.start()

@@ -62,7 +62,7 @@ async def new_env(dut, seed, **kwargs):
     return env, watch
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_drain_idle(dut):
     env, watch = await new_env(dut, 1801)
     ports = env.num_ports
@@ -113,7 +113,7 @@ async def test_drain_idle(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_drain_go_twice(dut):
     env, watch = await new_env(dut, 1802)
     ports = env.num_ports
@@ -147,7 +147,7 @@ async def test_drain_go_twice(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_resume_without_drain(dut):
     env, watch = await new_env(dut, 1803)
     row = 3 % env.num_ports
@@ -173,7 +173,7 @@ async def test_resume_without_drain(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_commit_pending_busy(dut):
     env, watch = await new_env(dut, 1804)
     ports = env.num_ports
@@ -232,7 +232,7 @@ async def refused_commits(dut, seed, cases, label):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_commit_errors(dut):
     await refused_commits(dut, 1805, [
         ("mode 3", 3, [XP_DEPTH]),
@@ -241,7 +241,7 @@ async def test_commit_errors(dut):
     ], "commit errors")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_commit_error_regions(dut):
     await refused_commits(dut, 1806, [
         ("a class in use with 9 words", MODE_TWO, [9, 64]),
@@ -249,7 +249,7 @@ async def test_commit_error_regions(dut):
     ], "region commit errors")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_recover_protocol(dut):
     env, watch = await new_env(dut, 1807)
     ports = env.num_ports
@@ -283,7 +283,7 @@ async def test_recover_protocol(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_recover_credit_violation(dut):
     env, watch = await new_env(dut, 1808)
     ports = env.num_ports
@@ -335,7 +335,7 @@ async def test_recover_credit_violation(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_epoch_back_to_back(dut):
     env, watch = await new_env(dut, 1809, credit_delay=72)
     ports = env.num_ports
