@@ -3,5 +3,4 @@
 EXPECTED_FAILURES = {
     "test_uniform_four_classes": "the test waits for row commits to apply without a row drain, and a row commit applies only at the end of a drain",
     "test_stuck_output_drain": "a whole packet already in the egress FIFO leaves before the filler-ended one, and the test expects only filler-ended frames",
-    "test_drain_link_reset": "a packet accepted in the first ready cycle after a link reset that came during a drain reaches no output",
 }

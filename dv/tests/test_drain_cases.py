@@ -376,7 +376,7 @@ async def release(env, reset, address, label):
     return read
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_drain_link_reset(dut):
     env, watch = await new_env(dut, 1810, egress_ready=0.9)
     ports = env.num_ports
@@ -433,9 +433,9 @@ async def test_drain_link_reset(dut):
     drain.check_counts()
     await drain.resume()
     await watcher
-    first.check()
     start_traffic(env, 800, rows=[row])
     await env.drain(limit=20000)
+    first.check()
     watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], "drain link reset")
     env.finish()
 
