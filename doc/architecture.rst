@@ -503,6 +503,12 @@ column into one registered arm bit per column. Row, target, lane and double
 go to every column, and the OR of the columns' done pulses clears the arm
 bit in the next cycle.
 
+A core reset clears ``mcq_stats`` together with any forwarded access in
+flight. ``mcq_cfg`` notes a forwarded access whose access phase spans the
+reset, and it completes that access in the first cycle after the reset
+without sending it again, so the access is lost. A setup phase seen during
+the reset starts a new transfer, which is held and then served normally.
+
 Clocking and resets
 -------------------
 

@@ -753,8 +753,8 @@ low word is read between the two.
      - Counts
    * - 0x00 + 32k
      - ``IN_PKTS`` (class k)
-     - Packets of class ``k`` from input ``p`` written into the crosspoints,
-       normally or with the discard mark (header rules 3 and 4)
+     - Packets of class ``k`` from input ``p`` that fall under header rule 3
+       or 4, whether or not a crosspoint refuses them
    * - 0x04 + 32k
      - ``IN_BYTES_LO`` (class k)
      - Bits ``[31:0]`` of the sum of the header lengths of those packets
@@ -833,7 +833,8 @@ packet discarded for more than one reason is counted once, under the first
 of ``OUT_DISC_MARKED``, ``OUT_DISC_ERRORED``, ``OUT_DISC_DISABLED``,
 ``OUT_DISC_DRAIN`` and ``OUT_DISC_TIMEOUT`` that applies. A packet whose
 words are dropped under the stuck-egress rule is counted in
-``OUT_DISC_DISABLED`` and not in ``OUT_PKTS``.
+``OUT_DISC_DISABLED`` and not in ``OUT_PKTS`` or ``OUT_POISONED``, although
+its filler word leaves with ``m_axis_tuser``.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -1100,6 +1101,14 @@ Requests that meet
        lost
    * - ``ECC_INJECT`` write and the corruption of the armed setting
      - The write takes effect, and the arm bit reads as written
+   * - Write to a counter, ``MAX_RES`` or a read-only register
+     - Ignored with no error. ``MAX_RES`` is not cleared and no byte counter
+       is latched
+   * - Core reset and a forwarded access in its wait states (the interrupt
+       registers, ``ECC_INJECT`` and 0x800 and up)
+     - The access is lost. A write has no effect, and a read returns zero.
+       The access completes with no error in the first core cycle after the
+       reset
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens

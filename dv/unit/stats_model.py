@@ -62,6 +62,7 @@ class Events:
         self.data_uncorr = set()
         self.discard = {}          # column -> reason
         self.packet_out = {}       # column -> (class, bytes, poisoned)
+        self.filler_end = set()    # column whose poison flag comes without a packet
         self.residence = {}        # column -> time
         self.drain_done = set()
 

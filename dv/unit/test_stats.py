@@ -124,7 +124,7 @@ class StatsBench(Bench):
         dut.s_evt_packet_out.value = vector(events.packet_out)
         dut.s_evt_out_class.value = pack([item[0] for item in out], D["CLASS_W"])
         dut.s_evt_out_bytes.value = pack([item[1] for item in out], D["LEN_W"])
-        dut.s_evt_out_poisoned.value = pack([item[2] for item in out], 1)
+        dut.s_evt_out_poisoned.value = pack([item[2] for item in out], 1) | vector(events.filler_end)
         dut.s_evt_res_valid.value = vector(events.residence)
         dut.s_evt_res_time.value = pack([events.residence.get(p, 0) for p in range(ports)],
                                         D["STAMP_W"])
@@ -533,3 +533,87 @@ async def test_unmapped(dut):
     await bench.check_counter(address, exact=True)
     bench.finish()
 
+
+
+@cocotb.test()
+async def test_read_only_writes(dut):
+    """Writes to counters and MAX_RES change nothing and give no error."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 6, 60000)
+    await bench.start()
+    await bench.reset()
+    ports = bench.ports
+    bench.preload(range(ports))
+
+    # Count some traffic, with residences on every output
+    bench.density = 0.5
+    for _ in range(40):
+        await bench.tick()
+    bench.density = 0.0
+    await bench.quiet()
+
+    # Write every counter with random data and strobes
+    addresses = bench.model.all_counters()
+    for port in range(ports):
+        addresses.append(stat(port, D["REG_STAT_MAX_RES"]))
+        for cls in range(CLASSES):
+            for field in (D["REG_STAT_IN_BYTES_HI"], D["REG_STAT_OUT_BYTES_HI"]):
+                addresses.append(stat(port, cls * CLASS_STRIDE + field))
+    bench.log.info("writing %d read-only addresses", len(addresses))
+    for address in addresses:
+        _, error = await bench.write(address, bench.rng.getrandbits(32),
+                                     bench.rng.randrange(1, 16))
+        if error:
+            bench.error(f"write to read-only {address:#06x} gave an error")
+    await bench.quiet()
+
+    # Keep the latched high bits across a write to another low word
+    for trial in range(8):
+        first_port, second_port = bench.rng.sample(range(ports), 2) if ports > 1 else (0, 0)
+        cls = bench.rng.randrange(CLASSES)
+        low_address = stat(first_port, cls * CLASS_STRIDE + D["REG_STAT_IN_BYTES_LO"])
+        other_low = stat(second_port, cls * CLASS_STRIDE + D["REG_STAT_OUT_BYTES_LO"])
+        expected = bench.model.classes["in_bytes"][first_port][cls] >> HIGH_SHIFT
+        await bench.read(low_address)
+        await bench.write(other_low, 0)
+        high, _ = await bench.read(low_address + 4)
+        if high != expected:
+            bench.error(f"latch {trial}: high word {high:#x} after a write to {other_low:#06x}, "
+                        f"expected {expected:#x}")
+    bench.log.info("latch kept across writes to other low words")
+
+    # Read every counter and the maximum residences unchanged
+    for address in bench.model.all_counters():
+        await bench.check_counter(address, exact=True)
+    for port in range(ports):
+        expected = bench.model.events[port]["MAX_RES"]
+        value, _ = await bench.read(stat(port, D["REG_STAT_MAX_RES"]))
+        bench.model.clear_max_res(port)
+        if value != expected:
+            bench.error(f"MAX_RES port {port}: read {value:#x} after a write, "
+                        f"expected {expected:#x}")
+    bench.log.info("every counter and MAX_RES unchanged by the writes")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_filler_not_poisoned(dut):
+    """A poison flag without a packet, as a filler ends, is not counted."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 7, 4000)
+    await bench.start()
+    await bench.reset()
+    ports = bench.ports
+    for _ in range(50):
+        events = Events(ports)
+        for port in range(ports):
+            choice = bench.rng.randrange(4)
+            if choice == 1:
+                events.filler_end.add(port)
+            elif choice == 2:
+                events.packet_out[port] = (bench.rng.randrange(CLASSES), 64, 1)
+        bench.forced = events
+        await bench.tick()
+    await bench.quiet()
+    for port in range(ports):
+        await bench.check_counter(stat(port, D["REG_STAT_OUT_POISONED"]), exact=True)
+    bench.log.info("OUT_POISONED counts packets only on %d outputs", ports)
+    bench.finish()

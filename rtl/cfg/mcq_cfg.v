@@ -165,6 +165,7 @@ module mcq_cfg #(
   reg pslverr_reg;
   reg captured_reg;
   reg forward_pending_reg;
+  reg forward_lost_reg;
 
   // Per-port read words, merged by OR below
   wire [NUM_PORTS*DATA_W-1:0] port_read;
@@ -227,7 +228,9 @@ module mcq_cfg #(
   // reset waits with pready low and is captured in the first cycle after it.
   // A forwarded transfer is sent to mcq_stats instead and completes in the
   // cycle of its acknowledge, two wait states after a setup phase.
-  wire forward_start = s_apb_psel && !captured_reg && !forward_pending_reg && forward;
+  wire forward_lost_done = forward_lost_reg && s_apb_psel && s_apb_penable;
+  wire forward_start = s_apb_psel && !captured_reg && !forward_pending_reg && forward &&
+      !forward_lost_done;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -239,7 +242,7 @@ module mcq_cfg #(
       forward_pending_reg <= !s_fwd_ack;
     end else if (forward_start) begin
       forward_pending_reg <= 1'b1;
-    end else if (s_apb_psel && !captured_reg) begin
+    end else if (s_apb_psel && !captured_reg && !forward_lost_done) begin
       prdata_reg   <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
       pslverr_reg  <= !mapped || write_refused;
       captured_reg <= 1'b1;
@@ -248,10 +251,23 @@ module mcq_cfg #(
     end
   end
 
+  // Drop a forwarded access cut by a core reset
+  // The reset clears mcq_stats with the access in flight, so the access is
+  // lost. It completes in the first cycle after the reset without being sent
+  // again. A setup phase seen during the reset starts a new transfer, which
+  // is served normally.
+  always @(posedge clk) begin
+    if (rst) begin
+      forward_lost_reg <= s_apb_psel && s_apb_penable && (forward_pending_reg || forward_lost_reg);
+    end else begin
+      forward_lost_reg <= 1'b0;
+    end
+  end
+
   wire forward_done = forward_pending_reg && s_fwd_ack;
 
   assign s_apb_prdata = forward_pending_reg ? s_fwd_rdata : prdata_reg;
-  assign s_apb_pready = captured_reg || forward_done;
+  assign s_apb_pready = captured_reg || forward_done || forward_lost_done;
   assign s_apb_pslverr = pslverr_reg && captured_reg || forward_done && s_fwd_error;
 
   assign m_fwd_valid = forward_start && !rst;

@@ -7,7 +7,10 @@ module mcq_cfg_check (
     input wire rst,
     input wire s_apb_psel,
     input wire s_apb_penable,
-    input wire s_apb_pready
+    input wire s_apb_pready,
+    input wire s_apb_pslverr,
+    input wire m_fwd_valid,
+    input wire forward_lost_reg
 );
 
   // Arm the checks after the first reset
@@ -24,12 +27,21 @@ module mcq_cfg_check (
   assert property (@(posedge clk) disable iff (rst || !armed)
       s_apb_psel && s_apb_penable && !s_apb_pready [*3] |=> s_apb_pready);
 
+  // A forwarded access cut by a reset ends without being sent again
+  a_lost_forward :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      forward_lost_reg && s_apb_psel && s_apb_penable |-> s_apb_pready && !s_apb_pslverr &&
+      !m_fwd_valid);
+
 endmodule
 
 bind mcq_cfg mcq_cfg_check u_mcq_cfg_check (
-    .clk          (clk),
-    .rst          (rst),
-    .s_apb_psel   (s_apb_psel),
-    .s_apb_penable(s_apb_penable),
-    .s_apb_pready (s_apb_pready)
+    .clk             (clk),
+    .rst             (rst),
+    .s_apb_psel      (s_apb_psel),
+    .s_apb_penable   (s_apb_penable),
+    .s_apb_pready    (s_apb_pready),
+    .s_apb_pslverr   (s_apb_pslverr),
+    .m_fwd_valid     (m_fwd_valid),
+    .forward_lost_reg(forward_lost_reg)
 );
