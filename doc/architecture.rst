@@ -353,8 +353,11 @@ has waited at least (T - 1) x 1,024 cycles.
 While ``s_inject_arm`` is high, the first data word (targets 0 and 1) or
 descriptor (target 2) written is stored with the bits of *Error injection*
 flipped, and ``m_inject_done`` pulses in the next cycle. One write is
-corrupted per arm, so the arm may fall a few cycles after the done pulse. The
-row bus copy and every other crosspoint of the row keep the clean word.
+corrupted per arming, so the arm may fall a few cycles after the done pulse.
+The one-bit ``s_inject_generation`` toggles on every arming write. A change of
+generation while the arm is high counts as a new arming and allows one more
+corruption, so a rewrite that lands before the arm falls is not lost. The row
+bus copy and every other crosspoint of the row keep the clean word.
 
 Output scheduler
 ~~~~~~~~~~~~~~~~

@@ -244,6 +244,7 @@ class XpointBench(Bench):
         dut.s_inject_target.value = 0
         dut.s_inject_lane.value = 0
         dut.s_inject_double.value = 0
+        dut.s_inject_generation.value = 0
 
     def drive_row_idle(self):
         dut = self.dut
@@ -1165,6 +1166,52 @@ async def xp_inject(dut):
     events = [(corrected, uncorrectable) for _, corrected, uncorrectable in bench.ecc_events]
     if events != [(1, 0)]:
         bench.error(f"descriptor ECC events {events}, expected one corrected")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_inject_rearm(dut):
+    bench = await start_bench(dut, 1251, 20000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.ecc_events = []
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    data_memory = find_ram(dut, data=True)
+    mask = flip_mask(INJECT_DATA, 1, 0)
+    dut.s_inject_target.value = INJECT_DATA
+    dut.s_inject_lane.value = 1
+    dut.s_inject_double.value = 0
+    dut.s_inject_arm.value = 1
+    generation = 0
+
+    # Write packets with the arm held high, toggling the generation after some
+    for rearm_gap, rearm in [(None, False), (1, True), (0, False), (2, True), (3, True)]:
+        if rearm:
+            await bench.run(rearm_gap, source_on=False)
+            generation ^= 1
+            dut.s_inject_generation.value = generation
+            bench.log.info("new generation %d after %d idle cycles", generation, rearm_gap)
+        bench.inject_done = []
+        data_before = snapshot(data_memory)
+        start = bench.cycle
+        packet = await send_packet(bench, source, 0, 2)
+        await bench.run(2, source_on=False)
+        corrupted = rearm or rearm_gap is None
+        expected = [start + 1] if corrupted else []
+        if bench.inject_done != expected:
+            bench.error(f"done pulses at {bench.inject_done}, expected {expected}")
+        clean = list(packet.words)
+        if corrupted:
+            packet.words[0] ^= mask
+            expected_words = sorted([clean[0] ^ mask] + clean[1:])
+        else:
+            expected_words = sorted(clean)
+        if changed_values(data_memory, data_before) != expected_words:
+            bench.error("stored words differ from the expected corruption")
+
+    dut.s_inject_arm.value = 0
+    bench.column.p_command = 1.0
+    await bench.drain()
     bench.finish()
 
 

@@ -37,6 +37,7 @@ module mcq_xpoint_check (
     input wire                                      stop_clear,
     input wire                                      inject_data,
     input wire                                      inject_desc,
+    input wire                                      inject_rearm,
     input wire                                      m_tmo_valid,
     input wire [                `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout
 );
@@ -144,10 +145,14 @@ module mcq_xpoint_check (
   assert property (@(posedge clk) disable iff (rst || !armed)
       stop_clear |-> !word_write && !open_valid_reg && !m_push_valid);
 
-  // One corrupted write per arm
+  // One corrupted write per arming
   a_inject_once :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      inject_data || inject_desc |=> !(inject_data || inject_desc));
+      inject_data || inject_desc |=> !(inject_data || inject_desc) || inject_rearm);
+
+  c_inject_rearm :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      inject_rearm && (inject_data || inject_desc));
 
   // No timeout request with the timeout off
   a_tmo_off :
@@ -204,6 +209,7 @@ bind mcq_xpoint mcq_xpoint_check u_mcq_xpoint_check (
     .stop_clear     (stop_clear),
     .inject_data    (inject_data),
     .inject_desc    (inject_desc),
+    .inject_rearm   (inject_rearm),
     .m_tmo_valid    (m_tmo_valid),
     .cfg_hol_timeout(cfg_hol_timeout)
 );

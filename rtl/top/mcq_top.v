@@ -124,6 +124,7 @@ module mcq_top (
   wire [            `MCQ_INJECT_TARGET_W-1:0] inject_target;
   wire [              `MCQ_INJECT_LANE_W-1:0] inject_lane;
   wire                                        inject_double;
+  wire                                        inject_generation;
   wire [                       NUM_PORTS-1:0] inject_done;
 
   // Row buses, row r at [r*W +: W]
@@ -233,6 +234,9 @@ module mcq_top (
       .irq                 (irq)
   );
 
+
+  // Hold the arming generation until the statistics unit drives it
+  assign inject_generation = 1'b0;
 
   // Row drains and the head-of-line tick
   mcq_contain #(
@@ -372,6 +376,7 @@ module mcq_top (
           .cfg_inject_target(inject_target),
           .cfg_inject_lane(inject_lane),
           .cfg_inject_double(inject_double),
+          .cfg_inject_generation(inject_generation),
           .m_inject_done(inject_done[port]),
           .m_row_empty(column_empty[port*NUM_PORTS+:NUM_PORTS]),
           .m_dep_valid(column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),

@@ -29,6 +29,7 @@ module mcq_xpoint (
     input  wire [                            1:0] s_inject_target,
     input  wire [                            1:0] s_inject_lane,
     input  wire                                   s_inject_double,
+    input  wire                                   s_inject_generation,
     input  wire                                   s_cmd_valid,
     input  wire                                   s_cmd_op,
     input  wire [               `MCQ_CLASS_W-1:0] s_cmd_class,
@@ -181,6 +182,8 @@ module mcq_xpoint (
   wire                           inject_desc;
   reg  [         `MCQ_RAM_W-1:0] data_flip;
   wire [       DESC_ENTRY_W-1:0] desc_flip;
+  wire                           inject_rearm;
+  reg                            inject_generation_reg;
   reg                            inject_spent_reg;
   reg                            inject_done_reg;
 
@@ -451,8 +454,10 @@ module mcq_xpoint (
 
   // Corrupt the next write while armed
   // One write is corrupted per arm, so the arm may stay high for a few
-  // cycles after the done pulse.
-  assign inject_ready = s_inject_arm && !inject_spent_reg;
+  // cycles after the done pulse. A new generation with the arm still high
+  // is a fresh arming write and allows one more corruption.
+  assign inject_rearm = s_inject_generation != inject_generation_reg;
+  assign inject_ready = s_inject_arm && (!inject_spent_reg || inject_rearm);
   assign inject_data = inject_ready && word_write &&
       (s_inject_target == `MCQ_INJECT_DATA || s_inject_target == `MCQ_INJECT_SIDE);
   assign inject_desc = inject_ready && desc_write && s_inject_target == `MCQ_INJECT_DESC;
@@ -470,11 +475,14 @@ module mcq_xpoint (
 
   always @(posedge clk) begin
     if (rst) begin
-      inject_spent_reg <= 1'b0;
-      inject_done_reg  <= 1'b0;
+      inject_generation_reg <= 1'b0;
+      inject_spent_reg      <= 1'b0;
+      inject_done_reg       <= 1'b0;
     end else begin
-      inject_spent_reg <= s_inject_arm && (inject_spent_reg || inject_data || inject_desc);
-      inject_done_reg  <= inject_data || inject_desc;
+      inject_generation_reg <= s_inject_generation;
+      inject_spent_reg      <= s_inject_arm &&
+          ((inject_spent_reg && !inject_rearm) || inject_data || inject_desc);
+      inject_done_reg <= inject_data || inject_desc;
     end
   end
 
