@@ -202,9 +202,10 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
    * - ``ctl_hol_tick``
      - Contain to columns
      - One-cycle pulse every 1,024 core cycles
-   * - ``tmo_valid``, ``tmo_class``, ``tmo_tag``
+   * - ``tmo_valid``, ``tmo_tag``
      - Crosspoint to scheduler
-     - Head-of-line timeout request for the head packet of a class
+     - Head-of-line timeout request for the head packet of each class, one
+       valid bit and one tag per class
    * - ``inject_*``
      - Stats to columns
      - Armed ``ECC_INJECT`` setting decoded per column, and the done pulse
@@ -344,9 +345,10 @@ its open packet, because the open packet is always the youngest and an open
 packet being read holds no more than its own words. The age returns to zero
 when a command for the head arrives and stays there until the head leaves.
 Once the age reaches a nonzero ``cfg_hol_timeout`` and the head has been
-pushed, the class requests a timeout. The lowest such class drives
-``m_tmo_valid`` with the front tag, and the request stands until a command
-for the head arrives. Ticks come every 1,024 cycles, so a head complete for
+pushed, the class requests a timeout. Each class drives its own bit of
+``m_tmo_valid`` and its front tag in ``m_tmo_tag``, so a request that stands
+for a chosen packet never hides the request of another class. A request
+stands until a command for the head arrives. Ticks come every 1,024 cycles, so a head complete for
 more than T x 1,024 cycles has seen T ticks and one that has seen T ticks
 has waited at least (T - 1) x 1,024 cycles.
 
@@ -417,12 +419,23 @@ completion is exported while its push is still in flight would never be seen
 complete.
 
 A head-of-line timeout request carries the head's tag. The scheduler honours
-it only when its window head of that crosspoint and class has that tag and no
-packet of that crosspoint and class sits in a next register, the current
-packet or the command of the previous cycle. The tag counts the packets of all
-classes, so two packets of one class can share a tag, and the tag alone would
-let a request for a chosen packet discard the packet behind it. A timed-out
-head is discarded in the next idle command slot.
+it in two places. The first is the window head of that crosspoint and class
+when it has that tag and no packet of that crosspoint and class sits in a
+next register. The second is a complete packet in a next register with that
+tag, unless it is the class pick's candidate while no packet is in progress.
+In both places the request is refused while a packet of that crosspoint and
+class is in progress or in a command of the last two cycles, because the
+crosspoint sees a command two cycles after it is decided and its request
+names the old head until then. The tag counts the packets of all classes, so
+two packets of one class can share a tag, and the tag alone would let a
+request for a chosen packet discard the packet behind it. A timed-out packet
+is discarded in the next idle command slot.
+
+A candidate behind a packet in progress is not protected. That packet can
+wait for egress credit without bound (``m_axis_tready`` held low), and the
+timed-out heads of every class must still leave. A candidate with no packet
+in progress is protected even while it waits for credit, so a stalled port
+holds back at most one packet per column from the timeout.
 
 The window depth covers the push loop: a pop in the scheduler, the window
 credit down the column, the descriptor read and the push back up take about

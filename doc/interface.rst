@@ -1002,10 +1002,13 @@ header rule 1. Re-enabling the input needs a row drain and an adapter reset.
 With ``HOL_TIMEOUT`` at T ticks, a head packet that has been complete and
 unchosen for more than T x 1,024 core cycles is discarded, counted, and the
 ``TIMEOUT`` cause is set. A head packet that has waited less than
-(T - 1) x 1,024 core cycles is never discarded. The discard takes the first
-command slot of the column that no read or other discard uses, so a column
-that reads a word in every core cycle delays it. The head-of-line timeout is
-specified here and not built yet.
+(T - 1) x 1,024 core cycles is never discarded. A packet counts as chosen
+once its first word is read, and also while it is the next packet to start
+on its output with no packet of that output in progress. A head packet that
+waits behind a packet stalled for egress credit (``m_axis_tready`` low) is
+therefore discarded on time, whatever the class of either packet. The
+discard takes the first command slot of the column that no read or other
+discard uses, so a column that reads a word in every core cycle delays it.
 
 Row drain
 ~~~~~~~~~

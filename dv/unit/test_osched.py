@@ -73,7 +73,6 @@ class OschedBench(Bench):
         dut.cfg_out_enable.value = 1
         dut.ctl_row_discard.value = 0
         dut.s_tmo_valid.value = 0
-        dut.s_tmo_class.value = 0
         dut.s_tmo_tag.value = 0
 
     def drive_idle(self):
@@ -153,14 +152,11 @@ class OschedBench(Bench):
         dut.cfg_out_enable.value = int(checker.disabled_since is None)
         dut.ctl_row_discard.value = sum(1 << row for row in checker.row_discard)
         valid = 0
-        classes = [0] * self.rows
-        tags = [0] * self.rows
+        tags = [0] * (self.rows * CLASSES)
         for (row, cls), tag in checker.timeouts.items():
-            valid |= 1 << row
-            classes[row] = cls
-            tags[row] = tag
+            valid |= 1 << (row * CLASSES + cls)
+            tags[row * CLASSES + cls] = tag
         dut.s_tmo_valid.value = valid
-        dut.s_tmo_class.value = pack(classes, D["CLASS_W"])
         dut.s_tmo_tag.value = pack(tags, D["TAG_W"])
 
     def sample(self):
@@ -660,4 +656,102 @@ async def os_timeout_and_side_discards(dut):
         bench.error(f"{marked} marked and {errored} errored discards, expected 2 and 1")
     bench.egress.p_drain = 1.0
     await bench.drain()
+    bench.finish()
+
+
+async def wait_pushed(bench, row, cls, count, limit=200):
+    """Run until the checker holds count pushed packets of a crosspoint and class."""
+    queue = bench.checker.queues[(row, cls)]
+    for _ in range(limit):
+        if len(queue) >= count:
+            return list(queue)[:count]
+        await bench.run(1)
+    bench.error(f"{len(queue)} packets of row {row} class {cls} pushed, expected {count}")
+    return list(queue) + [None] * (count - len(queue))
+
+
+@cocotb.test()
+async def os_timeout_stalled_egress(dut):
+    bench = await start_bench(dut, 28, 30000)
+    bench.egress = Egress(bench.rng, delay=6, p_drain=0.0)
+    bench.feed = saturate_feed([2], MAX_WORDS, rows=[1], depth=2)
+    bench.log.info("egress held, row 1 class 2 in progress without credit")
+    await bench.run(100)
+    bench.feed = None
+    behind = bench.checker.queues[(1, 2)][1]
+
+    # Queue two packets of row 0 class 1 behind the stalled packet
+    bench.stubs[0].offer(1, 3, random_length(bench.rng, 3), 0)
+    bench.stubs[0].offer(1, 2, random_length(bench.rng, 2), 0)
+    first, second = await wait_pushed(bench, 0, 1, 2)
+    await bench.run(20)
+    if first is None or second is None:
+        bench.finish()
+    if first.tag == second.tag:
+        bench.error("two queued packets share a tag")
+
+    bench.log.info("timeout request for the packet behind the one in progress")
+    bench.checker.timeouts = {(1, 2): behind.tag}
+    await bench.run(50)
+    if reason_count(bench, D["DISC_TIMEOUT"]):
+        bench.error("discard of a packet of the crosspoint and class in progress")
+
+    bench.log.info("timeout request for the next register of class 1")
+    bench.checker.timeouts = {(0, 1): first.tag}
+    await bench.run(50)
+    if reason_count(bench, D["DISC_TIMEOUT"]) != 1:
+        bench.error(f"{reason_count(bench, D['DISC_TIMEOUT'])} timeout discards, expected 1")
+
+    bench.log.info("timeout request for the packet that moved up behind it")
+    bench.checker.timeouts = {(0, 1): second.tag}
+    await bench.run(50)
+    if reason_count(bench, D["DISC_TIMEOUT"]) != 2:
+        bench.error(f"{reason_count(bench, D['DISC_TIMEOUT'])} timeout discards, expected 2")
+    if bench.checker.queues[(0, 1)]:
+        bench.error("packets of row 0 class 1 left after their timeouts")
+
+    bench.checker.timeouts = {}
+    bench.egress.p_drain = 1.0
+    await bench.drain()
+    if reason_count(bench, D["DISC_TIMEOUT"]) != 2:
+        bench.error("timeout discard after the requests were withdrawn")
+    bench.finish()
+
+
+@cocotb.test()
+async def os_timeout_chosen_class0(dut):
+    bench = await start_bench(dut, 29, 30000)
+    bench.egress = Egress(bench.rng, delay=6, p_drain=0.0)
+    depth = D["EG_FIFO_DEPTH"]
+    bench.log.info("egress held, %d words use up the egress credit", depth)
+    bench.stubs[2].offer(3, depth // 2, random_length(bench.rng, depth // 2), 0)
+    bench.stubs[2].offer(3, depth - depth // 2, random_length(bench.rng, depth - depth // 2), 0)
+    await bench.run(100)
+    if bench.checker.packets_done != 2 or bench.checker.reads != depth:
+        bench.error(f"{bench.checker.reads} reads before the stall, expected {depth}")
+
+    # Queue one head per class in row 0, class 0 becomes the candidate
+    heads = {}
+    for cls in range(CLASSES):
+        bench.stubs[0].offer(cls, 2, random_length(bench.rng, 2), 0)
+    for cls in range(CLASSES):
+        heads[cls] = (await wait_pushed(bench, 0, cls, 1))[0]
+    await bench.run(20)
+    if None in heads.values():
+        bench.finish()
+
+    bench.log.info("timeout requests for the head of every class of row 0")
+    bench.checker.timeouts = {(0, cls): packet.tag for cls, packet in heads.items()}
+    await bench.run(100)
+    timed_out = reason_count(bench, D["DISC_TIMEOUT"])
+    if timed_out != CLASSES - 1:
+        bench.error(f"{timed_out} timeout discards, expected {CLASSES - 1}")
+    if len(bench.checker.queues[(0, 0)]) != 1:
+        bench.error("the chosen class 0 packet was discarded")
+
+    bench.checker.timeouts = {}
+    bench.egress.p_drain = 1.0
+    await bench.drain()
+    if bench.checker.packets_done != 3:
+        bench.error(f"{bench.checker.packets_done} packets sent, expected 3")
     bench.finish()

@@ -8,7 +8,7 @@ import cocotb
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 
 from unit_bench import Bench, get
-from unit_defs import D, encode_descriptor, encode_word, pack, secded_check
+from unit_defs import D, encode_descriptor, encode_word, field, pack, secded_check
 from xpoint_model import TICK, WIN_DEPTH, XpointModel
 
 CLASSES = D["CLASSES"]
@@ -18,6 +18,11 @@ OP_DISCARD = D["OP_DISCARD"]
 MODE_ONE = D["MODE_ONE"]
 MODE_FOUR = D["MODE_FOUR"]
 ZERO_CODE = encode_word(0)
+
+
+def unpack(value, width, count):
+    return [field(value, index, width) for index in range(count)]
+
 
 # Cycles from a departure pulse to the adapter's next use of the space
 CREDIT_RETURN_DELAY = D["DEP_STAGES"] + D["ROW_STAGES"]
@@ -122,7 +127,7 @@ class TbColumn:
         self.p_command = p_command
         self.queues = [deque() for _ in range(CLASSES)]
         self.export = (0, 0, 0, 0, 0)
-        self.timeout = (0, 0, 0)
+        self.timeout = (0, [0] * CLASSES)
         self.timeout_discards = 0
         self.served = range(CLASSES)
         self.honour_timeouts = False
@@ -159,15 +164,19 @@ class TbColumn:
         return entry["mark"] or entry["next"] < entry["seen"]
 
     def timeout_command(self):
-        valid, cls, tag = self.timeout
-        if not self.honour_timeouts or not valid or not self.queues[cls]:
+        valid, tags = self.timeout
+        if not self.honour_timeouts:
             return None
-        entry = self.queues[cls][0]
-        if entry["tag"] != tag or entry["next"] or entry["final"] is None:
-            return None
-        self.queues[cls].popleft()
-        self.timeout_discards += 1
-        return (OP_DISCARD, cls, 1, 1, entry["final"])
+        for cls in range(CLASSES):
+            if not (valid >> cls) & 1 or not self.queues[cls]:
+                continue
+            entry = self.queues[cls][0]
+            if entry["tag"] != tags[cls] or entry["next"] or entry["final"] is None:
+                continue
+            self.queues[cls].popleft()
+            self.timeout_discards += 1
+            return (OP_DISCARD, cls, 1, 1, entry["final"])
+        return None
 
     def next_command(self):
         command = self.timeout_command()
@@ -380,7 +389,7 @@ class XpointBench(Bench):
         if self.column is not None:
             self.column.observe_export(*export)
 
-        timeout = (get(dut.m_tmo_valid), get(dut.m_tmo_class), get(dut.m_tmo_tag))
+        timeout = (get(dut.m_tmo_valid), unpack(get(dut.m_tmo_tag), D["TAG_W"], CLASSES))
         model.check_timeout(cycle, *timeout)
         if self.column is not None:
             self.column.timeout = timeout
@@ -986,7 +995,7 @@ async def timeout_case(dut, seed, limit, phase):
     def requested(packet):
         return lambda: packet.timeout_cycle is not None
 
-    # Two heads time out, the lower class wins
+    # Two heads time out, each class shows its own request
     bench.log.info("timeout %d ticks, tick phase %d: holding heads of classes 2 and 1", limit, phase)
     second = await send_packet(bench, source, 2, 3)
     await bench.run(TICK + 100, source_on=False)
@@ -994,15 +1003,17 @@ async def timeout_case(dut, seed, limit, phase):
     await wait_for(bench, requested(second), (limit + 1) * TICK, "class 2 request")
     await wait_for(bench, requested(first), (limit + 1) * TICK, "class 1 request")
     await bench.run(8, source_on=False)
-    if (get(dut.m_tmo_valid), get(dut.m_tmo_class)) != (1, 1):
-        bench.error("class 1 request not shown over the class 2 request")
+    tags = unpack(get(dut.m_tmo_tag), D["TAG_W"], CLASSES)
+    if get(dut.m_tmo_valid) != 0b0110 or (tags[1], tags[2]) != (first.tag, second.tag):
+        bench.error("requests of classes 1 and 2 not shown together")
 
     # Discard the class 1 head, then read the class 2 head
     bench.log.info("discarding the class 1 head, reading the class 2 head")
     await command_packet(bench, 1, OP_DISCARD)
     await bench.run(4, source_on=False)
-    if (get(dut.m_tmo_valid), get(dut.m_tmo_class), get(dut.m_tmo_tag)) != (1, 2, second.tag):
-        bench.error("class 2 request not shown after the class 1 head left")
+    tags = unpack(get(dut.m_tmo_tag), D["TAG_W"], CLASSES)
+    if get(dut.m_tmo_valid) != 0b0100 or tags[2] != second.tag:
+        bench.error("class 2 request not shown alone after the class 1 head left")
     await command_packet(bench, 2, OP_READ)
     await bench.run(4, source_on=False)
     if get(dut.m_tmo_valid):

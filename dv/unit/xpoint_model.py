@@ -328,16 +328,20 @@ class XpointModel:
             return None
         return max(packet.complete_cycle, packet.head_cycle)
 
-    def check_timeout(self, cycle, valid, cls, tag):
+    def check_timeout(self, cycle, valid_bits, tags):
         while self.last_heads and self.last_heads[0][0] < cycle - TIMEOUT_SLACK:
             self.last_heads.popleft()
+        for cls in range(CLASSES):
+            self.check_class_timeout(cycle, cls, (valid_bits >> cls) & 1, tags[cls])
+
+    def check_class_timeout(self, cycle, cls, valid, tag):
         limit = self.hol_timeout
+        state = self.classes[cls]
+        head = state.packets[0] if state.packets else None
         if valid:
             if limit == 0:
                 self.error(f"timeout request class {cls} tag {tag} with the timeout off")
                 return
-            state = self.classes[cls]
-            head = state.packets[0] if state.packets else None
             recent = [packet for _, packet in self.last_heads if packet.cls == cls]
             if head is not None and head.tag == tag:
                 start = self.head_wait_start(head)
@@ -356,20 +360,16 @@ class XpointModel:
                     self.timeouts.append((cycle, cls, tag, cycle - start))
             elif not any(packet.tag == tag for packet in recent):
                 self.error(f"timeout request class {cls} tag {tag}, head is {head}")
-        if limit == 0:
             return
-        for other in range(CLASSES if not valid else cls):
-            state = self.classes[other]
-            if not state.packets:
-                continue
-            head = state.packets[0]
-            start = self.head_wait_start(head)
-            if start is None or head.timeout_missed:
-                continue
-            due = max(start + limit * TICK, head.push_cycle) + TIMEOUT_SLACK
-            if cycle > due:
-                self.error(f"no timeout request for {head}, waiting since cycle {start}")
-                head.timeout_missed = True
+        if limit == 0 or head is None:
+            return
+        start = self.head_wait_start(head)
+        if start is None or head.timeout_missed:
+            return
+        due = max(start + limit * TICK, head.push_cycle) + TIMEOUT_SLACK
+        if cycle > due:
+            self.error(f"no timeout request for {head}, waiting since cycle {start}")
+            head.timeout_missed = True
 
     # Clear of a stopped crosspoint
     def clear_held(self):

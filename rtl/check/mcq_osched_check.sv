@@ -22,7 +22,12 @@ module mcq_osched_check #(
     input wire                              cur_complete_reg,
     input wire                              cur_close,
     input wire [          `MCQ_WORDS_W-1:0] cur_close_words,
-    input wire [          `MCQ_WORDS_W-1:0] cur_index_reg
+    input wire [          `MCQ_WORDS_W-1:0] cur_index_reg,
+    input wire                              next_side_fire,
+    input wire [          `MCQ_CLASSES-1:0] next_side_grant,
+    input wire [          `MCQ_CLASSES-1:0] next_timeout_hit,
+    input wire                              m_evt_discard,
+    input wire [           `MCQ_DISC_W-1:0] m_evt_discard_reason
 );
 
   // Arm the checks after the first reset
@@ -92,6 +97,14 @@ module mcq_osched_check #(
     end
   endgenerate
 
+  c_next_timeout :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      next_side_fire && (next_side_grant & next_timeout_hit) != '0);
+
+  c_timeout_discard :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      m_evt_discard && m_evt_discard_reason == `MCQ_DISC_TIMEOUT);
+
   c_credit_empty :
   cover property (@(posedge clk) disable iff (rst || !armed) credit_reg == '0);
 
@@ -100,22 +113,27 @@ endmodule
 bind mcq_osched mcq_osched_check #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_osched_check (
-    .clk             (clk),
-    .rst             (rst),
-    .m_cmd_sel       (m_cmd_sel),
-    .m_cmd_op        (m_cmd_op),
-    .m_meta_valid    (m_meta_valid),
-    .m_meta_filler   (m_meta_filler),
-    .window_push     (window_push),
-    .pop             (pop),
-    .credit_reg      (credit_reg),
-    .read_fire       (read_fire),
-    .choice_valid    (choice_valid),
-    .choice_class    (choice_class),
-    .next_valid_reg  (next_valid_reg),
-    .cur_valid_reg   (cur_valid_reg),
-    .cur_complete_reg(cur_complete_reg),
-    .cur_close       (cur_close),
-    .cur_close_words (cur_close_words),
-    .cur_index_reg   (cur_index_reg)
+    .clk                 (clk),
+    .rst                 (rst),
+    .m_cmd_sel           (m_cmd_sel),
+    .m_cmd_op            (m_cmd_op),
+    .m_meta_valid        (m_meta_valid),
+    .m_meta_filler       (m_meta_filler),
+    .window_push         (window_push),
+    .pop                 (pop),
+    .credit_reg          (credit_reg),
+    .read_fire           (read_fire),
+    .choice_valid        (choice_valid),
+    .choice_class        (choice_class),
+    .next_valid_reg      (next_valid_reg),
+    .cur_valid_reg       (cur_valid_reg),
+    .cur_complete_reg    (cur_complete_reg),
+    .cur_close           (cur_close),
+    .cur_close_words     (cur_close_words),
+    .cur_index_reg       (cur_index_reg),
+    .next_side_fire      (next_side_fire),
+    .next_side_grant     (next_side_grant),
+    .next_timeout_hit    (next_timeout_hit),
+    .m_evt_discard       (m_evt_discard),
+    .m_evt_discard_reason(m_evt_discard_reason)
 );

@@ -38,7 +38,7 @@ module mcq_xpoint_check (
     input wire                                      inject_data,
     input wire                                      inject_desc,
     input wire                                      inject_rearm,
-    input wire                                      m_tmo_valid,
+    input wire [                  `MCQ_CLASSES-1:0] m_tmo_valid,
     input wire [                `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout
 );
 
@@ -158,13 +158,16 @@ module mcq_xpoint_check (
   a_tmo_off :
   assert property (@(posedge clk) disable iff (rst || !armed) cfg_hol_timeout == '0 && $past(
       cfg_hol_timeout
-  ) == '0 |-> !m_tmo_valid);
+  ) == '0 |-> m_tmo_valid == '0);
 
   c_stop_clear :
   cover property (@(posedge clk) disable iff (rst || !armed) stop_clear);
 
   c_tmo :
-  cover property (@(posedge clk) disable iff (rst || !armed) m_tmo_valid);
+  cover property (@(posedge clk) disable iff (rst || !armed) m_tmo_valid != '0);
+
+  c_tmo_classes :
+  cover property (@(posedge clk) disable iff (rst || !armed) !$onehot0(m_tmo_valid));
 
   c_open_push :
   cover property (@(posedge clk) disable iff (rst || !armed) push_open);

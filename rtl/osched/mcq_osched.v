@@ -5,45 +5,44 @@
 module mcq_osched #(
     parameter NUM_PORTS = 32
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst,
-    input  wire [                  NUM_PORTS-1:0] s_push_valid,
-    input  wire [     NUM_PORTS*`MCQ_CLASS_W-1:0] s_push_class,
-    input  wire [       NUM_PORTS*`MCQ_TAG_W-1:0] s_push_tag,
-    input  wire [     NUM_PORTS*`MCQ_WORDS_W-1:0] s_push_words,
-    input  wire [     NUM_PORTS*`MCQ_UNITS_W-1:0] s_push_units,
-    input  wire [                  NUM_PORTS-1:0] s_push_mark,
-    input  wire [                  NUM_PORTS-1:0] s_push_errored,
-    input  wire [                  NUM_PORTS-1:0] s_push_complete,
-    input  wire [                  NUM_PORTS-1:0] s_prog_open_valid,
-    input  wire [       NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_open_tag,
-    input  wire [     NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_open_words,
-    input  wire [       NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_done_tag,
-    input  wire [     NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_done_words,
-    input  wire [                  NUM_PORTS-1:0] s_tmo_valid,
-    input  wire [     NUM_PORTS*`MCQ_CLASS_W-1:0] s_tmo_class,
-    input  wire [       NUM_PORTS*`MCQ_TAG_W-1:0] s_tmo_tag,
-    input  wire [                            1:0] s_eg_credit_return,
-    input  wire                                   cfg_ct_enable,
-    input  wire [        `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
-    input  wire [`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
-    input  wire                                   cfg_out_enable,
-    input  wire [                  NUM_PORTS-1:0] ctl_row_discard,
-    output wire [                  NUM_PORTS-1:0] m_cmd_sel,
-    output wire                                   m_cmd_op,
-    output wire [               `MCQ_CLASS_W-1:0] m_cmd_class,
-    output wire                                   m_cmd_first,
-    output wire                                   m_cmd_last,
-    output wire [               `MCQ_WORDS_W-1:0] m_cmd_words,
-    output wire                                   m_meta_valid,
-    output wire                                   m_meta_first,
-    output wire                                   m_meta_last,
-    output wire                                   m_meta_drop,
-    output wire                                   m_meta_filler,
-    output wire [          $clog2(NUM_PORTS)-1:0] m_meta_row,
-    output wire [               `MCQ_CLASS_W-1:0] m_meta_class,
-    output wire                                   m_evt_discard,
-    output wire [                `MCQ_DISC_W-1:0] m_evt_discard_reason
+    input  wire                                         clk,
+    input  wire                                         rst,
+    input  wire [                        NUM_PORTS-1:0] s_push_valid,
+    input  wire [           NUM_PORTS*`MCQ_CLASS_W-1:0] s_push_class,
+    input  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] s_push_tag,
+    input  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] s_push_words,
+    input  wire [           NUM_PORTS*`MCQ_UNITS_W-1:0] s_push_units,
+    input  wire [                        NUM_PORTS-1:0] s_push_mark,
+    input  wire [                        NUM_PORTS-1:0] s_push_errored,
+    input  wire [                        NUM_PORTS-1:0] s_push_complete,
+    input  wire [                        NUM_PORTS-1:0] s_prog_open_valid,
+    input  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_open_tag,
+    input  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_open_words,
+    input  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_done_tag,
+    input  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_done_words,
+    input  wire [           NUM_PORTS*`MCQ_CLASSES-1:0] s_tmo_valid,
+    input  wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_TAG_W-1:0] s_tmo_tag,
+    input  wire [                                  1:0] s_eg_credit_return,
+    input  wire                                         cfg_ct_enable,
+    input  wire [              `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
+    input  wire [      `MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
+    input  wire                                         cfg_out_enable,
+    input  wire [                        NUM_PORTS-1:0] ctl_row_discard,
+    output wire [                        NUM_PORTS-1:0] m_cmd_sel,
+    output wire                                         m_cmd_op,
+    output wire [                     `MCQ_CLASS_W-1:0] m_cmd_class,
+    output wire                                         m_cmd_first,
+    output wire                                         m_cmd_last,
+    output wire [                     `MCQ_WORDS_W-1:0] m_cmd_words,
+    output wire                                         m_meta_valid,
+    output wire                                         m_meta_first,
+    output wire                                         m_meta_last,
+    output wire                                         m_meta_drop,
+    output wire                                         m_meta_filler,
+    output wire [                $clog2(NUM_PORTS)-1:0] m_meta_row,
+    output wire [                     `MCQ_CLASS_W-1:0] m_meta_class,
+    output wire                                         m_evt_discard,
+    output wire [                      `MCQ_DISC_W-1:0] m_evt_discard_reason
 );
 
   localparam N = NUM_PORTS;
@@ -159,6 +158,8 @@ module mcq_osched #(
   reg  [        CLASSES-1:0] next_mark_reg;
   reg  [        CLASSES-1:0] next_errored_reg;
   reg  [        CLASSES-1:0] next_complete_reg;
+  reg  [  CLASSES*TAG_W-1:0] next_tag_reg;
+  wire [        CLASSES-1:0] next_timeout_hit;
   wire [        CLASSES-1:0] next_hold;
   wire [        CLASSES-1:0] next_discard_row;
   wire [        CLASSES-1:0] next_discardable;
@@ -185,11 +186,14 @@ module mcq_osched #(
       reg                   pick_errored;
       reg                   pick_complete;
       reg                   pick_discard_row;
+      reg     [  TAG_W-1:0] pick_tag;
       wire                  pick_hold;
       reg                   held_close;
       reg     [WORDS_W-1:0] held_close_words;
       reg     [WORDS_W-1:0] held_written;
       reg                   held_discard_row;
+      reg                   held_tmo_valid;
+      reg     [  TAG_W-1:0] held_tmo_tag;
       integer               pick_index;
       integer               held_index;
 
@@ -218,6 +222,7 @@ module mcq_osched #(
         pick_errored     = 1'b0;
         pick_complete    = 1'b0;
         pick_discard_row = 1'b0;
+        pick_tag         = {TAG_W{1'b0}};
         for (pick_index = 0; pick_index < N; pick_index = pick_index + 1) begin
           if (grant[pick_index]) begin
             pick_row         = pick_row | pick_index[ROW_W-1:0];
@@ -227,6 +232,7 @@ module mcq_osched #(
             pick_errored     = pick_errored | head_errored[class_index*N+pick_index];
             pick_complete    = pick_complete | head_complete[class_index*N+pick_index];
             pick_discard_row = pick_discard_row | ctl_row_discard[pick_index];
+            pick_tag         = pick_tag | head_tag[(class_index*N+pick_index)*TAG_W+:TAG_W];
           end
         end
       end
@@ -238,15 +244,26 @@ module mcq_osched #(
         held_close_words = {WORDS_W{1'b0}};
         held_written     = {WORDS_W{1'b0}};
         held_discard_row = 1'b0;
+        held_tmo_valid   = 1'b0;
+        held_tmo_tag     = {TAG_W{1'b0}};
         for (held_index = 0; held_index < N; held_index = held_index + 1) begin
           if (next_sel_reg[class_index*N+held_index]) begin
-            held_close       = held_close | close_valid[held_index];
+            held_close = held_close | close_valid[held_index];
             held_close_words = held_close_words | close_words[held_index*WORDS_W+:WORDS_W];
-            held_written     = held_written | written[held_index*WORDS_W+:WORDS_W];
+            held_written = held_written | written[held_index*WORDS_W+:WORDS_W];
             held_discard_row = held_discard_row | ctl_row_discard[held_index];
+            held_tmo_valid = held_tmo_valid | s_tmo_valid[held_index*CLASSES+class_index];
+            held_tmo_tag = held_tmo_tag | s_tmo_tag[(held_index*CLASSES+class_index)*TAG_W+:TAG_W];
           end
         end
       end
+
+      // Match a timeout request of the held packet's crosspoint
+      // Only a complete packet is matched. The tag alone can name a younger
+      // packet of the class, which the in-flight checks below exclude.
+      assign next_timeout_hit[class_index] = next_valid_reg[class_index] &&
+          next_complete_reg[class_index] && held_tmo_valid &&
+          held_tmo_tag == next_tag_reg[class_index*TAG_W+:TAG_W];
 
       // Hold back an incomplete packet that will be discarded once complete
       assign pick_hold = (drain || pick_discard_row) && !pick_mark && !pick_complete;
@@ -281,6 +298,7 @@ module mcq_osched #(
           next_mark_reg[class_index]                   <= 1'b0;
           next_errored_reg[class_index]                <= 1'b0;
           next_complete_reg[class_index]               <= 1'b0;
+          next_tag_reg[class_index*TAG_W+:TAG_W]       <= {TAG_W{1'b0}};
         end else if (fill[class_index]) begin
           next_row_reg[class_index*ROW_W+:ROW_W]       <= pick_row;
           next_words_reg[class_index*WORDS_W+:WORDS_W] <= pick_words;
@@ -288,6 +306,7 @@ module mcq_osched #(
           next_mark_reg[class_index]                   <= pick_mark;
           next_errored_reg[class_index]                <= pick_errored;
           next_complete_reg[class_index]               <= pick_complete;
+          next_tag_reg[class_index*TAG_W+:TAG_W]       <= pick_tag;
         end else if (held_close && !next_complete_reg[class_index]) begin
           next_words_reg[class_index*WORDS_W+:WORDS_W] <= held_close_words;
           next_complete_reg[class_index]               <= 1'b1;
@@ -414,10 +433,23 @@ module mcq_osched #(
   assign start = !cur_valid_reg && !filler_fire && cand_valid &&
       (cand_discard || (!cand_hold && cand_ready && credit_ok));
 
+  // Commands of the last two cycles
+  // The crosspoint sees a command two cycles after it is decided, so its
+  // timeout request can still name a packet that is already discarded or
+  // started for that long.
+  reg  [      N-1:0] cmd_sel_reg;
+  reg  [CLASS_W-1:0] cmd_class_reg;
+  reg  [      N-1:0] cmd_prev_sel_reg;
+  reg  [CLASS_W-1:0] cmd_prev_class_reg;
+
   // Discard from a next register in an idle slot
   // This frees a discard that waits behind a packet stalled for credit. It
   // is skipped while the packet in progress is of the same crosspoint and
-  // class, which the crosspoint must free first.
+  // class, which the crosspoint must free first. A timed-out packet is also
+  // skipped while it is the candidate with no packet in progress, or while a
+  // command of its crosspoint and class is in flight. A candidate behind a
+  // packet in progress is not protected, because that packet can wait for
+  // egress credit without bound.
   wire [CLASSES-1:0] next_side_request;
   wire [CLASSES-1:0] next_side_grant;
   wire               next_side_fire;
@@ -427,9 +459,21 @@ module mcq_osched #(
 
   generate
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_next_side
-      assign next_side_request[class_index] = next_discardable[class_index] &&
-          !(cur_valid_reg && cur_class_reg == class_index &&
-          (cur_sel_reg & next_sel_reg[class_index*N+:N]) != {N{1'b0}});
+      wire [N-1:0] held_sel;
+      wire         held_current;
+      wire         held_in_flight;
+      wire         held_chosen;
+
+      assign held_sel = next_sel_reg[class_index*N+:N];
+      assign held_current = cur_valid_reg && cur_class_reg == class_index &&
+          (cur_sel_reg & held_sel) != {N{1'b0}};
+      assign held_in_flight = (cmd_class_reg == class_index &&
+          (cmd_sel_reg & held_sel) != {N{1'b0}}) || (cmd_prev_class_reg == class_index &&
+          (cmd_prev_sel_reg & held_sel) != {N{1'b0}});
+      assign held_chosen = choice_valid && choice_class == class_index && !cur_valid_reg;
+      assign next_side_request[class_index] = !held_current &&
+          (next_discardable[class_index] ||
+          (next_timeout_hit[class_index] && !held_chosen && !held_in_flight));
     end
   endgenerate
 
@@ -465,7 +509,8 @@ module mcq_osched #(
         next_side_words = next_side_words | next_words_reg[next_side_index*WORDS_W+:WORDS_W];
         next_side_reason = next_side_reason | (next_mark_reg[next_side_index] ?
             (next_errored_reg[next_side_index] ? `MCQ_DISC_ERRORED : `MCQ_DISC_MARKED) :
-            drain ? `MCQ_DISC_DISABLED : `MCQ_DISC_DRAIN);
+            drain ? `MCQ_DISC_DISABLED :
+            next_discard_row[next_side_index] ? `MCQ_DISC_DRAIN : `MCQ_DISC_TIMEOUT);
       end
     end
   end
@@ -479,11 +524,8 @@ module mcq_osched #(
   // Side discards in idle command slots
   // A window head waiting to be discarded is freed here when its class's
   // next register is busy. It is skipped while a packet of the same
-  // crosspoint and class is chosen, in progress or in the previous cycle's
-  // command, because the crosspoint frees its packets of a class in order.
-  reg  [      N-1:0] cmd_sel_reg;
-  reg  [CLASS_W-1:0] cmd_class_reg;
-
+  // crosspoint and class is chosen, in progress or in a command of the last
+  // two cycles, because the crosspoint frees its packets of a class in order.
   wire [WINDOWS-1:0] side_want;
   wire [WINDOWS-1:0] side_request;
   wire [WINDOWS-1:0] side_grant;
@@ -501,12 +543,13 @@ module mcq_osched #(
         wire timeout_hit;
         wire busy;
 
-        assign timeout_hit = s_tmo_valid[row] && s_tmo_class[row*CLASS_W+:CLASS_W] == class_index &&
-            s_tmo_tag[row*TAG_W+:TAG_W] == head_tag[INDEX*TAG_W+:TAG_W];
+        assign timeout_hit = s_tmo_valid[row*CLASSES+class_index] &&
+            s_tmo_tag[(row*CLASSES+class_index)*TAG_W+:TAG_W] == head_tag[INDEX*TAG_W+:TAG_W];
         assign busy = fill[class_index] ||
             (next_valid_reg[class_index] && next_sel_reg[INDEX]) ||
             (cur_valid_reg && cur_class_reg == class_index && cur_sel_reg[row]) ||
-            (cmd_class_reg == class_index && cmd_sel_reg[row]);
+            (cmd_class_reg == class_index && cmd_sel_reg[row]) ||
+            (cmd_prev_class_reg == class_index && cmd_prev_sel_reg[row]);
         assign side_want[INDEX] = head_valid[INDEX] && head_complete[INDEX] &&
             (head_mark[INDEX] || drain || ctl_row_discard[row] || timeout_hit);
         assign side_request[INDEX] = side_want[INDEX] && !busy;
@@ -718,31 +761,35 @@ module mcq_osched #(
 
   always @(posedge clk) begin
     if (rst) begin
-      cmd_sel_reg     <= {N{1'b0}};
-      cmd_op_reg      <= `MCQ_OP_READ;
-      cmd_class_reg   <= {CLASS_W{1'b0}};
-      cmd_first_reg   <= 1'b0;
-      cmd_last_reg    <= 1'b0;
-      cmd_words_reg   <= {WORDS_W{1'b0}};
-      meta_valid_reg  <= 1'b0;
-      meta_drop_reg   <= 1'b0;
-      meta_filler_reg <= 1'b0;
-      meta_row_reg    <= {ROW_W{1'b0}};
-      evt_discard_reg <= 1'b0;
-      evt_reason_reg  <= `MCQ_DISC_DISABLED;
+      cmd_prev_sel_reg   <= {N{1'b0}};
+      cmd_prev_class_reg <= {CLASS_W{1'b0}};
+      cmd_sel_reg        <= {N{1'b0}};
+      cmd_op_reg         <= `MCQ_OP_READ;
+      cmd_class_reg      <= {CLASS_W{1'b0}};
+      cmd_first_reg      <= 1'b0;
+      cmd_last_reg       <= 1'b0;
+      cmd_words_reg      <= {WORDS_W{1'b0}};
+      meta_valid_reg     <= 1'b0;
+      meta_drop_reg      <= 1'b0;
+      meta_filler_reg    <= 1'b0;
+      meta_row_reg       <= {ROW_W{1'b0}};
+      evt_discard_reg    <= 1'b0;
+      evt_reason_reg     <= `MCQ_DISC_DISABLED;
     end else begin
-      cmd_sel_reg     <= cmd_sel_next;
-      cmd_op_reg      <= cmd_op_next;
-      cmd_class_reg   <= cmd_class_next;
-      cmd_first_reg   <= cmd_first_next;
-      cmd_last_reg    <= cmd_last_next;
-      cmd_words_reg   <= cmd_words_next;
-      meta_valid_reg  <= meta_valid_next;
-      meta_drop_reg   <= meta_drop_next;
-      meta_filler_reg <= meta_filler_next;
-      meta_row_reg    <= meta_row_next;
-      evt_discard_reg <= evt_discard_next;
-      evt_reason_reg  <= evt_reason_next;
+      cmd_prev_sel_reg   <= cmd_sel_reg;
+      cmd_prev_class_reg <= cmd_class_reg;
+      cmd_sel_reg        <= cmd_sel_next;
+      cmd_op_reg         <= cmd_op_next;
+      cmd_class_reg      <= cmd_class_next;
+      cmd_first_reg      <= cmd_first_next;
+      cmd_last_reg       <= cmd_last_next;
+      cmd_words_reg      <= cmd_words_next;
+      meta_valid_reg     <= meta_valid_next;
+      meta_drop_reg      <= meta_drop_next;
+      meta_filler_reg    <= meta_filler_next;
+      meta_row_reg       <= meta_row_next;
+      evt_discard_reg    <= evt_discard_next;
+      evt_reason_reg     <= evt_reason_next;
     end
   end
 

@@ -67,50 +67,49 @@ module mcq_column (
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
 
   // Crosspoint buses
-  wire [             NUM_PORTS-1:0] push_valid;
-  wire [NUM_PORTS*`MCQ_CLASS_W-1:0] push_class;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] push_tag;
-  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] push_words;
-  wire [NUM_PORTS*`MCQ_UNITS_W-1:0] push_units;
-  wire [             NUM_PORTS-1:0] push_mark;
-  wire [             NUM_PORTS-1:0] push_errored;
-  wire [             NUM_PORTS-1:0] push_complete;
-  wire [             NUM_PORTS-1:0] prog_open_valid;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] prog_open_tag;
-  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] prog_open_words;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] prog_done_tag;
-  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] prog_done_words;
-  wire [             NUM_PORTS-1:0] rd_valid;
-  wire [  NUM_PORTS*`MCQ_RAM_W-1:0] rd_data;
-  wire [             NUM_PORTS-1:0] evt_credit_viol;
-  wire [             NUM_PORTS-1:0] evt_desc_corr;
-  wire [             NUM_PORTS-1:0] evt_desc_uncorr;
-  wire [             NUM_PORTS-1:0] tmo_valid;
-  wire [NUM_PORTS*`MCQ_CLASS_W-1:0] tmo_class;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] tmo_tag;
-  wire [             NUM_PORTS-1:0] inject_done;
+  wire [                        NUM_PORTS-1:0] push_valid;
+  wire [           NUM_PORTS*`MCQ_CLASS_W-1:0] push_class;
+  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] push_tag;
+  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] push_words;
+  wire [           NUM_PORTS*`MCQ_UNITS_W-1:0] push_units;
+  wire [                        NUM_PORTS-1:0] push_mark;
+  wire [                        NUM_PORTS-1:0] push_errored;
+  wire [                        NUM_PORTS-1:0] push_complete;
+  wire [                        NUM_PORTS-1:0] prog_open_valid;
+  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] prog_open_tag;
+  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] prog_open_words;
+  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] prog_done_tag;
+  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] prog_done_words;
+  wire [                        NUM_PORTS-1:0] rd_valid;
+  wire [             NUM_PORTS*`MCQ_RAM_W-1:0] rd_data;
+  wire [                        NUM_PORTS-1:0] evt_credit_viol;
+  wire [                        NUM_PORTS-1:0] evt_desc_corr;
+  wire [                        NUM_PORTS-1:0] evt_desc_uncorr;
+  wire [           NUM_PORTS*`MCQ_CLASSES-1:0] tmo_valid;
+  wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_TAG_W-1:0] tmo_tag;
+  wire [                        NUM_PORTS-1:0] inject_done;
 
-  wire [             NUM_PORTS-1:0] xpoint_empty;
+  wire [                        NUM_PORTS-1:0] xpoint_empty;
 
   // Command bus
-  wire [             NUM_PORTS-1:0] cmd_sel;
-  wire                              cmd_op;
-  wire [          `MCQ_CLASS_W-1:0] cmd_class;
-  wire                              cmd_first;
-  wire                              cmd_last;
-  wire [          `MCQ_WORDS_W-1:0] cmd_words;
+  wire [                        NUM_PORTS-1:0] cmd_sel;
+  wire                                         cmd_op;
+  wire [                     `MCQ_CLASS_W-1:0] cmd_class;
+  wire                                         cmd_first;
+  wire                                         cmd_last;
+  wire [                     `MCQ_WORDS_W-1:0] cmd_words;
 
   // Read metadata and egress credit
-  wire                              meta_valid;
-  wire                              meta_first;
-  wire                              meta_last;
-  wire                              meta_drop;
-  wire                              meta_filler;
-  wire [           ROW_INDEX_W-1:0] meta_row;
-  wire [          `MCQ_CLASS_W-1:0] meta_class;
-  wire [                       1:0] eg_credit_return;
-  wire                              evt_data_corr;
-  wire                              evt_data_uncorr;
+  wire                                         meta_valid;
+  wire                                         meta_first;
+  wire                                         meta_last;
+  wire                                         meta_drop;
+  wire                                         meta_filler;
+  wire [                      ROW_INDEX_W-1:0] meta_row;
+  wire [                     `MCQ_CLASS_W-1:0] meta_class;
+  wire [                                  1:0] eg_credit_return;
+  wire                                         evt_data_corr;
+  wire                                         evt_data_uncorr;
 
   genvar row;
 
@@ -171,9 +170,8 @@ module mcq_column (
           .m_evt_credit_viol  (evt_credit_viol[row]),
           .m_evt_desc_corr    (evt_desc_corr[row]),
           .m_evt_desc_uncorr  (evt_desc_uncorr[row]),
-          .m_tmo_valid        (tmo_valid[row]),
-          .m_tmo_class        (tmo_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
-          .m_tmo_tag          (tmo_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_tmo_valid        (tmo_valid[row*`MCQ_CLASSES+:`MCQ_CLASSES]),
+          .m_tmo_tag          (tmo_tag[row*`MCQ_CLASSES*`MCQ_TAG_W+:`MCQ_CLASSES*`MCQ_TAG_W]),
           .m_inject_done      (inject_done[row]),
           .m_empty            (xpoint_empty[row])
       );
@@ -200,7 +198,6 @@ module mcq_column (
       .s_prog_done_tag     (prog_done_tag),
       .s_prog_done_words   (prog_done_words),
       .s_tmo_valid         (tmo_valid),
-      .s_tmo_class         (tmo_class),
       .s_tmo_tag           (tmo_tag),
       .s_eg_credit_return  (eg_credit_return),
       .cfg_ct_enable       (cfg_ct_enable),

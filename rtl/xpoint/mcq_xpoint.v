@@ -53,9 +53,8 @@ module mcq_xpoint (
     output wire [                 `MCQ_RAM_W-1:0] m_rd_data,
     output wire                                   m_dep_valid,
     output wire [               `MCQ_CLASS_W-1:0] m_dep_class,
-    output wire                                   m_tmo_valid,
-    output wire [               `MCQ_CLASS_W-1:0] m_tmo_class,
-    output wire [                 `MCQ_TAG_W-1:0] m_tmo_tag,
+    output wire [               `MCQ_CLASSES-1:0] m_tmo_valid,
+    output wire [    `MCQ_CLASSES*`MCQ_TAG_W-1:0] m_tmo_tag,
     output wire                                   m_inject_done,
     output wire                                   m_evt_credit_viol,
     output wire                                   m_evt_desc_corr,
@@ -173,8 +172,6 @@ module mcq_xpoint (
   wire [            CLASSES-1:0] class_request;
   wire [      CLASSES*TAG_W-1:0] class_head_tag;
   wire [            CLASSES-1:0] class_pushed_none;
-  reg                            tmo_valid;
-  reg  [            CLASS_W-1:0] tmo_class;
 
   // Error injection
   wire                           inject_ready;
@@ -438,20 +435,6 @@ module mcq_xpoint (
       .stopped            (stopped)
   );
 
-  // Pick the lowest class with a timeout request
-  integer pick_index;
-
-  always @(*) begin
-    tmo_valid = 1'b0;
-    tmo_class = {CLASS_W{1'b0}};
-    for (pick_index = CLASSES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (class_request[pick_index]) begin
-        tmo_valid = 1'b1;
-        tmo_class = pick_index[CLASS_W-1:0];
-      end
-    end
-  end
-
   // Corrupt the next write while armed
   // One write is corrupted per arm, so the arm may stay high for a few
   // cycles after the done pulse. A new generation with the arm still high
@@ -555,9 +538,8 @@ module mcq_xpoint (
   assign m_dep_class = cmd_class_reg;
   assign m_evt_credit_viol = viol_reg;
   assign m_empty = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg && !rd_valid_reg;
-  assign m_tmo_valid = tmo_valid;
-  assign m_tmo_class = tmo_class;
-  assign m_tmo_tag = class_head_tag[tmo_class*TAG_W+:TAG_W];
+  assign m_tmo_valid = class_request;
+  assign m_tmo_tag = class_head_tag;
   assign m_inject_done = inject_done_reg;
 
 endmodule
