@@ -35,6 +35,7 @@ module mcq_column (
     input  wire [                                           1:0] cfg_inject_target,
     input  wire [                                           1:0] cfg_inject_lane,
     input  wire                                                  cfg_inject_double,
+    input  wire                                                  cfg_inject_generation,
     output wire                                                  m_inject_done,
     output wire [                            `MCQ_NUM_PORTS-1:0] m_row_empty,
     output wire [                            `MCQ_NUM_PORTS-1:0] m_dep_valid,
@@ -66,50 +67,49 @@ module mcq_column (
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
 
   // Crosspoint buses
-  wire [             NUM_PORTS-1:0] push_valid;
-  wire [NUM_PORTS*`MCQ_CLASS_W-1:0] push_class;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] push_tag;
-  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] push_words;
-  wire [NUM_PORTS*`MCQ_UNITS_W-1:0] push_units;
-  wire [             NUM_PORTS-1:0] push_mark;
-  wire [             NUM_PORTS-1:0] push_errored;
-  wire [             NUM_PORTS-1:0] push_complete;
-  wire [             NUM_PORTS-1:0] prog_open_valid;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] prog_open_tag;
-  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] prog_open_words;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] prog_done_tag;
-  wire [NUM_PORTS*`MCQ_WORDS_W-1:0] prog_done_words;
-  wire [             NUM_PORTS-1:0] rd_valid;
-  wire [  NUM_PORTS*`MCQ_RAM_W-1:0] rd_data;
-  wire [             NUM_PORTS-1:0] evt_credit_viol;
-  wire [             NUM_PORTS-1:0] evt_desc_corr;
-  wire [             NUM_PORTS-1:0] evt_desc_uncorr;
-  wire [             NUM_PORTS-1:0] tmo_valid;
-  wire [NUM_PORTS*`MCQ_CLASS_W-1:0] tmo_class;
-  wire [  NUM_PORTS*`MCQ_TAG_W-1:0] tmo_tag;
-  wire [             NUM_PORTS-1:0] inject_done;
+  wire [                        NUM_PORTS-1:0] push_valid;
+  wire [           NUM_PORTS*`MCQ_CLASS_W-1:0] push_class;
+  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] push_tag;
+  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] push_words;
+  wire [           NUM_PORTS*`MCQ_UNITS_W-1:0] push_units;
+  wire [                        NUM_PORTS-1:0] push_mark;
+  wire [                        NUM_PORTS-1:0] push_errored;
+  wire [                        NUM_PORTS-1:0] push_complete;
+  wire [                        NUM_PORTS-1:0] prog_open_valid;
+  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] prog_open_tag;
+  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] prog_open_words;
+  wire [             NUM_PORTS*`MCQ_TAG_W-1:0] prog_done_tag;
+  wire [           NUM_PORTS*`MCQ_WORDS_W-1:0] prog_done_words;
+  wire [                        NUM_PORTS-1:0] rd_valid;
+  wire [             NUM_PORTS*`MCQ_RAM_W-1:0] rd_data;
+  wire [                        NUM_PORTS-1:0] evt_credit_viol;
+  wire [                        NUM_PORTS-1:0] evt_desc_corr;
+  wire [                        NUM_PORTS-1:0] evt_desc_uncorr;
+  wire [           NUM_PORTS*`MCQ_CLASSES-1:0] tmo_valid;
+  wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_TAG_W-1:0] tmo_tag;
+  wire [                        NUM_PORTS-1:0] inject_done;
 
-  wire [             NUM_PORTS-1:0] xpoint_empty;
+  wire [                        NUM_PORTS-1:0] xpoint_empty;
 
   // Command bus
-  wire [             NUM_PORTS-1:0] cmd_sel;
-  wire                              cmd_op;
-  wire [          `MCQ_CLASS_W-1:0] cmd_class;
-  wire                              cmd_first;
-  wire                              cmd_last;
-  wire [          `MCQ_WORDS_W-1:0] cmd_words;
+  wire [                        NUM_PORTS-1:0] cmd_sel;
+  wire                                         cmd_op;
+  wire [                     `MCQ_CLASS_W-1:0] cmd_class;
+  wire                                         cmd_first;
+  wire                                         cmd_last;
+  wire [                     `MCQ_WORDS_W-1:0] cmd_words;
 
   // Read metadata and egress credit
-  wire                              meta_valid;
-  wire                              meta_first;
-  wire                              meta_last;
-  wire                              meta_drop;
-  wire                              meta_filler;
-  wire [           ROW_INDEX_W-1:0] meta_row;
-  wire [          `MCQ_CLASS_W-1:0] meta_class;
-  wire [                       1:0] eg_credit_return;
-  wire                              evt_data_corr;
-  wire                              evt_data_uncorr;
+  wire                                         meta_valid;
+  wire                                         meta_first;
+  wire                                         meta_last;
+  wire                                         meta_drop;
+  wire                                         meta_filler;
+  wire [                      ROW_INDEX_W-1:0] meta_row;
+  wire [                     `MCQ_CLASS_W-1:0] meta_class;
+  wire [                                  1:0] eg_credit_return;
+  wire                                         evt_data_corr;
+  wire                                         evt_data_uncorr;
 
   genvar row;
 
@@ -117,63 +117,63 @@ module mcq_column (
   generate
     for (row = 0; row < NUM_PORTS; row = row + 1) begin : g_row
       mcq_xpoint u_xpoint (
-          .clk              (core_clk),
-          .rst              (core_rst),
-          .s_row_valid      (s_row_valid[row]),
-          .s_row_sel        (s_row_sel[row]),
-          .s_row_first      (s_row_first[row]),
-          .s_row_last       (s_row_last[row]),
-          .s_row_data       (s_row_data[row*`MCQ_CODE_W+:`MCQ_CODE_W]),
-          .s_row_class      (s_row_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
-          .s_row_words      (s_row_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
-          .s_row_units      (s_row_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
-          .s_row_mark       (s_row_mark[row]),
-          .s_row_error      (s_row_error[row]),
-          .s_row_stamp      (s_row_stamp[row*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
-          .cfg_mode         (cfg_row_mode[row*`MCQ_MODE_W+:`MCQ_MODE_W]),
-          .cfg_base         (cfg_row_base[row*BASE_W+:BASE_W]),
-          .cfg_size         (cfg_row_size[row*SIZE_W+:SIZE_W]),
-          .cfg_ct_enable    (cfg_ct_enable),
-          .cfg_ct_threshold (cfg_ct_threshold),
-          .s_apply          (cfg_row_apply[row]),
-          .s_drain_discard  (ctl_row_discard[row]),
-          .s_hol_tick       (ctl_hol_tick),
-          .cfg_hol_timeout  (cfg_hol_timeout),
-          .s_inject_arm     (cfg_inject_arm && cfg_inject_row == row),
-          .s_inject_target  (cfg_inject_target),
-          .s_inject_lane    (cfg_inject_lane),
-          .s_inject_double  (cfg_inject_double),
-          .s_cmd_valid      (cmd_sel[row]),
-          .s_cmd_op         (cmd_op),
-          .s_cmd_class      (cmd_class),
-          .s_cmd_first      (cmd_first),
-          .s_cmd_last       (cmd_last),
-          .s_cmd_words      (cmd_words),
-          .m_push_valid     (push_valid[row]),
-          .m_push_class     (push_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
-          .m_push_tag       (push_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
-          .m_push_words     (push_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
-          .m_push_units     (push_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
-          .m_push_mark      (push_mark[row]),
-          .m_push_errored   (push_errored[row]),
-          .m_push_complete  (push_complete[row]),
-          .m_prog_open_valid(prog_open_valid[row]),
-          .m_prog_open_tag  (prog_open_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
-          .m_prog_open_words(prog_open_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
-          .m_prog_done_tag  (prog_done_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
-          .m_prog_done_words(prog_done_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
-          .m_rd_valid       (rd_valid[row]),
-          .m_rd_data        (rd_data[row*`MCQ_RAM_W+:`MCQ_RAM_W]),
-          .m_dep_valid      (m_dep_valid[row]),
-          .m_dep_class      (m_dep_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
-          .m_evt_credit_viol(evt_credit_viol[row]),
-          .m_evt_desc_corr  (evt_desc_corr[row]),
-          .m_evt_desc_uncorr(evt_desc_uncorr[row]),
-          .m_tmo_valid      (tmo_valid[row]),
-          .m_tmo_class      (tmo_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
-          .m_tmo_tag        (tmo_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
-          .m_inject_done    (inject_done[row]),
-          .m_empty          (xpoint_empty[row])
+          .clk                (core_clk),
+          .rst                (core_rst),
+          .s_row_valid        (s_row_valid[row]),
+          .s_row_sel          (s_row_sel[row]),
+          .s_row_first        (s_row_first[row]),
+          .s_row_last         (s_row_last[row]),
+          .s_row_data         (s_row_data[row*`MCQ_CODE_W+:`MCQ_CODE_W]),
+          .s_row_class        (s_row_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .s_row_words        (s_row_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .s_row_units        (s_row_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
+          .s_row_mark         (s_row_mark[row]),
+          .s_row_error        (s_row_error[row]),
+          .s_row_stamp        (s_row_stamp[row*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
+          .cfg_mode           (cfg_row_mode[row*`MCQ_MODE_W+:`MCQ_MODE_W]),
+          .cfg_base           (cfg_row_base[row*BASE_W+:BASE_W]),
+          .cfg_size           (cfg_row_size[row*SIZE_W+:SIZE_W]),
+          .cfg_ct_enable      (cfg_ct_enable),
+          .cfg_ct_threshold   (cfg_ct_threshold),
+          .s_apply            (cfg_row_apply[row]),
+          .s_drain_discard    (ctl_row_discard[row]),
+          .s_hol_tick         (ctl_hol_tick),
+          .cfg_hol_timeout    (cfg_hol_timeout),
+          .s_inject_arm       (cfg_inject_arm && cfg_inject_row == row),
+          .s_inject_target    (cfg_inject_target),
+          .s_inject_lane      (cfg_inject_lane),
+          .s_inject_double    (cfg_inject_double),
+          .s_inject_generation(cfg_inject_generation),
+          .s_cmd_valid        (cmd_sel[row]),
+          .s_cmd_op           (cmd_op),
+          .s_cmd_class        (cmd_class),
+          .s_cmd_first        (cmd_first),
+          .s_cmd_last         (cmd_last),
+          .s_cmd_words        (cmd_words),
+          .m_push_valid       (push_valid[row]),
+          .m_push_class       (push_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_push_tag         (push_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_push_words       (push_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_push_units       (push_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
+          .m_push_mark        (push_mark[row]),
+          .m_push_errored     (push_errored[row]),
+          .m_push_complete    (push_complete[row]),
+          .m_prog_open_valid  (prog_open_valid[row]),
+          .m_prog_open_tag    (prog_open_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_prog_open_words  (prog_open_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_prog_done_tag    (prog_done_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
+          .m_prog_done_words  (prog_done_words[row*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_rd_valid         (rd_valid[row]),
+          .m_rd_data          (rd_data[row*`MCQ_RAM_W+:`MCQ_RAM_W]),
+          .m_dep_valid        (m_dep_valid[row]),
+          .m_dep_class        (m_dep_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_evt_credit_viol  (evt_credit_viol[row]),
+          .m_evt_desc_corr    (evt_desc_corr[row]),
+          .m_evt_desc_uncorr  (evt_desc_uncorr[row]),
+          .m_tmo_valid        (tmo_valid[row*`MCQ_CLASSES+:`MCQ_CLASSES]),
+          .m_tmo_tag          (tmo_tag[row*`MCQ_CLASSES*`MCQ_TAG_W+:`MCQ_CLASSES*`MCQ_TAG_W]),
+          .m_inject_done      (inject_done[row]),
+          .m_empty            (xpoint_empty[row])
       );
     end
   endgenerate
@@ -198,7 +198,6 @@ module mcq_column (
       .s_prog_done_tag     (prog_done_tag),
       .s_prog_done_words   (prog_done_words),
       .s_tmo_valid         (tmo_valid),
-      .s_tmo_class         (tmo_class),
       .s_tmo_tag           (tmo_tag),
       .s_eg_credit_return  (eg_credit_return),
       .cfg_ct_enable       (cfg_ct_enable),
