@@ -515,9 +515,20 @@ word latches the high bits taken in the same cycle.
 ``INT_STATUS`` is set from the registered events one cycle after they
 arrive, and a clearing write keeps any cause raised in its own cycle.
 ``irq`` is a register of the enabled status. ``ECC_INJECT`` decodes its
-column into one registered arm bit per column. Row, target, lane and double
-go to every column, and the OR of the columns' done pulses clears the arm
-bit in the next cycle.
+column into one registered arm bit per column. Row, target, lane, double and
+a generation bit go to every column, and the OR of the columns' done pulses
+clears the arm bit in the next cycle.
+
+The generation bit toggles on every write that leaves the arm bit set, and a
+crosspoint takes a change of generation as a new arming. This lets a rewrite
+re-arm a crosspoint whose column stays armed. The crosspoints see the stats
+registers without a pipeline stage, and a crosspoint reports a corruption
+one cycle after it is made. A done pulse in the first cycle after a write
+therefore comes from a corruption under the earlier setting, and
+``mcq_stats`` ignores it. A done pulse of the new setting arrives two cycles
+after the write at the earliest. If a register stage is ever added on the
+arm path or the done path, that window must grow by the same number of
+cycles.
 
 A core reset clears ``mcq_stats`` together with any forwarded access in
 flight. ``mcq_cfg`` notes a forwarded access whose access phase spans the

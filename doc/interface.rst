@@ -872,7 +872,9 @@ While armed, the next data word written into crosspoint (row, column), or
 for target 2 the next descriptor written there, is stored with bits flipped:
 stored bit ``72l`` (and ``72l + 1`` for double) for a data lane ``l``,
 stored bit 288 (bit 0 of the stamp) for the side bits, and bit 0 (and bit 1)
-of the 21-bit descriptor entry. The arm bit then clears. A write that arms
+of the 21-bit descriptor entry. The arm bit then clears. Every write that
+leaves the arm bit set arms again, even with the same setting, so one more
+write is corrupted under the setting written. A write that arms
 with target 3, or with a row or column of ``NUM_PORTS`` or more, is refused
 with ``s_apb_pslverr``. The check applies to the value that the write would
 leave, so a partial write that keeps the arm bit set is checked too. A
@@ -1103,7 +1105,11 @@ Requests that meet
      - The residence is in the value read or starts the new maximum, never
        lost
    * - ``ECC_INJECT`` write and the corruption of the armed setting
-     - The write takes effect, and the arm bit reads as written
+     - The write takes effect, and the arm bit reads as written. A word
+       written into the crosspoint before the write completes may still be
+       corrupted under the earlier setting. A write that leaves the arm set
+       then corrupts exactly one later word under the new setting, and the
+       arm bit reads 1 until it does
    * - Write to a counter, ``MAX_RES`` or a read-only register
      - Ignored with no error. ``MAX_RES`` is not cleared and no byte counter
        is latched

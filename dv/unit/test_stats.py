@@ -43,6 +43,7 @@ class StatsBench(Bench):
         self.forced = None
         self.causes = 0
         self.cause_cycles = []
+        self.crosspoints = None
 
     # Reset the unit and quiet every input
     async def reset(self):
@@ -135,6 +136,8 @@ class StatsBench(Bench):
         events = self.forced if self.forced is not None else self.random_events()
         self.forced = None
         self.drive(events)
+        if self.crosspoints is not None:
+            self.crosspoints.cycle(self.dut, self.cycle)
         self.model.apply(events)
         self.recent.append(events)
         if len(self.recent) > LAG:
@@ -214,6 +217,35 @@ class StatsBench(Bench):
                 for cls, value in enumerate(values):
                     self.model.classes[name][port][cls] = value
                     self.lagged.classes[name][port][cls] = value
+
+
+class CrosspointModel:
+    """The armed crosspoint of every column, corrupting one write per arming."""
+
+    def __init__(self, ports):
+        self.ports = ports
+        self.spent = [False] * ports
+        self.generation = [0] * ports
+        self.done = 0
+        self.writing = set()
+        self.corruptions = []
+
+    # Report last cycle's corruption and make this cycle's
+    def cycle(self, dut, now):
+        dut.s_inject_done.value = self.done
+        arm = get(dut.cfg_inject_arm)
+        generation = get(dut.cfg_inject_generation)
+        row = get(dut.cfg_inject_row)
+        self.done = 0
+        for column in range(self.ports):
+            armed = bool(arm >> column & 1)
+            rearm = generation != self.generation[column]
+            corrupt = armed and (not self.spent[column] or rearm) and column in self.writing
+            if corrupt:
+                self.done |= 1 << column
+                self.corruptions.append((now, column, row, generation))
+            self.spent[column] = armed and ((self.spent[column] and not rearm) or corrupt)
+            self.generation[column] = generation
 
 
 def stat(port, offset):
@@ -533,6 +565,90 @@ async def test_unmapped(dut):
     await bench.check_counter(address, exact=True)
     bench.finish()
 
+
+
+@cocotb.test()
+async def test_inject_rearm(dut):
+    """A rewrite of ECC_INJECT within four cycles of a done pulse still corrupts once."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 5, 8000)
+    await bench.start()
+    await bench.reset()
+    dut = bench.dut
+    ports = bench.ports
+    address = D["REG_ECC_INJECT"]
+    crosspoints = CrosspointModel(ports)
+    bench.crosspoints = crosspoints
+
+    for offset in range(-4, 5):
+        for same_column in (True, False):
+            # Arm the first setting with no write in its column
+            crosspoints.writing = set()
+            old_column = bench.rng.randrange(ports)
+            new_column = old_column if same_column else \
+                (old_column + 1 + bench.rng.randrange(ports - 1)) % ports
+            old_row = bench.rng.randrange(ports)
+            new_row = bench.rng.randrange(ports)
+            await bench.write(address, inject_word(old_row, old_column, 0))
+            await bench.quiet(2)
+            old_generation = get(dut.cfg_inject_generation)
+            first = len(crosspoints.corruptions)
+
+            # Request the rewrite, with one write into the old column at the offset
+            new_word = inject_word(new_row, new_column, 2)
+            for step in range(min(offset, 0), max(offset, 0) + MAX_WAIT + 2):
+                crosspoints.writing = {old_column} if step == offset else set()
+                dut.s_fwd_valid.value = int(step == 0)
+                dut.s_fwd_addr.value = address
+                dut.s_fwd_write.value = 1
+                dut.s_fwd_wdata.value = new_word
+                dut.s_fwd_strb.value = 0xF
+                await bench.tick()
+            dut.s_fwd_valid.value = 0
+            new_generation = get(dut.cfg_inject_generation)
+
+            # Let every column write until the new setting has been used
+            crosspoints.writing = set(range(ports))
+            await bench.quiet(6)
+            crosspoints.writing = set()
+            value, _ = await bench.read(address)
+            made = crosspoints.corruptions[first:]
+            old_made = [item for item in made if item[3] == old_generation]
+            new_made = [item for item in made if item[3] == new_generation]
+            bench.log.info("rewrite at offset %+d, %s column: %d old and %d new corruptions, "
+                           "read %#010x", offset, "same" if same_column else "other",
+                           len(old_made), len(new_made), value)
+            expected_old = 1 if offset <= 1 else 0
+            if new_generation == old_generation:
+                bench.error(f"offset {offset}: generation did not toggle on the rewrite")
+            if len(old_made) != expected_old or any(item[1] != old_column for item in old_made):
+                bench.error(f"offset {offset}: old setting corruptions {old_made}, "
+                            f"expected {expected_old} in column {old_column}")
+            if [item[1:3] for item in new_made] != [(new_column, new_row)]:
+                bench.error(f"offset {offset}: new setting corruptions {new_made}, "
+                            f"expected one at ({new_row}, {new_column})")
+            if value != new_word & ~ARM or get(dut.cfg_inject_arm):
+                bench.error(f"offset {offset}: read {value:#010x} after the corruption, "
+                            f"arm vector {get(dut.cfg_inject_arm):#x}")
+
+    # Rewrite the same setting while armed and expect a second corruption
+    crosspoints.writing = set()
+    word = inject_word(1 % ports, 2 % ports, 0)
+    await bench.write(address, word)
+    await bench.write(address, word)
+    first = len(crosspoints.corruptions)
+    crosspoints.writing = {2 % ports}
+    await bench.quiet(4)
+    crosspoints.writing = set()
+    await bench.write(address, word)
+    crosspoints.writing = {2 % ports}
+    await bench.quiet(4)
+    count = len(crosspoints.corruptions) - first
+    bench.log.info("same setting written twice while armed: %d corruptions", count)
+    if count != 2:
+        bench.error(f"same setting rewritten after its corruption: {count} corruptions, "
+                    f"expected 2")
+    bench.crosspoints = None
+    bench.finish()
 
 
 @cocotb.test()

@@ -42,6 +42,7 @@ module mcq_stats #(
     output wire [  `MCQ_INJECT_TARGET_W-1:0] cfg_inject_target,
     output wire [    `MCQ_INJECT_LANE_W-1:0] cfg_inject_lane,
     output wire                              cfg_inject_double,
+    output wire                              cfg_inject_generation,
     input  wire [             NUM_PORTS-1:0] s_inject_done,
     output wire                              irq
 );
@@ -277,25 +278,32 @@ module mcq_stats #(
   wire write_inject = request_write && sel_inject;
 
   // Update ECC_INJECT and decode the armed column
-  // A write in the cycle of a done pulse takes effect, so a new setting is
-  // never lost to the corruption of the old one.
-  wire inject_done = |s_inject_done;
+  // Every write that leaves the arm set toggles the generation, so the
+  // crosspoint takes it as a new arming even if its column stays armed.
+  // The crosspoints see a write one cycle after it and report a corruption
+  // one cycle after it is made, so a done pulse in the cycle after a write
+  // belongs to the earlier setting. Ignore that pulse to keep the new arm.
+  reg [NUM_PORTS-1:0] column_arm_reg;
+  reg inject_generation_reg;
+  reg inject_written_reg;
+
+  wire inject_done = |s_inject_done && !inject_written_reg;
   wire arm_next = write_inject ? merged_arm : inject_arm_reg && !inject_done;
   wire [INDEX_W-1:0] column_next = write_inject ? merged_column : inject_column_reg;
-
-  reg [NUM_PORTS-1:0] column_arm_reg;
 
   integer column;
 
   always @(posedge clk) begin
     if (rst) begin
-      inject_row_reg    <= {INDEX_W{1'b0}};
-      inject_column_reg <= {INDEX_W{1'b0}};
-      inject_target_reg <= {TARGET_W{1'b0}};
-      inject_lane_reg   <= {LANE_W{1'b0}};
-      inject_double_reg <= 1'b0;
-      inject_arm_reg    <= 1'b0;
-      column_arm_reg    <= {NUM_PORTS{1'b0}};
+      inject_row_reg        <= {INDEX_W{1'b0}};
+      inject_column_reg     <= {INDEX_W{1'b0}};
+      inject_target_reg     <= {TARGET_W{1'b0}};
+      inject_lane_reg       <= {LANE_W{1'b0}};
+      inject_double_reg     <= 1'b0;
+      inject_arm_reg        <= 1'b0;
+      inject_generation_reg <= 1'b0;
+      inject_written_reg    <= 1'b0;
+      column_arm_reg        <= {NUM_PORTS{1'b0}};
     end else begin
       if (write_inject) begin
         inject_row_reg    <= merged_row;
@@ -304,6 +312,10 @@ module mcq_stats #(
         inject_lane_reg   <= inject_merged[`MCQ_INJECT_LANE_LSB+:LANE_W];
         inject_double_reg <= inject_merged[`MCQ_INJECT_DOUBLE];
       end
+      if (write_inject && merged_arm) begin
+        inject_generation_reg <= !inject_generation_reg;
+      end
+      inject_written_reg <= write_inject;
       inject_arm_reg <= arm_next;
       for (column = 0; column < NUM_PORTS; column = column + 1) begin
         column_arm_reg[column] <= arm_next && column_next == column[INDEX_W-1:0];
@@ -316,6 +328,7 @@ module mcq_stats #(
   assign cfg_inject_target = inject_target_reg;
   assign cfg_inject_lane   = inject_lane_reg;
   assign cfg_inject_double = inject_double_reg;
+  assign cfg_inject_generation = inject_generation_reg;
 
   // Raise the interrupt causes
   // An event in the cycle of a clearing write keeps its bit set.
