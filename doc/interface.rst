@@ -753,8 +753,8 @@ low word is read between the two.
      - Counts
    * - 0x00 + 32k
      - ``IN_PKTS`` (class k)
-     - Packets of class ``k`` from input ``p`` written into the crosspoints,
-       normally or with the discard mark (header rules 3 and 4)
+     - Packets of class ``k`` from input ``p`` that fall under header rule 3
+       or 4, whether or not a crosspoint refuses them
    * - 0x04 + 32k
      - ``IN_BYTES_LO`` (class k)
      - Bits ``[31:0]`` of the sum of the header lengths of those packets
@@ -833,7 +833,8 @@ packet discarded for more than one reason is counted once, under the first
 of ``OUT_DISC_MARKED``, ``OUT_DISC_ERRORED``, ``OUT_DISC_DISABLED``,
 ``OUT_DISC_DRAIN`` and ``OUT_DISC_TIMEOUT`` that applies. A packet whose
 words are dropped under the stuck-egress rule is counted in
-``OUT_DISC_DISABLED`` and not in ``OUT_PKTS``.
+``OUT_DISC_DISABLED`` and not in ``OUT_PKTS`` or ``OUT_POISONED``, although
+its filler word leaves with ``m_axis_tuser``.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -871,7 +872,9 @@ While armed, the next data word written into crosspoint (row, column), or
 for target 2 the next descriptor written there, is stored with bits flipped:
 stored bit ``72l`` (and ``72l + 1`` for double) for a data lane ``l``,
 stored bit 288 (bit 0 of the stamp) for the side bits, and bit 0 (and bit 1)
-of the 21-bit descriptor entry. The arm bit then clears. A write that arms
+of the 21-bit descriptor entry. The arm bit then clears. Every write that
+leaves the arm bit set arms again, even with the same setting, so one more
+write is corrupted under the setting written. A write that arms
 with target 3, or with a row or column of ``NUM_PORTS`` or more, is refused
 with ``s_apb_pslverr``. The check applies to the value that the write would
 leave, so a partial write that keeps the arm bit set is checked too. A
@@ -1002,10 +1005,14 @@ header rule 1. Re-enabling the input needs a row drain and an adapter reset.
 With ``HOL_TIMEOUT`` at T ticks, a head packet that has been complete and
 unchosen for more than T x 1,024 core cycles is discarded, counted, and the
 ``TIMEOUT`` cause is set. A head packet that has waited less than
-(T - 1) x 1,024 core cycles is never discarded. The discard takes the first
-command slot of the column that no read or other discard uses, so a column
-that reads a word in every core cycle delays it. The ticks run from the end
-of the core reset, one every 1,024 core cycles.
+(T - 1) x 1,024 core cycles is never discarded. A packet counts as chosen
+once its first word is read, and also while it is the next packet to start
+on its output with no packet of that output in progress. A head packet that
+waits behind a packet stalled for egress credit (``m_axis_tready`` low) is
+therefore discarded on time, whatever the class of either packet. The
+discard takes the first command slot of the column that no read or other
+discard uses, so a column that reads a word in every core cycle delays it.
+The ticks run from the end of the core reset, one every 1,024 core cycles.
 
 Row drain
 ~~~~~~~~~
@@ -1101,7 +1108,19 @@ Requests that meet
      - The residence is in the value read or starts the new maximum, never
        lost
    * - ``ECC_INJECT`` write and the corruption of the armed setting
-     - The write takes effect, and the arm bit reads as written
+     - The write takes effect, and the arm bit reads as written. A word
+       written into the crosspoint before the write completes may still be
+       corrupted under the earlier setting. A write that leaves the arm set
+       then corrupts exactly one later word under the new setting, and the
+       arm bit reads 1 until it does
+   * - Write to a counter, ``MAX_RES`` or a read-only register
+     - Ignored with no error. ``MAX_RES`` is not cleared and no byte counter
+       is latched
+   * - Core reset and a forwarded access in its wait states (the interrupt
+       registers, ``ECC_INJECT`` and 0x800 and up)
+     - The access is lost. A write has no effect, and a read returns zero.
+       The access completes with no error in the first core cycle after the
+       reset
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens

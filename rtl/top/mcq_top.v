@@ -124,6 +124,7 @@ module mcq_top (
   wire [            `MCQ_INJECT_TARGET_W-1:0] inject_target;
   wire [              `MCQ_INJECT_LANE_W-1:0] inject_lane;
   wire                                        inject_double;
+  wire                                        inject_generation;
   wire [                       NUM_PORTS-1:0] inject_done;
 
   // Row buses, row r at [r*W +: W]
@@ -192,47 +193,47 @@ module mcq_top (
   mcq_stats #(
       .NUM_PORTS(NUM_PORTS)
   ) u_stats (
-      .clk                 (core_clk),
-      .rst                 (core_rst),
-      .s_fwd_valid         (fwd_valid),
-      .s_fwd_addr          (fwd_addr),
-      .s_fwd_write         (fwd_write),
-      .s_fwd_wdata         (fwd_wdata),
-      .s_fwd_strb          (fwd_strb),
-      .m_fwd_ack           (fwd_ack),
-      .m_fwd_rdata         (fwd_rdata),
-      .m_fwd_error         (fwd_error),
-      .s_evt_packet_in     (evt_packet_in),
-      .s_evt_in_class      (evt_in_class),
-      .s_evt_in_bytes      (evt_in_bytes),
-      .s_evt_protocol      (evt_protocol),
-      .s_evt_disabled      (evt_disabled),
-      .s_evt_marked        (evt_marked),
-      .s_evt_link_loss     (evt_link_loss),
-      .s_evt_length        (evt_length),
-      .s_evt_credit_viol   (evt_credit_viol),
-      .s_evt_desc_corr     (evt_desc_corr),
-      .s_evt_desc_uncorr   (evt_desc_uncorr),
-      .s_evt_data_corr     (evt_data_corr),
-      .s_evt_data_uncorr   (evt_data_uncorr),
-      .s_evt_discard       (evt_discard),
-      .s_evt_discard_reason(evt_discard_reason),
-      .s_evt_packet_out    (evt_packet_out),
-      .s_evt_out_class     (evt_out_class),
-      .s_evt_out_bytes     (evt_out_bytes),
-      .s_evt_out_poisoned  (evt_out_poisoned),
-      .s_evt_res_valid     (evt_res_valid),
-      .s_evt_res_time      (evt_res_time),
-      .s_evt_drain_done    (evt_drain_done),
-      .cfg_inject_arm      (inject_arm),
-      .cfg_inject_row      (inject_row),
-      .cfg_inject_target   (inject_target),
-      .cfg_inject_lane     (inject_lane),
-      .cfg_inject_double   (inject_double),
-      .s_inject_done       (inject_done),
-      .irq                 (irq)
+      .clk                  (core_clk),
+      .rst                  (core_rst),
+      .s_fwd_valid          (fwd_valid),
+      .s_fwd_addr           (fwd_addr),
+      .s_fwd_write          (fwd_write),
+      .s_fwd_wdata          (fwd_wdata),
+      .s_fwd_strb           (fwd_strb),
+      .m_fwd_ack            (fwd_ack),
+      .m_fwd_rdata          (fwd_rdata),
+      .m_fwd_error          (fwd_error),
+      .s_evt_packet_in      (evt_packet_in),
+      .s_evt_in_class       (evt_in_class),
+      .s_evt_in_bytes       (evt_in_bytes),
+      .s_evt_protocol       (evt_protocol),
+      .s_evt_disabled       (evt_disabled),
+      .s_evt_marked         (evt_marked),
+      .s_evt_link_loss      (evt_link_loss),
+      .s_evt_length         (evt_length),
+      .s_evt_credit_viol    (evt_credit_viol),
+      .s_evt_desc_corr      (evt_desc_corr),
+      .s_evt_desc_uncorr    (evt_desc_uncorr),
+      .s_evt_data_corr      (evt_data_corr),
+      .s_evt_data_uncorr    (evt_data_uncorr),
+      .s_evt_discard        (evt_discard),
+      .s_evt_discard_reason (evt_discard_reason),
+      .s_evt_packet_out     (evt_packet_out),
+      .s_evt_out_class      (evt_out_class),
+      .s_evt_out_bytes      (evt_out_bytes),
+      .s_evt_out_poisoned   (evt_out_poisoned),
+      .s_evt_res_valid      (evt_res_valid),
+      .s_evt_res_time       (evt_res_time),
+      .s_evt_drain_done     (evt_drain_done),
+      .cfg_inject_arm       (inject_arm),
+      .cfg_inject_row       (inject_row),
+      .cfg_inject_target    (inject_target),
+      .cfg_inject_lane      (inject_lane),
+      .cfg_inject_double    (inject_double),
+      .cfg_inject_generation(inject_generation),
+      .s_inject_done        (inject_done),
+      .irq                  (irq)
   );
-
 
   // Row drains and the head-of-line tick
   mcq_contain #(
@@ -372,6 +373,7 @@ module mcq_top (
           .cfg_inject_target(inject_target),
           .cfg_inject_lane(inject_lane),
           .cfg_inject_double(inject_double),
+          .cfg_inject_generation(inject_generation),
           .m_inject_done(inject_done[port]),
           .m_row_empty(column_empty[port*NUM_PORTS+:NUM_PORTS]),
           .m_dep_valid(column_dep_valid[port*NUM_PORTS+:NUM_PORTS]),

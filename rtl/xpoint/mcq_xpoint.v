@@ -29,6 +29,7 @@ module mcq_xpoint (
     input  wire [                            1:0] s_inject_target,
     input  wire [                            1:0] s_inject_lane,
     input  wire                                   s_inject_double,
+    input  wire                                   s_inject_generation,
     input  wire                                   s_cmd_valid,
     input  wire                                   s_cmd_op,
     input  wire [               `MCQ_CLASS_W-1:0] s_cmd_class,
@@ -52,9 +53,8 @@ module mcq_xpoint (
     output wire [                 `MCQ_RAM_W-1:0] m_rd_data,
     output wire                                   m_dep_valid,
     output wire [               `MCQ_CLASS_W-1:0] m_dep_class,
-    output wire                                   m_tmo_valid,
-    output wire [               `MCQ_CLASS_W-1:0] m_tmo_class,
-    output wire [                 `MCQ_TAG_W-1:0] m_tmo_tag,
+    output wire [               `MCQ_CLASSES-1:0] m_tmo_valid,
+    output wire [    `MCQ_CLASSES*`MCQ_TAG_W-1:0] m_tmo_tag,
     output wire                                   m_inject_done,
     output wire                                   m_evt_credit_viol,
     output wire                                   m_evt_desc_corr,
@@ -172,8 +172,6 @@ module mcq_xpoint (
   wire [            CLASSES-1:0] class_request;
   wire [      CLASSES*TAG_W-1:0] class_head_tag;
   wire [            CLASSES-1:0] class_pushed_none;
-  reg                            tmo_valid;
-  reg  [            CLASS_W-1:0] tmo_class;
 
   // Error injection
   wire                           inject_ready;
@@ -181,6 +179,8 @@ module mcq_xpoint (
   wire                           inject_desc;
   reg  [         `MCQ_RAM_W-1:0] data_flip;
   wire [       DESC_ENTRY_W-1:0] desc_flip;
+  wire                           inject_rearm;
+  reg                            inject_generation_reg;
   reg                            inject_spent_reg;
   reg                            inject_done_reg;
 
@@ -435,24 +435,12 @@ module mcq_xpoint (
       .stopped            (stopped)
   );
 
-  // Pick the lowest class with a timeout request
-  integer pick_index;
-
-  always @(*) begin
-    tmo_valid = 1'b0;
-    tmo_class = {CLASS_W{1'b0}};
-    for (pick_index = CLASSES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
-      if (class_request[pick_index]) begin
-        tmo_valid = 1'b1;
-        tmo_class = pick_index[CLASS_W-1:0];
-      end
-    end
-  end
-
   // Corrupt the next write while armed
   // One write is corrupted per arm, so the arm may stay high for a few
-  // cycles after the done pulse.
-  assign inject_ready = s_inject_arm && !inject_spent_reg;
+  // cycles after the done pulse. A new generation with the arm still high
+  // is a fresh arming write and allows one more corruption.
+  assign inject_rearm = s_inject_generation != inject_generation_reg;
+  assign inject_ready = s_inject_arm && (!inject_spent_reg || inject_rearm);
   assign inject_data = inject_ready && word_write &&
       (s_inject_target == `MCQ_INJECT_DATA || s_inject_target == `MCQ_INJECT_SIDE);
   assign inject_desc = inject_ready && desc_write && s_inject_target == `MCQ_INJECT_DESC;
@@ -470,11 +458,14 @@ module mcq_xpoint (
 
   always @(posedge clk) begin
     if (rst) begin
-      inject_spent_reg <= 1'b0;
-      inject_done_reg  <= 1'b0;
+      inject_generation_reg <= 1'b0;
+      inject_spent_reg      <= 1'b0;
+      inject_done_reg       <= 1'b0;
     end else begin
-      inject_spent_reg <= s_inject_arm && (inject_spent_reg || inject_data || inject_desc);
-      inject_done_reg  <= inject_data || inject_desc;
+      inject_generation_reg <= s_inject_generation;
+      inject_spent_reg      <= s_inject_arm &&
+          ((inject_spent_reg && !inject_rearm) || inject_data || inject_desc);
+      inject_done_reg <= inject_data || inject_desc;
     end
   end
 
@@ -547,9 +538,8 @@ module mcq_xpoint (
   assign m_dep_class = cmd_class_reg;
   assign m_evt_credit_viol = viol_reg;
   assign m_empty = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg && !rd_valid_reg;
-  assign m_tmo_valid = tmo_valid;
-  assign m_tmo_class = tmo_class;
-  assign m_tmo_tag = class_head_tag[tmo_class*TAG_W+:TAG_W];
+  assign m_tmo_valid = class_request;
+  assign m_tmo_tag = class_head_tag;
   assign m_inject_done = inject_done_reg;
 
 endmodule
