@@ -1103,6 +1103,11 @@ Requests that meet
        lost
    * - ``ECC_INJECT`` write and the corruption of the armed setting
      - The write takes effect, and the arm bit reads as written
+   * - ``HOL_TIMEOUT`` committed to 0 while a timeout request stands
+     - Requests stop in the core cycle after the ``GLOBAL_COMMIT`` write
+       completes. A head-of-line discard decided in the cycle of the write
+       still leaves in that next cycle, so ``OUT_DISC_TIMEOUT`` of a column
+       can advance once more. No head-of-line discard is issued later
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens

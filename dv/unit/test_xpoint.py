@@ -1063,6 +1063,38 @@ async def xp_timeout_three_ticks_late_phase(dut):
     await timeout_case(dut, 1103, 3, 1020)
 
 
+@cocotb.test()
+async def xp_timeout_turned_off(dut):
+    bench = await start_bench(dut, 1104, 20000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.model.hol_timeout = 1
+    bench.configure()
+    bench.tick_period = TICK
+    bench.tick_phase = bench.cycle + 3
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+
+    # Let a head of class 3 time out
+    bench.log.info("holding a class 3 head until its request stands")
+    head = await send_packet(bench, source, 3, 2)
+    await wait_for(bench, lambda: head.timeout_cycle is not None, 3 * TICK, "class 3 request")
+    await bench.run(5, source_on=False)
+
+    # Turn the timeout off with the request standing
+    bench.log.info("timeout set to 0 with the request standing")
+    dut.cfg_hol_timeout.value = 0
+    await bench.run(1, source_on=False)
+    bench.model.hol_timeout = 0
+    for _ in range(2 * TICK):
+        await bench.run(1, source_on=False)
+        if get(dut.m_tmo_valid):
+            bench.error("timeout request after the timeout was set to 0")
+            break
+    bench.column.p_command = 1.0
+    await bench.drain()
+    bench.finish()
+
+
 INJECT_DATA = D["INJECT_DATA"]
 INJECT_SIDE = D["INJECT_SIDE"]
 INJECT_DESC = D["INJECT_DESC"]

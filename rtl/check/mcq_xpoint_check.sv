@@ -156,9 +156,8 @@ module mcq_xpoint_check (
 
   // No timeout request with the timeout off
   a_tmo_off :
-  assert property (@(posedge clk) disable iff (rst || !armed) cfg_hol_timeout == '0 && $past(
-      cfg_hol_timeout
-  ) == '0 |-> m_tmo_valid == '0);
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      cfg_hol_timeout == '0 |-> m_tmo_valid == '0);
 
   c_stop_clear :
   cover property (@(posedge clk) disable iff (rst || !armed) stop_clear);
