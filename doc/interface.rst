@@ -384,7 +384,13 @@ set. Each word counts once however many lanes it has in error.
 The crosspoint's descriptor RAM holds 21 bits per packet: ``[6:0]`` length in
 4-byte units, ``[7]`` error, ``[8]`` discard mark, ``[16:9]`` check and
 ``[20:17]`` tag. The check is the SECDED check of the 64-bit value whose bits
-``[12:0]`` are ``{tag, mark, error, length}`` and whose other bits are zero. A
+``[12:0]`` are ``{tag, mark, error, length}`` and whose other bits are zero.
+A descriptor is written only for a packet that is complete before the
+crosspoint pushes it to the scheduler, and a descriptor error is found only
+when the descriptor is read for that push. A packet pushed while still open
+in a cut-through column has no descriptor, so it is never checked. A
+descriptor injection (target 2 of ``ECC_INJECT``) that is armed while such a
+packet is written acts on the next packet that is stored whole. A
 single-bit descriptor error is corrected and counted in ``ECC_CORR``. A
 syndrome that names one of the zero padding bits cannot come from a single
 flipped bit of the entry and is treated as a double-bit error. A double-bit

@@ -1259,6 +1259,54 @@ async def xp_inject_rearm(dut):
 
 
 @cocotb.test()
+async def xp_inject_desc_cut_through(dut):
+    bench = await start_bench(
+        dut, 1261, 20000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0], ct_enable=1, threshold=1
+    )
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.ecc_events = []
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    desc_memory = find_ram(dut, data=False)
+    dut.s_inject_target.value = INJECT_DESC
+    dut.s_inject_double.value = 0
+    dut.s_inject_arm.value = 1
+    bench.inject_done = []
+
+    # Write a packet that is pushed while open, so it has no descriptor
+    bench.log.info("descriptor injection armed, a packet pushed open")
+    desc_before = snapshot(desc_memory)
+    incomplete = bench.incomplete_pushes
+    await send_packet(bench, source, 0, 4)
+    await bench.run(4, source_on=False)
+    if bench.incomplete_pushes != incomplete + 1:
+        bench.error("packet not pushed before it was complete")
+    if bench.inject_done:
+        bench.error(f"done pulse at {bench.inject_done} for a packet with no descriptor")
+    if changed_values(desc_memory, desc_before):
+        bench.error("descriptor written for a packet pushed open")
+
+    # A one-word packet is stored whole and takes the flip
+    bench.log.info("a one-word packet takes the armed flip")
+    start = bench.cycle
+    packet = await send_packet(bench, source, 0, 1)
+    await bench.run(4, source_on=False)
+    dut.s_inject_arm.value = 0
+    if bench.inject_done != [start + 1]:
+        bench.error(f"done pulses at {bench.inject_done}, expected one at {start + 1}")
+    expected = [descriptor_entry(packet) ^ flip_mask(INJECT_DESC, 0, 0)]
+    if changed_values(desc_memory, desc_before) != expected:
+        bench.error("descriptor of the whole packet not stored with the flip")
+
+    bench.column.p_command = 1.0
+    await bench.drain()
+    events = [(corrected, uncorrectable) for _, corrected, uncorrectable in bench.ecc_events]
+    if events != [(1, 0)]:
+        bench.error(f"descriptor ECC events {events}, expected one corrected")
+    bench.finish()
+
+
+@cocotb.test()
 async def xp_stopped_clear(dut):
     bench = await start_bench(dut, 1301, 20000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
     bench.source = RowSource(bench, [0, 0, 0, 0], [0])
