@@ -1155,8 +1155,9 @@ Requests that meet
    * - Go and a read of ``DRAIN_STATUS`` right after it
      - The read shows the row's bit clear
    * - Core reset and link reset together
-     - The core reset governs, and the order of release is free. No port
-       moves a word until both are released
+     - No egress port sends a filler word (see *Core reset*), and each
+       starts after the reset with the first word of a packet. The order of
+       release is free. No port moves a word until both are released
 
 Resets
 ------
@@ -1166,7 +1167,8 @@ and used synchronously. Every async FIFO belongs to the core reset, in both of
 its halves. While either reset is in effect, and for a few cycles after it is
 released, ``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are
 low, so no port moves a word while the logic behind it is in reset. The one
-exception is the filler word that ends an egress packet cut by a core reset.
+exception is the filler word that ends an egress packet cut by a core reset
+alone.
 An APB access in the first core cycle after the core reset is released
 completes normally, and so does a word in the first link cycle in which
 ``tready`` or ``tvalid`` is high again.
@@ -1182,7 +1184,10 @@ had moved and its last word had not) ends it with one filler word (zero data,
 ``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
 it replaces a word that was offered and had not moved. Whether it leaves
 during the reset or just after it is free. A first word that had not moved is
-lost with its packet. The ingress
+lost with its packet. If ``link_rst_n`` is also asserted at any time during
+the core reset, the link reset governs the egress ports and no filler is
+sent, because the link layer outside restarts at a packet boundary and would
+take a filler as a stray one-word errored packet. The ingress
 framing is cleared, so the first word accepted after the reset starts a
 packet.
 

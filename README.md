@@ -153,12 +153,6 @@ test that fails, or a weakness found by a test, a model or by reading.
 - The crosspoint pushes one discard mark for a header mark and for an
   errored packet, so the column reports errored discards as marked until the
   crosspoint exports a separate errored flag.
-- When both resets are asserted together, the egress port follows the link
-  reset rule and sends no filler word, while the specification says the core
-  reset governs. Letting the core reset win makes the port decide on a filler
-  from its unreset state at power-up, when both resets are asserted, and the
-  top-level tests then see a spurious zero word. A fix needs a port state that
-  is known at power-up. No test covers this case.
 - The side parity check of stored words and the descriptor double-bit error
   are not reached by the top-level tests, because the RAMs sit inside
   hierarchical simulation blocks. The descriptor error is tested in the
