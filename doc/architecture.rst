@@ -454,6 +454,14 @@ word is last or two words are present, and words of a cut-through packet
 arrive at link rate behind the first with at most one link cycle of crossing
 jitter, so a started packet never has a gap.
 
+The link-side framing gives ``link_rst`` priority over ``link_core_rst``. A
+core reset alone loads a filler into the port register when the port is
+inside a packet. While both are asserted the port register is dropped,
+filler included, and the framing waits for a first word. The link reset
+wins because at power-up, with both resets asserted, a filler would be
+decided from unreset state. The column reader's checker asserts that both
+resets leave the port register empty.
+
 Words flagged by the stuck-egress rule are read and decoded but not written
 to the FIFO. The filler entry has zero data with last and error set. The
 column reader reports one output event per packet whose last word enters the

@@ -23,7 +23,8 @@ module mcq_colread_check #(
     input wire                           m_axis_tuser,
     input wire [                    1:0] state_reg,
     input wire                           fifo_empty,
-    input wire                           head_first
+    input wire                           head_first,
+    input wire                           out_valid_reg
 );
 
   // Arm the checks after the first reset
@@ -53,6 +54,7 @@ module mcq_colread_check #(
 
 
   localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_DISCARD = 2'd2;
 
   // One crosspoint answers per cycle
   a_read_onehot :
@@ -93,6 +95,14 @@ module mcq_colread_check #(
   assert property (@(posedge link_clk) disable iff (link_rst || link_core_rst || !armed_1)
       state_reg == STATE_IDLE && !fifo_empty |-> head_first);
 
+  // Both resets drop the port register, filler included
+  a_both_resets_clear :
+  assert property (@(posedge link_clk) disable iff (!armed_2)
+      link_rst && link_core_rst |=> !out_valid_reg && state_reg == STATE_DISCARD);
+
+  c_both_resets :
+  cover property (@(posedge link_clk) disable iff (!armed_2) link_rst && link_core_rst);
+
   c_tready_low :
   cover property (@(posedge link_clk) disable iff (link_rst || !armed_2) m_axis_tvalid && !m_axis_tready);
 
@@ -119,5 +129,6 @@ bind mcq_colread mcq_colread_check #(
     .m_axis_tuser  (m_axis_tuser),
     .state_reg     (state_reg),
     .fifo_empty    (fifo_empty),
-    .head_first    (head_first)
+    .head_first    (head_first),
+    .out_valid_reg (out_valid_reg)
 );
