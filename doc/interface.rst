@@ -384,7 +384,13 @@ set. Each word counts once however many lanes it has in error.
 The crosspoint's descriptor RAM holds 21 bits per packet: ``[6:0]`` length in
 4-byte units, ``[7]`` error, ``[8]`` discard mark, ``[16:9]`` check and
 ``[20:17]`` tag. The check is the SECDED check of the 64-bit value whose bits
-``[12:0]`` are ``{tag, mark, error, length}`` and whose other bits are zero. A
+``[12:0]`` are ``{tag, mark, error, length}`` and whose other bits are zero.
+A descriptor is written only for a packet that is complete before the
+crosspoint pushes it to the scheduler, and a descriptor error is found only
+when the descriptor is read for that push. A packet pushed while still open
+in a cut-through column has no descriptor, so it is never checked. A
+descriptor injection (target 2 of ``ECC_INJECT``) that is armed while such a
+packet is written acts on the next packet that is stored whole. A
 single-bit descriptor error is corrected and counted in ``ECC_CORR``. A
 syndrome that names one of the zero padding bits cannot come from a single
 flipped bit of the entry and is treated as a double-bit error. A double-bit
@@ -1121,6 +1127,11 @@ Requests that meet
      - The access is lost. A write has no effect, and a read returns zero.
        The access completes with no error in the first core cycle after the
        reset
+   * - ``HOL_TIMEOUT`` committed to 0 while a timeout request stands
+     - Requests stop in the core cycle after the ``GLOBAL_COMMIT`` write
+       completes. A head-of-line discard decided in the cycle of the write
+       still leaves in that next cycle, so ``OUT_DISC_TIMEOUT`` of a column
+       can advance once more. No head-of-line discard is issued later
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens
@@ -1163,8 +1174,9 @@ Requests that meet
    * - Go and a read of ``DRAIN_STATUS`` right after it
      - The read shows the row's bit clear
    * - Core reset and link reset together
-     - The core reset governs, and the order of release is free. No port
-       moves a word until both are released
+     - No egress port sends a filler word (see *Core reset*), and each
+       starts after the reset with the first word of a packet. The order of
+       release is free. No port moves a word until both are released
 
 Resets
 ------
@@ -1174,7 +1186,8 @@ and used synchronously. Every async FIFO belongs to the core reset, in both of
 its halves. While either reset is in effect, and for a few cycles after it is
 released, ``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are
 low, so no port moves a word while the logic behind it is in reset. The one
-exception is the filler word that ends an egress packet cut by a core reset.
+exception is the filler word that ends an egress packet cut by a core reset
+alone.
 An APB access in the first core cycle after the core reset is released
 completes normally, and so does a word in the first link cycle in which
 ``tready`` or ``tvalid`` is high again.
@@ -1190,7 +1203,10 @@ had moved and its last word had not) ends it with one filler word (zero data,
 ``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
 it replaces a word that was offered and had not moved. Whether it leaves
 during the reset or just after it is free. A first word that had not moved is
-lost with its packet. The ingress
+lost with its packet. If ``link_rst_n`` is also asserted at any time during
+the core reset, the link reset governs the egress ports and no filler is
+sent, because the link layer outside restarts at a packet boundary and would
+take a filler as a stray one-word errored packet. The ingress
 framing is cleared, so the first word accepted after the reset starts a
 packet.
 

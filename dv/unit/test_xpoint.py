@@ -1063,6 +1063,38 @@ async def xp_timeout_three_ticks_late_phase(dut):
     await timeout_case(dut, 1103, 3, 1020)
 
 
+@cocotb.test()
+async def xp_timeout_turned_off(dut):
+    bench = await start_bench(dut, 1104, 20000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.model.hol_timeout = 1
+    bench.configure()
+    bench.tick_period = TICK
+    bench.tick_phase = bench.cycle + 3
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+
+    # Let a head of class 3 time out
+    bench.log.info("holding a class 3 head until its request stands")
+    head = await send_packet(bench, source, 3, 2)
+    await wait_for(bench, lambda: head.timeout_cycle is not None, 3 * TICK, "class 3 request")
+    await bench.run(5, source_on=False)
+
+    # Turn the timeout off with the request standing
+    bench.log.info("timeout set to 0 with the request standing")
+    dut.cfg_hol_timeout.value = 0
+    await bench.run(1, source_on=False)
+    bench.model.hol_timeout = 0
+    for _ in range(2 * TICK):
+        await bench.run(1, source_on=False)
+        if get(dut.m_tmo_valid):
+            bench.error("timeout request after the timeout was set to 0")
+            break
+    bench.column.p_command = 1.0
+    await bench.drain()
+    bench.finish()
+
+
 INJECT_DATA = D["INJECT_DATA"]
 INJECT_SIDE = D["INJECT_SIDE"]
 INJECT_DESC = D["INJECT_DESC"]
@@ -1223,6 +1255,54 @@ async def xp_inject_rearm(dut):
     dut.s_inject_arm.value = 0
     bench.column.p_command = 1.0
     await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_inject_desc_cut_through(dut):
+    bench = await start_bench(
+        dut, 1261, 20000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0], ct_enable=1, threshold=1
+    )
+    bench.source = RowSource(bench, [0, 0, 0, 0], [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    bench.ecc_events = []
+    source = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    desc_memory = find_ram(dut, data=False)
+    dut.s_inject_target.value = INJECT_DESC
+    dut.s_inject_double.value = 0
+    dut.s_inject_arm.value = 1
+    bench.inject_done = []
+
+    # Write a packet that is pushed while open, so it has no descriptor
+    bench.log.info("descriptor injection armed, a packet pushed open")
+    desc_before = snapshot(desc_memory)
+    incomplete = bench.incomplete_pushes
+    await send_packet(bench, source, 0, 4)
+    await bench.run(4, source_on=False)
+    if bench.incomplete_pushes != incomplete + 1:
+        bench.error("packet not pushed before it was complete")
+    if bench.inject_done:
+        bench.error(f"done pulse at {bench.inject_done} for a packet with no descriptor")
+    if changed_values(desc_memory, desc_before):
+        bench.error("descriptor written for a packet pushed open")
+
+    # A one-word packet is stored whole and takes the flip
+    bench.log.info("a one-word packet takes the armed flip")
+    start = bench.cycle
+    packet = await send_packet(bench, source, 0, 1)
+    await bench.run(4, source_on=False)
+    dut.s_inject_arm.value = 0
+    if bench.inject_done != [start + 1]:
+        bench.error(f"done pulses at {bench.inject_done}, expected one at {start + 1}")
+    expected = [descriptor_entry(packet) ^ flip_mask(INJECT_DESC, 0, 0)]
+    if changed_values(desc_memory, desc_before) != expected:
+        bench.error("descriptor of the whole packet not stored with the flip")
+
+    bench.column.p_command = 1.0
+    await bench.drain()
+    events = [(corrected, uncorrectable) for _, corrected, uncorrectable in bench.ecc_events]
+    if events != [(1, 0)]:
+        bench.error(f"descriptor ECC events {events}, expected one corrected")
     bench.finish()
 
 
