@@ -436,8 +436,9 @@ async def test_hol_timeout(dut):
     await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
     env.sinks[out].pause = True
 
-    # Fill the egress, start a second packet, let the scheduler choose a third
-    # as the next one, and queue a fourth that nothing has chosen
+    # Fill the egress and start a second packet, then queue a third and a
+    # fourth behind the stalled one. Neither of the last two is chosen while a
+    # packet of the output is in progress, so both expire.
     sources = [0, 2 % ports, 3 % ports, 1 % ports]
     packets = []
     for src in sources:
@@ -446,31 +447,34 @@ async def test_hol_timeout(dut):
         env.offer(packet)
         await wait_accepted(env, [packet])
         await settle(env, 200)
-    late = packets[-1]
-    late.outcome = DROP_ERROR
-    env.log.info("timeout: output %d held with four packets, waiting for the last to expire", out)
+    late = packets[2:]
+    for packet in late:
+        packet.outcome = DROP_ERROR
+    env.log.info("timeout: output %d held with four packets, waiting for the last two to expire", out)
 
-    # Expect the last packet discarded and its count home while the output is held
-    adapter = env.adapters[late.src]
+    # Expect the last two discarded and their counts home while the output is held
     start = env.cycle
-    while env.cycle - start < (ticks + 2) * 1024:
-        if adapter.settled():
-            break
-        await env.cycles(50)
-    waited = env.cycle - late.in_cycle
-    if not adapter.settled():
-        env.error(f"packet {late.ident} of input {late.src} not discarded on timeout "
-                  f"within {waited} link cycles")
-    elif waited * 2560 < (ticks - 1) * 1024 * 2222:
-        env.error(f"packet {late.ident} discarded after {waited} link cycles, before "
-                  f"{ticks - 1} ticks")
-    env.log.info("timeout: count of input %d home after %d link cycles", late.src, waited)
+    for packet in late:
+        adapter = env.adapters[packet.src]
+        while env.cycle - start < (ticks + 2) * 1024:
+            if adapter.settled():
+                break
+            await env.cycles(50)
+        waited = env.cycle - packet.in_cycle
+        if not adapter.settled():
+            env.error(f"packet {packet.ident} of input {packet.src} not discarded on timeout "
+                      f"within {waited} link cycles")
+        elif waited * 2560 < (ticks - 1) * 1024 * 2222:
+            env.error(f"packet {packet.ident} discarded after {waited} link cycles, before "
+                      f"{ticks - 1} ticks")
+        env.log.info("timeout: count of input %d home after %d link cycles", packet.src, waited)
 
-    # Release the output and expect the first three delivered
+    # Release the output and expect the first two delivered
     env.sinks[out].pause = False
     await env.drain(limit=4000)
-    if late.delivered:
-        env.error(f"packet {late.ident} delivered after its timeout discard")
+    for packet in late:
+        if packet.delivered:
+            env.error(f"packet {packet.ident} delivered after its timeout discard")
     env.finish()
 
 
