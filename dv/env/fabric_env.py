@@ -16,9 +16,11 @@ from mcq_defs import D, MODE_ONE, XP_DEPTH
 from model import (DELIVER, DROP_PROTOCOL, FabricModel, OutputQueuedReference, build_packet,
                    class_count, ident_of)
 from scoreboard import Scoreboard
+from stats_model import SETTLE, StatsModel
 
 CORE_PERIOD_PS = 2222
 LINK_PERIOD_PS = 2560
+COUNTER_BITS = (1 << D["STAT_W"]) - 1
 
 
 class WatchdogError(Exception):
@@ -76,6 +78,14 @@ class FabricEnv:
         self.credit_open = True
         self.in_reset = True
         self.credit_held = {}
+
+        # Statistics and interrupt model
+        self.stats = StatsModel(self.num_ports)
+        self.stats_seen = {}
+        self.stats_failed = set()
+        self.stats_checked_at = None
+        self.stats_checks = 0
+        self.core_rst_seen = 1
 
         # Hold both resets before the drivers start, so a stream left running by
         # an earlier test in the same simulation is not stalled outside reset
@@ -223,6 +233,7 @@ class FabricEnv:
             self.cycle += 1
             if self.cycle > self.cycle_limit:
                 raise WatchdogError(f"watchdog expired at link cycle {self.cycle}")
+            self._monitor_core_reset()
             self._monitor_ingress()
             self._monitor_egress()
             self._monitor_credit_hold()
@@ -230,6 +241,13 @@ class FabricEnv:
             self._collect_egress()
             self._arrivals()
             self._feed()
+
+    # A core reset clears every counter and cause, at its start and again at its release
+    def _monitor_core_reset(self):
+        level = int(self.dut.core_rst_n.value)
+        if level != self.core_rst_seen:
+            self.stats.core_reset(self.cycle)
+            self.core_rst_seen = level
 
     def _monitor_ingress(self):
         dut = self.dut
@@ -354,11 +372,98 @@ class FabricEnv:
                 return False
             await RisingEdge(self.dut.link_clk)
         self.log.info("drained at link cycle %d", self.cycle)
+        await self.check_statistics()
         return True
+
+    # Compare the counters and causes with the model while the switch is idle
+    async def check_statistics(self):
+        await self.cycles(SETTLE)
+        ports = self.num_ports
+        packets = list(self.scoreboard.packets.values())
+        values, causes = self.stats.expected(packets, self.scoreboard.cut, self.cycle)
+
+        # Read what changed, what failed before, the switch-wide counters and whole ports
+        # At 32 ports one port is read whole in turn, because a full read of every
+        # port takes thousands of core cycles. Counters that the model expects to be
+        # zero on the other ports are then covered by the switch-wide counters.
+        wanted = {address for address, value in values.items()
+                  if (value.low, value.high) != self.stats_seen.get(address)}
+        wanted |= self.stats_failed
+        wanted |= {D["REG_ECC_CORR"], D["REG_ECC_UNCORR"], D["REG_CREDIT_VIOL"],
+                   D["REG_PROTO_ERRORS"]}
+        if ports <= knob("MCQ_STATS_FULL_PORTS", 4):
+            whole = list(range(ports))
+        else:
+            whole = [(self.seed + self.stats_checks) % ports]
+        for port in whole:
+            wanted.update(self.stats.all_addresses(port, D["CLASSES"]))
+        high_words = {self.stats_address(port, name, cls) for port in whole
+                      for cls in range(D["CLASSES"]) for name in ("IN_BYTES_LO", "OUT_BYTES_LO")}
+        residence = {}
+        for port in range(ports):
+            bounds = self.stats.residence_bounds(packets, port)
+            if bounds is not None and bounds[1] > 0:
+                residence[port] = bounds
+
+        # Read them in one pass
+        start = self.cycle
+        failed = set()
+        for address in sorted(wanted):
+            seen = await self.read_reg(address)
+            value = values.get(address)
+            low, high = (value.low, value.high) if value else (0, 0)
+            if value is not None and not value.holds(seen, COUNTER_BITS):
+                failed.add(address)
+            elif value is None and seen:
+                failed.add(address)
+            if address in failed:
+                self.error(f"statistics: register {address:#06x} reads {seen}, expected "
+                           + (f"{low}" if low == high else f"{low} to {high}"))
+            if address in high_words:
+                upper = await self.read_reg(address + 4)
+                if upper != (high >> 32) and low == high:
+                    self.error(f"statistics: register {address + 4:#06x} reads {upper}, "
+                               f"expected {high >> 32}")
+        for port, (lower, upper) in residence.items():
+            read_at = self.cycle
+            seen = await self.read_reg(self.stats_address(port, "MAX_RES"))
+            self.stats.res_read_at[port] = read_at
+            if not lower <= seen <= upper:
+                self.error(f"statistics: MAX_RES of output {port} reads {seen}, expected "
+                           f"{lower} to {upper} core cycles")
+
+        # Check the causes and irq
+        status = await self.read_reg(D["REG_INT_STATUS"])
+        enable = await self.read_reg(D["REG_INT_ENABLE"])
+        for bit, want in causes.items():
+            if want is not None and ((status >> bit) & 1) != want:
+                self.error(f"interrupt cause {bit} is {(status >> bit) & 1}, expected {want}")
+        for _ in range(4):
+            await RisingEdge(self.dut.core_clk)
+        irq = int(self.dut.irq.value)
+        if irq != bool(status & enable):
+            self.error(f"irq {irq} with INT_STATUS {status:#04x} and INT_ENABLE {enable:#04x}")
+
+        self.stats_seen = {address: (value.low, value.high) for address, value in values.items()}
+        self.stats_failed = failed
+        self.stats_checked_at = self.scoreboard.sent
+        self.stats_checks += 1
+        free = sum(1 for want in causes.values() if want is None)
+        self.log.info("statistics: %d counters and %d residence times read in %d link cycles, "
+                      "%d wrong, INT_STATUS %#04x with %d cause(s) left free by timing",
+                      len(wanted), len(residence), self.cycle - start, len(failed), status, free)
+
+    def stats_address(self, port, name, cls=None):
+        address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + D[f"REG_STAT_{name}"]
+        if cls is not None:
+            address += D["REG_STAT_CLASS_STRIDE"] * cls
+        return address
 
     def finish(self):
         """Close the scoreboard, print the summary and fail on any error."""
         self.scoreboard.finish()
+        if self.stats_checked_at != self.scoreboard.sent:
+            self.error("statistics and interrupt causes were not compared after the last packet")
         for adapter in self.adapters:
             self.errors.extend(adapter.errors)
         self.errors.extend(self.scoreboard.errors)
@@ -379,6 +484,7 @@ class FabricEnv:
 
     async def write_reg(self, address, value):
         await self.apb.write(address, value)
+        self.stats.register_write(address, value, self.cycle)
 
 
 def settle_count(rng, count):

@@ -11,6 +11,9 @@ DROP_PROTOCOL = "protocol"
 DROP_MARKED = "marked"
 DROP_ERROR = "error"
 DELIVER_ERRORED = "errored"
+DROP_DISABLED = "disabled"
+DISCARDED = "discarded"
+MAYBE = "maybe"
 
 # Header fields
 MASK_LSB = D["HDR_MASK_LSB"]
@@ -61,6 +64,11 @@ class Packet:
     sent_cycle: int = None
     in_cycle: int = None
     delivered: dict = field(default_factory=dict)
+    poisoned: set = field(default_factory=set)
+    discard: dict = field(default_factory=dict)
+    altered: dict = field(default_factory=dict)
+    link_lost: bool = False
+    stats_free: bool = False
 
     @property
     def declared_words(self):
@@ -103,14 +111,17 @@ def errored_frame(packet):
 class FabricModel:
     """Predicts what the switch does with each packet as an adapter sent it."""
 
-    def __init__(self, num_ports, mode=None, out_enable=None, cut_through=False):
+    def __init__(self, num_ports, mode=None, out_enable=None, cut_through=False, in_enable=None):
         self.num_ports = num_ports
         self.mode = D["MODE_ONE"] if mode is None else mode
         self.out_enable = (1 << num_ports) - 1 if out_enable is None else out_enable
+        self.in_enable = (1 << num_ports) - 1 if in_enable is None else in_enable
         self.cut_through = cut_through
         self.thresholds = {}
 
     def predict(self, packet):
+        if not (self.in_enable >> packet.src) & 1:
+            return DROP_DISABLED
         if (not packet.crc_ok
                 or packet.cls >= class_count(self.mode)
                 or packet.length == 0
@@ -142,6 +153,8 @@ class FabricModel:
     # must send it to an empty crosspoint.
     def outcome_at(self, packet, port):
         outcome = packet.outcome if packet.outcome is not None else self.predict(packet)
+        if port in packet.discard and outcome == DELIVER:
+            return DISCARDED if packet.discard[port][1] else MAYBE
         threshold = self.thresholds.get(port)
         if outcome != DROP_ERROR or threshold is None:
             return outcome
@@ -151,7 +164,7 @@ class FabricModel:
 
     def charge(self, packet):
         """Words the adapter charges in every crosspoint of the mask."""
-        if self.predict(packet) == DROP_PROTOCOL:
+        if self.predict(packet) in (DROP_PROTOCOL, DROP_DISABLED):
             return 0
         return packet.declared_words
 

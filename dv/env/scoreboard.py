@@ -2,7 +2,8 @@
 
 from collections import Counter, defaultdict, deque
 
-from model import DELIVER, DELIVER_ERRORED, DROP_PROTOCOL, errored_frame, ident_of
+from model import (DELIVER, DELIVER_ERRORED, DROP_DISABLED, DROP_PROTOCOL, MAYBE, errored_frame,
+                   ident_of)
 
 DELIVERED = (DELIVER, DELIVER_ERRORED)
 
@@ -22,6 +23,7 @@ class Scoreboard:
         self.cut_by_reset = 0
         self.late = 0
         self.before_reset = {}
+        self.cut = defaultdict(set)
 
     def error(self, text):
         self.errors.append(text)
@@ -30,8 +32,8 @@ class Scoreboard:
     def expect(self, packet):
         self.sent += 1
         self.packets[packet.ident] = packet
-        if packet.outcome == DROP_PROTOCOL:
-            self.dropped[DROP_PROTOCOL] += 1
+        if packet.outcome in (DROP_PROTOCOL, DROP_DISABLED):
+            self.dropped[packet.outcome] += 1
             return
         for port in packet.outputs(self.num_ports):
             self.flows[(packet.src, port, packet.cls)].append(packet)
@@ -75,8 +77,15 @@ class Scoreboard:
             return
         flow.popleft()
         packet.delivered[port] = cycle
+        if tuser[-1]:
+            packet.poisoned.add(port)
         self.delivered += 1
         outcome = self.outcome_at(packet, port)
+        if outcome == MAYBE:
+            outcome = DELIVER
+        if port in packet.altered:
+            self._altered(words, tuser, *packet.altered[port], where)
+            return
         if outcome == DELIVER_ERRORED:
             self._errored(words, tuser, errored_frame(packet), where)
             return
@@ -99,6 +108,19 @@ class Scoreboard:
                        f"{len(expected)} words expected")
         if not tuser[-1] or any(tuser[:-1]):
             self.error(f"{where}: tuser {tuser}, expected high on the last word only")
+
+    # Compare a packet that an injected memory error changed on its way
+    def _altered(self, words, tuser, expected, poisoned, where):
+        if words != expected:
+            for index, (seen, want) in enumerate(zip(words, expected)):
+                if seen != want:
+                    self.error(f"{where}: word {index} is {seen:#066x}, expected {want:#066x}")
+                    break
+            else:
+                self.error(f"{where}: {len(words)} words, expected {len(expected)}")
+        want_tuser = [0] * (len(expected) - 1) + [1 if poisoned else 0]
+        if list(tuser) != want_tuser:
+            self.error(f"{where}: tuser {list(tuser)}, expected {want_tuser}")
 
     def core_reset(self):
         """A core reset loses every packet still in the switch, or cuts it at egress."""
@@ -131,6 +153,7 @@ class Scoreboard:
                 self.error(f"output {port}: packet {ident} cut by a link reset was not expected")
                 continue
             flow.remove(packet)
+            self.cut[ident].add(port)
             if packet.outcome == DELIVER:
                 self.lost_to_reset += 1
             else:

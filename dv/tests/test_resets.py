@@ -164,6 +164,7 @@ async def test_link_reset(dut):
     for port in range(env.num_ports):
         if env.in_packet[port] and env.inflight[port]:
             packet = env.inflight[port].popleft()
+            packet.link_lost = True
             if packet.outcome == DELIVER:
                 packet.outcome = DROP_ERROR
             cut_inputs.append(port)

@@ -1,0 +1,258 @@
+"""Statistics and interrupt reference model."""
+
+from collections import defaultdict
+
+from mcq_defs import D
+from model import DELIVER, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
+
+CORE_PER_LINK = 450.0 / 390.625
+STAT_BITS = (1 << D["STAT_W"]) - 1
+RES_BITS = (1 << D["STAMP_W"]) - 1
+
+# Discard reasons in the order that decides a packet discarded for several
+MARKED = "marked"
+ERRORED = "errored"
+DISABLED = "disabled"
+DRAIN = "drain"
+TIMEOUT = "timeout"
+REASONS = (MARKED, ERRORED, DISABLED, DRAIN, TIMEOUT)
+REASON_OFFSET = {
+    MARKED: D["REG_STAT_OUT_DISC_MARKED"],
+    ERRORED: D["REG_STAT_OUT_DISC_ERRORED"],
+    DISABLED: D["REG_STAT_OUT_DISC_DISABLED"],
+    DRAIN: D["REG_STAT_OUT_DISC_DRAIN"],
+    TIMEOUT: D["REG_STAT_OUT_DISC_TIMEOUT"],
+}
+
+# ECC event kinds, with their column counter and switch-wide counter
+ECC_KINDS = {
+    "data_corr": (D["REG_STAT_ECC_DATA_CORR"], D["REG_ECC_CORR"], D["INT_CORRECTED"]),
+    "data_uncorr": (D["REG_STAT_ECC_DATA_UNCORR"], D["REG_ECC_UNCORR"], D["INT_DATA_UNCORR"]),
+    "desc_corr": (D["REG_STAT_ECC_DESC_CORR"], D["REG_ECC_CORR"], D["INT_CORRECTED"]),
+    "desc_uncorr": (D["REG_STAT_ECC_DESC_UNCORR"], D["REG_ECC_UNCORR"], D["INT_DESC_UNCORR"]),
+}
+
+# Link cycles between a packet's last word at the port and its counter or cause
+SETTLE = 64
+
+
+def stat_address(port, offset, cls=None):
+    address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + offset
+    if cls is not None:
+        address += D["REG_STAT_CLASS_STRIDE"] * cls
+    return address
+
+
+def filler_closed(packet):
+    """A packet closed by a filler word: a gap, a link reset or an input disable."""
+    if packet.gap_after is not None or packet.link_lost:
+        return True
+    return packet.outcome == DROP_ERROR and not any(packet.tuser) and (
+        len(packet.words) == packet.declared_words)
+
+
+def discard_reason(packet, port):
+    reasons = set()
+    if packet.outcome == DROP_MARKED:
+        reasons.add(MARKED)
+    if packet.outcome == DROP_ERROR:
+        reasons.add(ERRORED)
+    annotated = packet.discard.get(port)
+    if annotated is not None:
+        reasons.add(annotated[0])
+    for reason in REASONS:
+        if reason in reasons:
+            return reason
+    return None
+
+
+class Range:
+    """A counter value the model knows exactly or only between two bounds."""
+
+    def __init__(self):
+        self.low = 0
+        self.high = 0
+
+    def add(self, count=1, certain=True):
+        self.high += count
+        if certain:
+            self.low += count
+
+    def holds(self, value, bits):
+        if self.high <= bits:
+            return self.low <= value <= self.high
+        if self.low == self.high:
+            return value == self.low & bits
+        return True
+
+
+class CauseEvents:
+    """When each interrupt cause was set and cleared, each time as an interval of link cycles."""
+
+    def __init__(self):
+        self.events = defaultdict(list)
+        self.clears = defaultdict(list)
+
+    def event(self, bit, early, late, certain=True):
+        self.events[bit].append((early, late, certain))
+
+    def clear(self, bit, early, late):
+        self.clears[bit].append((early, late))
+
+    # Return 1 or 0 when the model knows the cause, None when timing leaves it free
+    def expected(self, bit, events):
+        clears = self.clears.get(bit, [])
+        last_early, last_late = max(clears, key=lambda item: item[1]) if clears else (-1, -1)
+        state = 0
+        for early, late, certain in events:
+            if early > last_late and certain:
+                return 1
+            if late >= last_early:
+                state = None
+        return state
+
+
+class StatsModel:
+    """Expected statistics counters and interrupt causes, from the packets the testbench saw."""
+
+    def __init__(self, num_ports):
+        self.num_ports = num_ports
+        self.causes = CauseEvents()
+        self.ecc = []
+        self.credit_violations = []
+        self.reset_at = -1
+        self.res_read_at = [-1] * num_ports
+
+    # Clear everything on a core reset
+    def core_reset(self, cycle):
+        self.reset_at = cycle
+        self.causes = CauseEvents()
+        self.ecc = []
+        self.credit_violations = []
+        self.res_read_at = [cycle] * self.num_ports
+
+    # Follow the register writes that set or clear causes
+    def register_write(self, address, value, cycle):
+        if address == D["REG_INT_STATUS"]:
+            for bit in range(D["INT_W"]):
+                if (value >> bit) & 1:
+                    self.causes.clear(bit, cycle - 4, cycle)
+        elif address == D["REG_INT_SET"]:
+            for bit in range(D["INT_W"]):
+                if (value >> bit) & 1:
+                    self.causes.event(bit, cycle - 4, cycle)
+        elif address == D["REG_DRAIN_CTRL"]:
+            go = (value >> D["DRAIN_GO"]) & 1
+            resume = (value >> D["DRAIN_RESUME"]) & 1
+            if go and not resume:
+                self.causes.event(D["INT_DRAIN_DONE"], cycle, cycle + 100000)
+
+    def ecc_event(self, column, kind, early, late, certain=True):
+        """One corrected or uncorrectable data word or descriptor in a column."""
+        self.ecc.append((column, kind, certain))
+        self.causes.event(ECC_KINDS[kind][2], early, late, certain)
+
+    def credit_violation(self, row, early, late, certain=True):
+        """One crosspoint of the row refused a packet."""
+        self.credit_violations.append((row, certain))
+        self.causes.event(D["INT_CREDIT_VIOL"], early, late, certain)
+
+    def counted(self, packet):
+        return packet.in_cycle is not None and packet.in_cycle > self.reset_at
+
+    # Build the expected value of every counter
+    def expected(self, packets, cut, now):
+        values = defaultdict(Range)
+        cause_events = defaultdict(list)
+        for bit, events in self.causes.events.items():
+            cause_events[bit].extend(events)
+        for packet in packets:
+            if not self.counted(packet):
+                continue
+            certain = not packet.stats_free
+            early = packet.sent_cycle
+            late = packet.in_cycle + SETTLE
+            src = packet.src
+            if packet.outcome == DROP_DISABLED:
+                values[stat_address(src, D["REG_STAT_IN_DISABLED"])].add(1, certain)
+                continue
+            if packet.outcome == DROP_PROTOCOL:
+                values[stat_address(src, D["REG_STAT_IN_PROTO"])].add(1, certain)
+                values[D["REG_PROTO_ERRORS"]].add(1, certain)
+                cause_events[D["INT_PROTOCOL"]].append((early, late, certain))
+                continue
+
+            # Written normally or with the discard mark
+            cls = packet.cls
+            values[stat_address(src, D["REG_STAT_IN_PKTS"], cls)].add(1, certain)
+            values[stat_address(src, D["REG_STAT_IN_BYTES_LO"], cls)].add(packet.length, certain)
+            if packet.outcome == DROP_MARKED:
+                values[stat_address(src, D["REG_STAT_IN_MARKED"])].add(1, certain)
+            if filler_closed(packet):
+                values[stat_address(src, D["REG_STAT_IN_LINK_LOSS"])].add(1, certain)
+                cause_events[D["INT_LINK_LOSS"]].append((early, late, certain))
+            elif len(packet.words) != packet.declared_words:
+                values[stat_address(src, D["REG_STAT_IN_LENGTH"])].add(1, certain)
+
+            # Sent or discarded at each output of the mask
+            for port in packet.outputs(self.num_ports):
+                if port in packet.delivered or port in cut.get(packet.ident, ()):
+                    values[stat_address(port, D["REG_STAT_OUT_PKTS"], cls)].add(1, certain)
+                    values[stat_address(port, D["REG_STAT_OUT_BYTES_LO"], cls)].add(
+                        packet.length, certain)
+                    if port in packet.poisoned:
+                        values[stat_address(port, D["REG_STAT_OUT_POISONED"])].add(1, certain)
+                    continue
+                reason = discard_reason(packet, port)
+                if reason is None:
+                    continue
+                sure = certain and (port not in packet.discard or packet.discard[port][1])
+                values[stat_address(port, REASON_OFFSET[reason])].add(1, sure)
+                if reason == TIMEOUT:
+                    cause_events[D["INT_TIMEOUT"]].append((early, now, sure))
+
+        # Add the ECC events and credit violations the tests reported
+        for column, kind, certain in self.ecc:
+            column_offset, total, _ = ECC_KINDS[kind]
+            values[stat_address(column, column_offset)].add(1, certain)
+            values[total].add(1, certain)
+        for row, certain in self.credit_violations:
+            values[stat_address(row, D["REG_STAT_IN_CREDIT_VIOL"])].add(1, certain)
+            values[D["REG_CREDIT_VIOL"]].add(1, certain)
+
+        causes = {bit: self.causes.expected(bit, cause_events.get(bit, []))
+                  for bit in range(D["INT_W"])}
+        return values, causes
+
+    def residence_bounds(self, packets, port):
+        """Bounds of MAX_RES on one output from the packets delivered since the last read."""
+        read_at = self.res_read_at[port]
+        upper = 0
+        lower = 0
+        for packet in packets:
+            cycle = packet.delivered.get(port)
+            if cycle is None or not self.counted(packet) or cycle < read_at:
+                continue
+            upper = max(upper, int((cycle - packet.sent_cycle + 2) * CORE_PER_LINK) + 8)
+            if packet.sent_cycle > read_at:
+                lower = 1
+        if upper > RES_BITS:
+            return None
+        return lower, upper
+
+    def all_addresses(self, port, classes):
+        """Every counter of one port, byte counters low word only."""
+        addresses = []
+        for cls in range(classes):
+            for offset in ("IN_PKTS", "IN_BYTES_LO", "OUT_PKTS", "OUT_BYTES_LO"):
+                addresses.append(stat_address(port, D[f"REG_STAT_{offset}"], cls))
+        for name in ("IN_PROTO", "IN_DISABLED", "IN_MARKED", "IN_CREDIT_VIOL", "IN_LINK_LOSS",
+                     "IN_LENGTH", "OUT_DISC_MARKED", "OUT_DISC_ERRORED", "OUT_DISC_TIMEOUT",
+                     "OUT_DISC_DISABLED", "OUT_DISC_DRAIN", "OUT_POISONED", "ECC_DATA_CORR",
+                     "ECC_DATA_UNCORR", "ECC_DESC_CORR", "ECC_DESC_UNCORR"):
+            addresses.append(stat_address(port, D[f"REG_STAT_{name}"]))
+        return addresses
+
+
+__all__ = ["StatsModel", "stat_address", "MARKED", "ERRORED", "DISABLED", "DRAIN", "TIMEOUT",
+           "DELIVER"]
