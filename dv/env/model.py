@@ -14,6 +14,7 @@ DELIVER_ERRORED = "errored"
 DROP_DISABLED = "disabled"
 DISCARDED = "discarded"
 MAYBE = "maybe"
+DRAIN_DISCARD = "drain"
 
 # Header fields
 MASK_LSB = D["HDR_MASK_LSB"]
@@ -114,6 +115,7 @@ class FabricModel:
     def __init__(self, num_ports, mode=None, out_enable=None, cut_through=False, in_enable=None):
         self.num_ports = num_ports
         self.mode = D["MODE_ONE"] if mode is None else mode
+        self.row_modes = [self.mode] * num_ports
         self.out_enable = (1 << num_ports) - 1 if out_enable is None else out_enable
         self.in_enable = (1 << num_ports) - 1 if in_enable is None else in_enable
         self.cut_through = cut_through
@@ -123,7 +125,7 @@ class FabricModel:
         if not (self.in_enable >> packet.src) & 1:
             return DROP_DISABLED
         if (not packet.crc_ok
-                or packet.cls >= class_count(self.mode)
+                or packet.cls >= class_count(self.row_modes[packet.src])
                 or packet.length == 0
                 or packet.length > MAX_BYTES
                 or packet.mask == 0
@@ -139,6 +141,9 @@ class FabricModel:
         if errored:
             return DROP_ERROR
         return DELIVER
+
+    def set_row_mode(self, row, mode):
+        self.row_modes[row] = mode
 
     def set_column(self, column, cut_through, threshold):
         if cut_through:

@@ -3,7 +3,7 @@
 from collections import defaultdict
 
 from mcq_defs import D
-from model import DELIVER, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
+from model import DELIVER, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
 
 CORE_PER_LINK = 450.0 / 390.625
 STAT_BITS = (1 << D["STAT_W"]) - 1
@@ -57,6 +57,8 @@ def discard_reason(packet, port):
         reasons.add(MARKED)
     if packet.outcome == DROP_ERROR:
         reasons.add(ERRORED)
+    if packet.outcome == DRAIN_DISCARD:
+        reasons.add(DRAIN)
     annotated = packet.discard.get(port)
     if annotated is not None:
         reasons.add(annotated[0])
