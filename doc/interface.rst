@@ -1132,10 +1132,8 @@ The following parts of this page are specified and not built yet:
 - the column drain of an output disable and its stuck-egress rule;
 - the input disable (``IN_ENABLE`` and header rule 1);
 - the class, length, poison and residence events of the ingress and the
-  columns, the discard reasons, the per-crosspoint event vectors and the
-  injection ports of the columns. Until they are, ``IN_PKTS`` and
-  ``OUT_PKTS`` count every packet under class 0 with no bytes, every column
-  discard counts in ``OUT_DISC_MARKED``, a column's credit violations and
-  descriptor events count against row 0, ``IN_DISABLED``,
-  ``OUT_POISONED`` and ``MAX_RES`` stay zero, and an armed ``ECC_INJECT``
-  stays armed and corrupts nothing.
+  columns, the discard reasons and the error injection in the crosspoints.
+  Until they are, ``IN_PKTS`` and ``OUT_PKTS`` count every packet under
+  class 0 with no bytes, every column discard counts in
+  ``OUT_DISC_MARKED``, ``IN_DISABLED``, ``OUT_POISONED`` and ``MAX_RES``
+  stay zero, and an armed ``ECC_INJECT`` stays armed and corrupts nothing.

@@ -145,8 +145,8 @@ test that fails, or a weakness found by a test, a model or by reading.
   that the pipeline model found (a request crossing a chosen packet of the
   same class and tag) is specified and has no directed test yet.
 - The statistics counters are built, but the ingress and the columns do not
-  report class, length, poison, residence, discard reason or the crosspoint
-  of an event yet, and the columns take no `ECC_INJECT` setting. The
+  report class, length, poison, residence or discard reason yet, and the
+  crosspoints do not act on `ECC_INJECT`. The
   counters that need them read as the interface specification lists.
 - Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
   cycles are tested only in the scheduler's unit test. The class 0 latency
