@@ -16,7 +16,9 @@ export MCQ_WARMUP = $(WARMUP)
 # reset tests also run at 4 ports, where a directed case is easier to follow.
 # The review and cut-through tests are directed cases on a few ports, so they
 # run at 4 ports only to keep the suite short. The drain tests run at 32 ports,
-# because the repartition of one row is measured against 31 loaded rows.
+# because the repartition of one row is measured against 31 loaded rows. The
+# containment tests run at both sizes, and the ECC tests at 4 ports, because an
+# injected error behaves the same in every crosspoint.
 TOP_TESTS ?= \
 	test_uniform \
 	test_permutation \
@@ -28,11 +30,14 @@ TOP_TESTS ?= \
 	test_errors \
 	test_smoke \
 	test_drain \
+	test_contain \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \
 	test_review:4 \
-	test_cut_through:4
+	test_cut_through:4 \
+	test_contain:4 \
+	test_ecc:4
 
 .PHONY: test unit top mutants
 

@@ -69,6 +69,7 @@ class Packet:
     discard: dict = field(default_factory=dict)
     altered: dict = field(default_factory=dict)
     link_lost: bool = False
+    maybe_marked: bool = False
     stats_free: bool = False
 
     @property

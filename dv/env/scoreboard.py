@@ -143,7 +143,9 @@ class Scoreboard:
               and words[:-1] == expected[:len(words) - 1] and not any(tuser[:-1])):
             self.cut_by_reset += 1
         else:
-            self.error(f"{where} across a core reset is neither whole nor ended by a filler word")
+            self.error(f"{where} across a core reset is neither whole nor ended by a filler word "
+                       f"({len(words)} words of {len(expected)}, last word {words[-1]:#x}, "
+                       f"tuser {list(tuser)})")
 
     def link_reset(self, cuts):
         """A link reset cuts the packet that each output had started, by output and ident."""

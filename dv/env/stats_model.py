@@ -3,7 +3,7 @@
 from collections import defaultdict
 
 from mcq_defs import D
-from model import DELIVER, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
+from model import DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
 
 CORE_PER_LINK = 450.0 / 390.625
 STAT_BITS = (1 << D["STAT_W"]) - 1
@@ -190,6 +190,8 @@ class StatsModel:
             values[stat_address(src, D["REG_STAT_IN_BYTES_LO"], cls)].add(packet.length, certain)
             if packet.outcome == DROP_MARKED:
                 values[stat_address(src, D["REG_STAT_IN_MARKED"])].add(1, certain)
+            elif packet.maybe_marked:
+                values[stat_address(src, D["REG_STAT_IN_MARKED"])].add(1, False)
             if filler_closed(packet):
                 values[stat_address(src, D["REG_STAT_IN_LINK_LOSS"])].add(1, certain)
                 cause_events[D["INT_LINK_LOSS"]].append((early, late, certain))
@@ -205,13 +207,19 @@ class StatsModel:
                     if port in packet.poisoned:
                         values[stat_address(port, D["REG_STAT_OUT_POISONED"])].add(1, certain)
                     continue
+                annotated = packet.discard.get(port)
+                if annotated is not None and annotated[0] is None:
+                    continue
+                if annotated is not None and isinstance(annotated[0], tuple):
+                    for reason in annotated[0]:
+                        values[stat_address(port, REASON_OFFSET[reason])].add(1, False)
+                    continue
                 reason = discard_reason(packet, port)
                 if reason is None:
                     continue
-                sure = certain and (port not in packet.discard or packet.discard[port][1])
-                values[stat_address(port, REASON_OFFSET[reason])].add(1, sure)
+                values[stat_address(port, REASON_OFFSET[reason])].add(1, certain)
                 if reason == TIMEOUT:
-                    cause_events[D["INT_TIMEOUT"]].append((early, now, sure))
+                    cause_events[D["INT_TIMEOUT"]].append((early, now, certain))
 
         # Add the ECC events and credit violations the tests reported
         for column, kind, certain in self.ecc:
@@ -255,6 +263,3 @@ class StatsModel:
             addresses.append(stat_address(port, D[f"REG_STAT_{name}"]))
         return addresses
 
-
-__all__ = ["StatsModel", "stat_address", "MARKED", "ERRORED", "DISABLED", "DRAIN", "TIMEOUT",
-           "DELIVER"]

@@ -6,10 +6,13 @@ from cocotbext.axi import AxiStreamFrame
 
 from adapter import decode_credit, group_count, group_slots
 from crc16 import crc16
+from contain import (ENABLE_RACE, HeldSink, classify_disable, column_outstanding, everyone,
+                     settle_held_output, write_enable)
 from fabric_env import FabricEnv
-from mcq_defs import COUNT_MOD, D, MAX_BYTES, MODE_FOUR, MODE_ONE
+from mcq_defs import D, MAX_BYTES, MODE_FOUR, MODE_ONE
 from model import CHECKED_W, CRC_BITS, CRC_LSB, DELIVER, DROP_PROTOCOL, header_value
 from test_drain import repartition_under_load
+from stats_model import DISABLED
 from traffic import random_length, stream
 
 # The descriptor double-bit error is covered by the crosspoint unit test, because
@@ -62,13 +65,6 @@ async def core_cycles(env, count):
 
 async def read_status(env):
     return await env.read_reg(D["REG_INT_STATUS"])
-
-
-def go(index, *bits):
-    value = (1 << D["COMMIT_GO"]) | index
-    for bit in bits:
-        value |= 1 << bit
-    return value
 
 
 class CountWatch:
@@ -125,13 +121,6 @@ class FieldCheck:
             self.bad += 1
             self.env.error(f"credit port {port}: word {word:#018x} has wrong {', '.join(faults)}")
         return word
-
-
-class HeldSink:
-    """Stands in for an egress sink, so the test reads the real one itself."""
-
-    def empty(self):
-        return True
 
 
 @cocotb.test()
@@ -415,67 +404,56 @@ async def test_stuck_output_drain(dut):
     env = FabricEnv(dut, seed=1602, credit_delay=8, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
-    everyone = (1 << ports) - 1
     row = 3 % ports
     out = 5 % ports
 
-    # Hold the output and fill it from the row
-    env.sinks[out].pause = True
+    # Let the output take one word and then hold it with three packets queued
+    sink = env.sinks[out]
+    sink.pause = True
     stuck = [env.new_packet(row, 1 << out, 0, MAX_BYTES) for _ in range(3)]
     for packet in stuck:
         env.offer(packet)
     await wait_for(env, lambda: all(packet.in_cycle is not None for packet in stuck), 500,
                    f"three packets into input {row}")
-    await env.cycles(200)
-    env.log.info("stuck output: output %d held, egress tvalid %d, input %d packets accepted",
-                 out, (int(dut.m_axis_tvalid.value) >> out) & 1, row)
+    await wait_for(env, lambda: (int(dut.m_axis_tvalid.value) >> out) & 1, 200,
+                   f"egress tvalid on output {out}")
+    env.sinks[out] = HeldSink()
+    sink.pause = False
+    await wait_for(env, lambda: env.eg_words[out] > 0, 20, f"first word on output {out}")
+    sink.pause = True
+    await env.cycles(100)
+    env.log.info("stuck output: output %d held after %d words, input %d packets accepted",
+                 out, env.eg_words[out], row)
 
-    # Disable the output and drain the row with discard
-    enables = everyone & ~(1 << out)
-    await env.write_reg(D["REG_OUT_ENABLE"], enables)
+    # Disable the output with its egress stuck
+    enables = everyone(env) & ~(1 << out)
+    before, after = await write_enable(env, D["REG_OUT_ENABLE"], enables)
     env.model.out_enable = enables
-    await env.write_reg(D["REG_DRAIN_CTRL"], go(row, D["DRAIN_DISCARD"]))
-    start = env.cycle
-    drained = False
-    while env.cycle - start < DRAIN_LIMIT:
-        if (await env.read_reg(D["REG_DRAIN_STATUS"]) >> row) & 1:
-            drained = True
-            break
-        await env.cycles(20)
-    env.log.info("stuck output: drain of row %d %s after %d link cycles", row,
-                 "done" if drained else "not done", env.cycle - start)
-    assert drained, f"row {row} not drained {DRAIN_LIMIT} link cycles after the output disable"
+    classify_disable(env, out, before, after)
 
-    # Expect every stuck packet freed with its count
+    # Expect every count back while tready is still low
     adapter = env.adapters[row]
-    await wait_for(env, lambda: adapter.saved[out][0] == len(stuck) % COUNT_MOD, 500,
-                   f"count {len(stuck)} for row {row} column {out}")
-    for packet in stuck:
-        for flow in env.scoreboard.flows.values():
-            if packet in flow:
-                flow.remove(packet)
-        env.scoreboard.before_reset[packet.ident] = packet
-    env.scoreboard.lost_to_reset += len(stuck)
+    freed = await wait_for(env, lambda: column_outstanding(env, out) == 0, DRAIN_LIMIT,
+                           f"counts of column {out} with the egress stuck")
+    assert freed, f"column {out} kept its packets {DRAIN_LIMIT} link cycles after the disable"
+    env.log.info("stuck output: count of row %d column %d at %d", row, out,
+                 adapter.saved[out][0])
 
     # Release the output and read what it ends with
-    real_sink = env.sinks[out]
-    env.sinks[out] = HeldSink()
-    real_sink.pause = False
+    sink.pause = False
     await env.cycles(200)
-    while not real_sink.empty():
-        frame = real_sink.recv_nowait(compact=False)
-        words = list(frame.tdata)
-        env.log.info("stuck output: output %d sent %d words, last word %#x, tuser %s",
-                     out, len(words), words[-1], frame.tuser)
-        if words[-1] != 0 or not frame.tuser[-1]:
-            env.error(f"output {out} ended its open packet without a filler word")
-    env.sinks[out] = real_sink
+    whole, ended = settle_held_output(env, out, sink, DISABLED)
+    env.sinks[out] = sink
+    env.log.info("stuck output: output %d sent %d whole packets and %d ended by a filler word",
+                 out, whole, ended)
+    if ended != 1:
+        env.error(f"output {out} ended {ended} packets with a filler word, expected the open one")
 
-    # Resume the row and send on another output
-    await env.write_reg(D["REG_DRAIN_CTRL"], go(row, D["DRAIN_RESUME"]))
-    await env.cycles(20)
-    if (await env.read_reg(D["REG_DRAIN_STATUS"]) >> row) & 1:
-        env.error(f"DRAIN_STATUS bit {row} still set after resume")
+    # Enable the output again and send to it and another
+    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    env.model.out_enable = everyone(env)
+    await env.cycles(ENABLE_RACE + 16)
+    env.offer(env.new_packet(row, 1 << out, 0, MAX_BYTES))
     env.offer(env.new_packet(row, 1 << ((out + 1) % ports), 0, MAX_BYTES))
     await env.drain(limit=4000)
     env.finish()

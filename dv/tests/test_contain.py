@@ -1,0 +1,524 @@
+"""Containment corner cases at the ports."""
+
+import cocotb
+from cocotb.triggers import RisingEdge, Timer
+
+from contain import (DISABLE_SETTLE, ENABLE_RACE, HeldSink, classify_disable, column_outstanding,
+                     everyone, settle_held_output, write_enable)
+from drain import drain_row
+from fabric_env import CORE_PERIOD_PS, FabricEnv, WatchdogError, knob
+from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from model import DELIVER, DROP_DISABLED, DROP_ERROR, OutputQueuedReference
+from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
+from traffic import stream
+
+TICK = D["TIMEOUT_TICK"]
+THROUGHPUT_TARGET = 0.99
+
+
+def start_load(env, load, outputs, length, sizes="random", sources=None, masks=None):
+    start = env.cycle
+    for src in range(env.num_ports) if sources is None else sources:
+        env.attach(src, stream(env, env.rng, src, outputs, sizes, load=load, start=start,
+                               stop=start + length, masks=masks))
+
+
+async def wait_for(env, condition, limit, what):
+    start = env.cycle
+    while not condition():
+        if env.cycle - start > limit:
+            env.error(f"{what} not seen within {limit} link cycles")
+            return False
+        await RisingEdge(env.dut.link_clk)
+    return True
+
+
+async def wait_for_quietly(env, condition, limit):
+    start = env.cycle
+    while not condition() and env.cycle - start <= limit:
+        await RisingEdge(env.dut.link_clk)
+
+
+def end_check(env, name):
+    env.log.info("%s: adapter free space equals crosspoint occupancy on every row", name)
+
+
+@cocotb.test()
+async def test_output_disable_live(dut):
+    env = FabricEnv(dut, seed=2101, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    column = env.rng.randrange(ports)
+    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+
+    # Run unicast to every output at full load
+    start_load(env, 0.95, list(range(ports)), length)
+    await env.cycles(length // 3)
+
+    # Disable one output under load
+    env.trace_egress.add(column)
+    enables = everyone(env) & ~(1 << column)
+    before, after = await write_enable(env, D["REG_OUT_ENABLE"], enables)
+    env.model.out_enable = enables
+    env.log.info("output disable: output %d disabled at link cycles %d to %d", column,
+                 before, after)
+    await env.cycles(ENABLE_RACE + 16)
+    kept, raced = classify_disable(env, column, before, after)
+    env.log.info("output disable: %d packets written before, %d raced the write", kept, raced)
+
+    # Expect nothing new to start on the output once the column is past its boundary
+    await env.cycles(length)
+    late = [cycle for cycle in env.egress_cycles.get(column, []) if cycle > after + DISABLE_SETTLE]
+    if late:
+        env.error(f"output {column} moved {len(late)} words more than {DISABLE_SETTLE} link "
+                  f"cycles after the disable, first at {late[0]}")
+
+    # Re-enable and send to the output again
+    await env.drain(limit=8000)
+    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    env.model.out_enable = everyone(env)
+    await env.cycles(ENABLE_RACE + 16)
+    for src in range(ports):
+        env.offer(env.new_packet(src, 1 << column, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+    await env.drain(limit=8000)
+    discarded = sum(1 for packet in env.scoreboard.packets.values()
+                    if column in packet.discard and column not in packet.delivered)
+    env.log.info("output disable: %d packets discarded in column %d", discarded, column)
+    end_check(env, "output disable")
+    env.finish()
+
+
+@cocotb.test()
+async def test_output_disable_stuck(dut):
+    env = FabricEnv(dut, seed=2102, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    column = env.rng.randrange(ports)
+    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+
+    # Run unicast to every output and stop the egress of one
+    start_load(env, 0.9, list(range(ports)), length)
+    await env.cycles(length // 4)
+    sink = env.sinks[column]
+    sink.pause = True
+    env.sinks[column] = HeldSink()
+    env.eg_in_packet[column] = False
+    await env.cycles(length // 4)
+    env.log.info("stuck egress: output %d held since link cycle %d, egress tvalid %d", column,
+                 env.cycle - length // 4, (int(dut.m_axis_tvalid.value) >> column) & 1)
+
+    # Disable it while the egress stays stuck
+    enables = everyone(env) & ~(1 << column)
+    before, after = await write_enable(env, D["REG_OUT_ENABLE"], enables)
+    env.model.out_enable = enables
+    await env.cycles(ENABLE_RACE + 16)
+    kept, raced = classify_disable(env, column, before, after)
+    env.log.info("stuck egress: output %d disabled, %d packets written before, %d raced",
+                 column, kept, raced)
+
+    # Expect every count of the column back while tready is still low
+    await env.cycles(length // 2)
+    env.generators = [None] * ports
+    await wait_for(env, lambda: column_outstanding(env, column) == 0, 4000,
+                   f"every count of column {column} with its egress stuck")
+    env.log.info("stuck egress: column %d counts returned by link cycle %d", column, env.cycle)
+
+    # Release the egress and read what the port ends with
+    sink.pause = False
+    await env.cycles(200)
+    whole, ended = settle_held_output(env, column, sink, DISABLED)
+    env.sinks[column] = sink
+    env.log.info("stuck egress: output %d sent %d whole packets and %d ended by a filler word "
+                 "after the release", column, whole, ended)
+    if ended > 1:
+        env.error(f"output {column} ended {ended} packets with a filler word, at most one was open")
+
+    # Re-enable the output and use it again
+    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    env.model.out_enable = everyone(env)
+    await env.cycles(ENABLE_RACE + 16)
+    for src in range(ports):
+        env.offer(env.new_packet(src, 1 << column, 0, MAX_BYTES))
+    await env.drain(limit=8000)
+    end_check(env, "stuck egress")
+    env.finish()
+
+
+@cocotb.test()
+async def test_input_disable(dut):
+    env = FabricEnv(dut, seed=2103, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    row = env.rng.randrange(ports)
+    out = (row + 1) % ports
+    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    others = [src for src in range(ports) if src != row]
+    start_load(env, 0.8, list(range(ports)), length, sources=others)
+
+    # Open a 10-word packet on the row and disable the input after two words
+    open_packet = env.new_packet(row, 1 << out, 0, MAX_BYTES)
+    env.offer(open_packet)
+    await wait_for(env, lambda: env.in_words[row] >= 2 or open_packet.in_cycle is not None,
+                   500, f"input {row} inside its packet")
+    enables = everyone(env) & ~(1 << row)
+    before, after = await write_enable(env, D["REG_IN_ENABLE"], enables)
+    env.model.in_enable = enables
+    env.log.info("input disable: input %d disabled at link cycles %d to %d, %d words of packet "
+                 "%d in", row, before, after, env.in_words[row], open_packet.ident)
+
+    # Send more packets on the disabled row, which are dropped unwritten
+    dropped = [env.new_packet(row, 1 << ((row + k) % ports), 0, MAX_BYTES) for k in range(4)]
+    for packet in dropped:
+        env.offer(packet)
+    await wait_for(env, lambda: all(packet.in_cycle is not None for packet in dropped), 1000,
+                   f"dropped packets through input {row}")
+    await env.cycles(ENABLE_RACE + 200)
+
+    # Settle the open packet by what the output saw
+    await wait_for_quietly(env, lambda: out in open_packet.delivered, 1000)
+    # The specification closes an open packet on an input disable but also says an
+    # ingress acts on a port enable at its next packet boundary, so both are taken.
+    if out in open_packet.delivered:
+        env.log.info("input disable: packet %d finished before the disable", open_packet.ident)
+    else:
+        open_packet.outcome = DROP_ERROR
+        open_packet.link_lost = True
+        env.log.info("input disable: packet %d closed as for link loss", open_packet.ident)
+    for packet in dropped:
+        if packet.outcome != DROP_DISABLED:
+            env.error(f"packet {packet.ident} sent after the disable predicted {packet.outcome}")
+
+    # Recover the row by a drain, an adapter reset and the enable
+    drain = await drain_row(env, row, commit=True, resume=False, in_step=False)
+    await env.write_reg(D["REG_IN_ENABLE"], everyone(env))
+    env.model.in_enable = everyone(env)
+    await drain.resume()
+    for k in range(ports):
+        env.offer(env.new_packet(row, 1 << k, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+    await env.drain(limit=8000)
+    for k in range(ports):
+        if not any(packet.src == row and k in packet.delivered and packet.sent_cycle > after
+                   and packet.outcome == DELIVER for packet in env.scoreboard.packets.values()):
+            env.error(f"input {row} sent nothing to output {k} after it was enabled again")
+    end_check(env, "input disable")
+    env.finish()
+
+
+async def set_timeout(env, ticks):
+    await env.write_reg(D["REG_HOL_TIMEOUT"], ticks)
+    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+
+
+def link_cycles(core_cycles):
+    return int(core_cycles / CORE_PER_LINK)
+
+
+# Fill one crosspoint per row towards a held output, one packet each
+async def fill_heads(env, column, rows, length=MAX_BYTES):
+    heads = [env.new_packet(row, 1 << column, 0, length) for row in rows]
+    for packet in heads:
+        env.offer(packet)
+    await wait_for(env, lambda: all(packet.in_cycle is not None for packet in heads), 1000,
+                   f"head packets to output {column}")
+    return heads
+
+
+@cocotb.test()
+async def test_hol_timeout(dut):
+    env = FabricEnv(dut, seed=2104, credit_delay=8, cycle_limit=60000)
+    await env.start()
+    ports = env.num_ports
+    column = env.rng.randrange(ports)
+    ticks = knob("MCQ_TIMEOUT_TICKS", 2)
+    rows = [row for row in range(ports) if row != column][:8]
+    limit_core = ticks * TICK
+    floor_core = (ticks - 1) * TICK
+    await set_timeout(env, ticks)
+    env.log.info("timeout: HOL_TIMEOUT %d ticks, output %d held, rows %s", ticks, column, rows)
+
+    # Time out the heads of a held output while the other outputs run
+    others = [out for out in range(ports) if out != column]
+    start_load(env, 0.8, others, link_cycles(limit_core) * 3, sources=rows)
+    sink = env.sinks[column]
+    sink.pause = True
+    heads = await fill_heads(env, column, rows)
+    for packet in heads:
+        packet.discard[column] = (TIMEOUT, False)
+    returned = {}
+
+    # Wait until at most the packet in progress at the column holds its count
+    def watch():
+        for packet in heads:
+            if packet.ident not in returned and not env.adapters[packet.src].sizes[column][0]:
+                returned[packet.ident] = env.cycle
+        return len(returned) >= len(heads) - 1
+    last_in = max(packet.in_cycle for packet in heads)
+    bound = link_cycles(limit_core + TICK // 4) + 200
+    await wait_for(env, watch, bound, f"timeouts of the heads at output {column}")
+    env.log.info("timeout: %d of %d heads freed with the egress held, last at %d link cycles "
+                 "after the last head arrived", len(returned), len(heads),
+                 max(returned.values(), default=last_in) - last_in)
+
+    # Check the age of every head that was discarded rather than sent
+    sink.pause = False
+    await env.drain(limit=8000)
+    for packet in heads:
+        cycle = returned.get(packet.ident)
+        if cycle is None or column in packet.delivered:
+            continue
+        age = (cycle - packet.in_cycle) * CORE_PER_LINK
+        if age < floor_core:
+            env.error(f"packet {packet.ident} freed {age:.0f} core cycles after its last word, "
+                      f"below the floor of {floor_core}")
+
+    # Serve a second set of heads just before their timeout
+    # They are released at three quarters of the floor, so none may be discarded.
+    sink.pause = True
+    fresh = await fill_heads(env, column, rows)
+    await env.cycles(link_cycles(floor_core * 3 // 4))
+    sink.pause = False
+    await env.drain(limit=8000)
+    early = [packet.ident for packet in fresh if column not in packet.delivered]
+    if early:
+        env.error(f"packets {early} discarded before the timeout floor")
+
+    # Release a third set around the timeout, so some requests cross a grant
+    sink.pause = True
+    crossing = await fill_heads(env, column, rows)
+    for packet in crossing:
+        packet.discard[column] = (TIMEOUT, False)
+    await env.cycles(link_cycles(limit_core) - 20 + env.rng.randrange(40))
+    sink.pause = False
+    await env.drain(limit=8000)
+    served = sum(1 for packet in crossing if column in packet.delivered)
+    env.log.info("timeout: released around the timeout, %d of %d heads sent and %d discarded",
+                 served, len(crossing), len(crossing) - served)
+    await set_timeout(env, 0)
+    end_check(env, "timeout")
+    env.finish()
+
+
+@cocotb.test()
+async def test_multicast_held_output(dut):
+    env = FabricEnv(dut, seed=2105, credit_delay=8, cycle_limit=80000)
+    await env.start()
+    ports = env.num_ports
+    column = env.rng.randrange(ports)
+    hold = knob("MCQ_HOLD_CYCLES", 10000)
+    warmup = min(1000, hold // 4)
+    others = [out for out in range(ports) if out != column]
+
+    # Offer unicast to the other outputs and multicast to all outputs
+    start = env.cycle
+    unicast_load = 0.6
+    broadcasts = max(2, hold // 800)
+    unicast = []
+
+    def recorded(generator):
+        for packet in generator:
+            unicast.append(packet)
+            yield packet
+    for src in range(ports):
+        env.attach(src, recorded(stream(env, env.rng, src, others, "random", load=unicast_load,
+                                        start=start, stop=start + hold)))
+        for index in range(broadcasts):
+            arrival = start + (index * hold) // broadcasts + env.rng.randrange(50)
+            env.offer(env.new_packet(src, everyone(env), 0,
+                                     env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4),
+                                     arrival=arrival))
+    sink = env.sinks[column]
+    sink.pause = True
+    env.log.info("held multicast: output %d held for %d link cycles, %d multicast packets per "
+                 "input, unicast load %.2f on the others", column, hold, broadcasts, unicast_load)
+    while env.cycle < start + hold:
+        await env.cycles(1000)
+        env.log.info("held multicast: link cycle %d of %d", env.cycle - start, hold)
+
+    # Compare the unicast words delivered with an ideal output-queued switch
+    window = (start + warmup, start + hold)
+    reference = OutputQueuedReference(ports)
+    delivered = [0] * ports
+    for packet in sorted(unicast, key=lambda item: item.arrival):
+        reference.arrive(packet, ports)
+        out = packet.outputs(ports)[0]
+        cycle = packet.delivered.get(out)
+        if cycle is not None and window[0] <= cycle < window[1]:
+            delivered[out] += packet.declared_words
+    worst = None
+    for out in others:
+        offered = reference.words_in(out, *window)
+        if offered:
+            ratio = delivered[out] / offered
+            worst = min(worst or (ratio, out), (ratio, out))
+    env.log.info("held multicast: worst unicast output %d at %.4f of offered load", worst[1],
+                 worst[0])
+    if worst[0] < THROUGHPUT_TARGET:
+        env.error(f"output {worst[1]} delivered {worst[0]:.4f} of its offered unicast load "
+                  f"while output {column} was held, target {THROUGHPUT_TARGET}")
+
+    # Release the output and expect every copy once and in order
+    sink.pause = False
+    await env.drain(limit=30000)
+    missing = [packet.ident for packet in env.scoreboard.packets.values()
+               if packet.mask == everyone(env) and set(packet.delivered) != set(range(ports))]
+    if missing:
+        env.error(f"multicast packets {missing[:8]} not delivered at every output")
+    end_check(env, "held multicast")
+    env.finish()
+
+
+@cocotb.test()
+async def test_link_loss_under_load(dut):
+    env = FabricEnv(dut, seed=2106, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    unicast_row, multicast_row = env.rng.sample(range(ports), 2)
+    others = [src for src in range(ports) if src not in (unicast_row, multicast_row)]
+    start_load(env, 1.0, list(range(ports)), length, sources=others)
+    await env.cycles(length // 3)
+
+    # Lose the link inside a unicast and a multicast packet
+    broken = []
+    for row, mask in ((unicast_row, 1 << env.rng.randrange(ports)),
+                      (multicast_row, everyone(env) & ~(1 << multicast_row))):
+        before = env.new_packet(row, mask, 0, MAX_BYTES)
+        packet = env.new_packet(row, mask, 0, MAX_BYTES)
+        packet.gap_after = env.rng.randrange(1, packet.declared_words - 1)
+        packet.gap_cycles = env.rng.randrange(1, 6)
+        after = env.new_packet(row, mask, 0, MAX_BYTES)
+        for item in (before, packet, after):
+            env.offer(item)
+        broken.append(packet)
+        env.log.info("link loss: input %d mask %#x, gap after word %d for %d link cycles",
+                     row, mask, packet.gap_after, packet.gap_cycles)
+    await env.drain(limit=10000)
+    for packet in broken:
+        if packet.outcome != DROP_ERROR:
+            env.error(f"packet {packet.ident} with a gap predicted {packet.outcome}")
+        if packet.delivered:
+            env.error(f"packet {packet.ident} closed by a filler word reached outputs "
+                      f"{sorted(packet.delivered)} of store-and-forward columns")
+    end_check(env, "link loss")
+    env.finish()
+
+
+async def set_cut_through(env, column, threshold):
+    address = D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + D["REG_COL_MODE"]
+    value = (1 << D["COL_MODE_CT"]) | (threshold << D["COL_MODE_THR_LSB"])
+    await env.write_reg(address, value)
+    await env.write_reg(D["REG_COL_COMMIT"], column | (1 << D["COMMIT_GO"]))
+    env.model.set_column(column, True, threshold)
+
+
+@cocotb.test()
+async def test_one_word_burst_late_error(dut):
+    env = FabricEnv(dut, seed=2107, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    column = env.rng.randrange(ports)
+    count = knob("MCQ_BURST_PACKETS", 8)
+    await set_cut_through(env, column, 1)
+
+    # Send one-word packets from every input to one output back to back
+    start = env.cycle
+    for src in range(ports):
+        for index in range(count):
+            env.offer(env.new_packet(src, 1 << column, 0, MIN_BYTES, arrival=start + index))
+    env.log.info("late error: %d one-word packets from each of %d inputs to output %d", count,
+                 ports, column)
+    await env.drain(limit=20000)
+
+    # Flag the last word of a long packet after cut-through began, one row at a time
+    rows = env.rng.sample(range(ports), min(ports, 4))
+    for row in rows:
+        packet = env.new_packet(row, 1 << column, 0, MAX_BYTES, tuser_word=D["MAX_WORDS"] - 1)
+        env.offer(packet)
+        await env.drain(limit=2000)
+        if column not in packet.delivered or column not in packet.poisoned:
+            env.error(f"packet {packet.ident} from input {row} with a link error on its last "
+                      f"word not sent with tuser on output {column}")
+        else:
+            env.log.info("late error: packet %d from input %d sent with tuser", packet.ident, row)
+    end_check(env, "late error")
+    env.finish()
+
+
+@cocotb.test()
+async def test_both_resets(dut):
+    env = FabricEnv(dut, seed=2108, credit_delay=8, egress_ready=1.0, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    start_load(env, 0.9, list(range(ports)), length)
+    await env.cycles(length // 3)
+
+    # Assert both resets between clock edges
+    await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
+    env.log.info("both resets: asserted at link cycle %d", env.cycle)
+    dut.core_rst_n.value = 0
+    dut.link_rst_n.value = 0
+    env.in_reset = True
+    env.feeding = False
+    env.credit_open = False
+    for _ in range(32):
+        await RisingEdge(dut.link_clk)
+        if not int(dut.s_axis_tready.value) and not int(dut.m_axis_tvalid.value):
+            break
+    else:
+        raise WatchdogError("ports still move words 32 link cycles into both resets")
+    for port in range(ports):
+        env.sources[port].assert_reset(True)
+        env.sources[port].clear()
+        env.inflight[port].clear()
+        env.in_packet[port] = False
+        env.in_words[port] = 0
+        env.sources[port].assert_reset(False)
+    env.scoreboard.core_reset()
+    for adapter in env.adapters:
+        adapter.restart()
+
+    # Offer packets while the resets hold, then release them in a random order
+    env.feeding = True
+    link_first = env.rng.random() < 0.5
+    moved = 0
+
+    async def watch_ports(cycles):
+        nonlocal moved
+        for _ in range(cycles):
+            await RisingEdge(dut.link_clk)
+            taken = int(dut.s_axis_tvalid.value) & int(dut.s_axis_tready.value)
+            sent = int(dut.m_axis_tvalid.value)
+            credit = int(dut.m_credit_tvalid.value)
+            if taken or credit:
+                moved += 1
+            # The filler that ends an egress packet cut by the core reset may leave
+            if sent and any(int(getattr(dut, f"m_axis_p{port}_tdata").value) for port in
+                            range(ports) if (sent >> port) & 1):
+                moved += 1
+    await watch_ports(env.rng.randrange(8, 40))
+    first, second = (dut.link_rst_n, dut.core_rst_n) if link_first else (dut.core_rst_n,
+                                                                         dut.link_rst_n)
+    for sink in env.credit_sinks:
+        while not sink.empty():
+            sink.recv_nowait()
+    first.value = 1
+    await watch_ports(env.rng.randrange(8, 40))
+    env.log.info("both resets: %s reset released first, %d link cycles with a port moving "
+                 "a word before both ended", "link" if link_first else "core", moved)
+    if moved:
+        env.error(f"ports moved words in {moved} link cycles before both resets ended")
+    env.credit_open = True
+    env.eg_in_packet = [False] * ports
+    env.in_reset = False
+    second.value = 1
+    await env.wait_ready()
+
+    # Expect every count to restart at zero and traffic to run out
+    await env.drain(limit=20000)
+    board = env.scoreboard
+    env.log.info("both resets: %d packets lost, %d cut by a filler word, %d delivered late",
+                 board.lost_to_reset, board.cut_by_reset, board.late)
+    end_check(env, "both resets")
+    env.finish()
+

@@ -1,0 +1,244 @@
+"""Memory errors injected through ECC_INJECT."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.apb.constants import APBSlvErr
+
+from drain import drain_row
+from fabric_env import FabricEnv
+from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from stats_model import SETTLE
+
+ARM = 1 << D["INJECT_ARM"]
+LANE_W = D["LANE_W"]
+WRITTEN_LIMIT = 400
+
+
+def inject_value(row, column, target, lane=0, double=False):
+    value = ARM | (row << D["INJECT_ROW_LSB"]) | (column << D["INJECT_COL_LSB"])
+    value |= target << D["INJECT_TARGET_LSB"]
+    value |= lane << D["INJECT_LANE_LSB"]
+    if double:
+        value |= 1 << D["INJECT_DOUBLE"]
+    return value
+
+
+async def arm(env, row, column, target, lane=0, double=False):
+    value = inject_value(row, column, target, lane, double)
+    await env.write_reg(D["REG_ECC_INJECT"], value)
+    seen = await env.read_reg(D["REG_ECC_INJECT"])
+    if not seen & ARM:
+        env.error(f"ECC_INJECT reads {seen:#010x} right after arming with {value:#010x}")
+
+
+async def wait_for(env, condition, limit, what):
+    start = env.cycle
+    while not condition():
+        if env.cycle - start > limit:
+            env.error(f"{what} not seen within {limit} link cycles")
+            return False
+        await RisingEdge(env.dut.link_clk)
+    return True
+
+
+async def expect_disarmed(env, what):
+    seen = await env.read_reg(D["REG_ECC_INJECT"])
+    if seen & ARM:
+        env.error(f"{what}: ECC_INJECT still armed ({seen:#010x}) after the write it corrupts")
+
+
+async def expect_cause(env, bit, name):
+    status = await env.read_reg(D["REG_INT_STATUS"])
+    if not (status >> bit) & 1:
+        env.error(f"{name} cause not set (INT_STATUS {status:#04x})")
+    await env.write_reg(D["REG_INT_STATUS"], 1 << bit)
+
+
+# Send one packet through an armed crosspoint and wait for it at the output
+async def send_through(env, row, column, length=MAX_BYTES):
+    packet = env.new_packet(row, 1 << column, 0, length)
+    env.offer(packet)
+    await wait_for(env, lambda: column in packet.delivered, 2000,
+                   f"packet {packet.ident} at output {column}")
+    return packet
+
+
+def report(env, packet, column, kind):
+    late = packet.delivered.get(column, env.cycle) + SETTLE
+    env.stats.ecc_event(column, kind, packet.sent_cycle, late)
+
+
+def pick_pair(env):
+    row = env.rng.randrange(env.num_ports)
+    column = env.rng.randrange(env.num_ports)
+    return row, column
+
+
+@cocotb.test()
+async def test_ecc_data_single(dut):
+    env = FabricEnv(dut, seed=2201, credit_delay=8, cycle_limit=20000)
+    await env.start()
+    for lane in range(D["LANES"]):
+        row, column = pick_pair(env)
+        await arm(env, row, column, D["INJECT_DATA"], lane)
+        env.log.info("ECC: single data error in lane %d of crosspoint (%d, %d)", lane, row, column)
+        packet = await send_through(env, row, column)
+        report(env, packet, column, "data_corr")
+        await expect_disarmed(env, f"lane {lane} single")
+        await expect_cause(env, D["INT_CORRECTED"], "CORRECTED")
+    await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_ecc_data_double(dut):
+    env = FabricEnv(dut, seed=2202, credit_delay=8, cycle_limit=20000)
+    await env.start()
+
+    # Lane 0 holds the header mask, so the double error goes to lanes 1 to 3
+    for lane in range(1, D["LANES"]):
+        row, column = pick_pair(env)
+        await arm(env, row, column, D["INJECT_DATA"], lane, double=True)
+        env.log.info("ECC: double data error in lane %d of crosspoint (%d, %d)", lane, row, column)
+        packet = env.new_packet(row, 1 << column, 0, MAX_BYTES)
+        stored = list(packet.words[:packet.declared_words])
+        stored[0] ^= 3 << (LANE_W * lane)
+        packet.altered[column] = (stored, True)
+        env.offer(packet)
+        await wait_for(env, lambda: column in packet.delivered, 2000,
+                       f"packet {packet.ident} at output {column}")
+        report(env, packet, column, "data_uncorr")
+        await expect_disarmed(env, f"lane {lane} double")
+        await expect_cause(env, D["INT_DATA_UNCORR"], "DATA_UNCORR")
+    await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_ecc_side_parity(dut):
+    env = FabricEnv(dut, seed=2203, credit_delay=8, cycle_limit=20000)
+    await env.start()
+    for length in (MIN_BYTES, MAX_BYTES):
+        row, column = pick_pair(env)
+        await arm(env, row, column, D["INJECT_SIDE"])
+        env.log.info("ECC: side parity error in crosspoint (%d, %d), %d-byte packet", row,
+                     column, length)
+        packet = env.new_packet(row, 1 << column, 0, length)
+        packet.altered[column] = (list(packet.words[:packet.declared_words]), True)
+        env.offer(packet)
+        await wait_for(env, lambda: column in packet.delivered, 2000,
+                       f"packet {packet.ident} at output {column}")
+        report(env, packet, column, "data_uncorr")
+        await expect_disarmed(env, "side bits")
+        await expect_cause(env, D["INT_DATA_UNCORR"], "DATA_UNCORR")
+    await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_ecc_desc_single(dut):
+    env = FabricEnv(dut, seed=2204, credit_delay=8, cycle_limit=20000)
+    await env.start()
+    for length in (MIN_BYTES, 100, MAX_BYTES):
+        row, column = pick_pair(env)
+        await arm(env, row, column, D["INJECT_DESC"])
+        env.log.info("ECC: single descriptor error in crosspoint (%d, %d), %d-byte packet", row,
+                     column, length)
+        packet = await send_through(env, row, column, length)
+        report(env, packet, column, "desc_corr")
+        await expect_disarmed(env, "descriptor single")
+        await expect_cause(env, D["INT_CORRECTED"], "CORRECTED")
+
+    # Follow with more packets through the same crosspoint
+    for _ in range(4):
+        env.offer(env.new_packet(row, 1 << column, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+    await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_ecc_desc_double(dut):
+    env = FabricEnv(dut, seed=2205, credit_delay=8, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    row, column = pick_pair(env)
+    other_row = (row + 1) % ports
+    other_column = (column + 1) % ports
+
+    # Push two packets while the output is held, then corrupt the next descriptor
+    sink = env.sinks[column]
+    sink.pause = True
+    pushed = [env.new_packet(row, 1 << column, 0, MAX_BYTES) for _ in range(2)]
+    for packet in pushed:
+        env.offer(packet)
+    await wait_for(env, lambda: all(packet.in_cycle is not None for packet in pushed), 500,
+                   "pushed packets through the input")
+    await env.cycles(40)
+    await arm(env, row, column, D["INJECT_DESC"], double=True)
+    stuck = [env.new_packet(row, 1 << column, 0, MAX_BYTES) for _ in range(2)]
+    for packet in stuck:
+        packet.discard[column] = (None, True)
+        env.offer(packet)
+    await wait_for(env, lambda: all(packet.in_cycle is not None for packet in stuck), 500,
+                   "stopped packets through the input")
+    env.log.info("ECC: double descriptor error in crosspoint (%d, %d) after packets %s, "
+                 "stopping packets %s", row, column, [packet.ident for packet in pushed],
+                 [packet.ident for packet in stuck])
+
+    # Release the output and expect only the pushed packets
+    await env.cycles(100)
+    sink.pause = False
+    await wait_for(env, lambda: all(column in packet.delivered for packet in pushed), 2000,
+                   "pushed packets at the output")
+    await env.cycles(400)
+    for packet in stuck:
+        if packet.delivered:
+            env.error(f"packet {packet.ident} behind the bad descriptor reached the output")
+    env.stats.ecc_event(column, "desc_uncorr", stuck[0].sent_cycle, env.cycle)
+    await expect_disarmed(env, "descriptor double")
+    await expect_cause(env, D["INT_DESC_UNCORR"], "DESC_UNCORR")
+
+    # Expect the neighbours of the crosspoint to run on
+    for src, out in ((row, other_column), (other_row, column)):
+        for _ in range(3):
+            env.offer(env.new_packet(src, 1 << out, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+    await wait_for(env, lambda: env.scoreboard.outstanding() == 0, 2000, "neighbour traffic")
+
+    # Recover the row by a drain with discard and an adapter reset
+    await drain_row(env, row, discard=True, commit=True, in_step=False)
+    env.log.info("ECC: row %d recovered by a drain with discard", row)
+    for out in range(ports):
+        for _ in range(2):
+            env.offer(env.new_packet(row, 1 << out, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+    await env.drain(limit=6000)
+    late = [packet.ident for packet in env.scoreboard.packets.values()
+            if packet.src == row and packet.sent_cycle > stuck[-1].sent_cycle
+            and column in packet.outputs(ports) and column not in packet.delivered]
+    if late:
+        env.error(f"packets {late} through the recovered crosspoint not delivered")
+    env.finish()
+
+
+@cocotb.test()
+async def test_ecc_inject_refused(dut):
+    env = FabricEnv(dut, seed=2206, credit_delay=8, cycle_limit=20000)
+    await env.start()
+    cases = [("target 3", inject_value(0, 0, 3))]
+    if env.num_ports < 32:
+        cases.append(("row out of range", inject_value(env.num_ports, 0, D["INJECT_DATA"])))
+        cases.append(("column out of range", inject_value(0, env.num_ports, D["INJECT_DATA"])))
+    for name, value in cases:
+        try:
+            await env.apb.write(D["REG_ECC_INJECT"], value)
+            env.error(f"ECC_INJECT write with {name} ({value:#010x}) not refused")
+        except APBSlvErr:
+            env.log.info("ECC: write with %s refused with PSLVERR", name)
+        seen = await env.read_reg(D["REG_ECC_INJECT"])
+        if seen & ARM:
+            env.error(f"ECC_INJECT armed ({seen:#010x}) after a refused write with {name}")
+
+    # Expect clean traffic after the refused writes
+    for src in range(env.num_ports):
+        env.offer(env.new_packet(src, 1 << src, 0, MAX_BYTES))
+    await env.drain(limit=4000)
+    env.finish()
