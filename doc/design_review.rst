@@ -48,8 +48,9 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Egress gap, hang
      - The disable takes effect at the column's next packet boundary. The
        column drain is not built yet.
-     - ``test_stuck_output_drain``, an expected failure until the drain is
-       built
+     - ``test_output_disable_live``, ``test_output_disable_stuck``,
+       ``test_stuck_output_drain``, expected failures until the column drain
+       is built
    * - 5
      - After a credit violation or an input disable, nothing short of a core
        reset brings a row and its adapter back in step.
@@ -73,7 +74,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - The request carries the head's tag and is honoured only for a
        matching head that is not chosen. An open packet is never discarded.
        The timeout is not built yet.
-     - Pipeline model (``make model``). Directed test not written yet
+     - Pipeline model (``make model``), ``test_hol_timeout`` (heads released
+       around their timeout), an expected failure until the timeout is built
    * - 8
      - With several descriptors in one RAM row, a read of that row during a
        write to another descriptor gives an undefined result.
@@ -88,7 +90,7 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Silent corruption
      - Descriptors carry SECDED. A single-bit error is corrected and
        counted, a double-bit error raises the interrupt.
-     - ``test_xpoint``
+     - ``test_xpoint``, ``test_ecc_desc_single``, ``test_ecc_desc_double``
    * - 10
      - A 4-entry credit FIFO cannot carry one word per link cycle across its
        pointer synchronizers, so sweeps run slower than planned.
@@ -149,15 +151,15 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
        egress credit, the reader drops the words, and the packet is freed
        and counted. The egress port ends its open packet with an errored
        filler word when ``tready`` returns. Not built yet.
-     - ``test_stuck_output_drain``, an expected failure until the drain is
-       built
+     - ``test_stuck_output_drain``, ``test_output_disable_stuck``, expected
+       failures until the column drain is built
    * - 18
      - A double-bit descriptor error stops a crosspoint that has a packet
        half sent, so egress sees a gap and the whole output hangs.
      - Output hang, egress gap
      - The error stops only further pushes from that crosspoint. Commands
        for packets already pushed are still served.
-     - ``test_xpoint``
+     - ``test_xpoint``, ``test_ecc_desc_double``
    * - 19
      - A repartition applies new regions while packets charged under the old
        ones wait at the port or are still on their way to the crosspoints,
@@ -211,7 +213,8 @@ crosspoint and scheduler RTL was final.
      - A request is honoured only when no packet of that crosspoint and
        class is in a next register, the current packet or the previous
        command. The timeout is not built yet.
-     - Pipeline model (``make model``). Directed test not written yet
+     - Pipeline model (``make model``), ``test_hol_timeout``, an expected
+       failure until the timeout is built
    * - 23
      - The done tag resets to 0, so the first packet after a reset, pushed
        early in cut-through, is taken as complete with no words.
