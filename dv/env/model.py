@@ -15,6 +15,10 @@ DROP_DISABLED = "disabled"
 DISCARDED = "discarded"
 MAYBE = "maybe"
 DRAIN_DISCARD = "drain"
+CREDIT_REFUSED = "refused"
+
+# Outcomes where the packet is either delivered whole or never seen
+OPTIONAL = (DRAIN_DISCARD, CREDIT_REFUSED)
 
 # Header fields
 MASK_LSB = D["HDR_MASK_LSB"]

@@ -3,7 +3,7 @@
 from collections import defaultdict
 
 from mcq_defs import D
-from model import DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
+from model import CREDIT_REFUSED, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
 
 CORE_PER_LINK = 450.0 / 390.625
 STAT_BITS = (1 << D["STAT_W"]) - 1
@@ -185,9 +185,14 @@ class StatsModel:
                 continue
 
             # Written normally or with the discard mark
+            # A packet that every crosspoint of its mask may have refused is written
+            # nowhere, so it counts as written only when some output sent it.
             cls = packet.cls
-            values[stat_address(src, D["REG_STAT_IN_PKTS"], cls)].add(1, certain)
-            values[stat_address(src, D["REG_STAT_IN_BYTES_LO"], cls)].add(packet.length, certain)
+            written = certain
+            if packet.outcome == CREDIT_REFUSED and not packet.delivered:
+                written = False
+            values[stat_address(src, D["REG_STAT_IN_PKTS"], cls)].add(1, written)
+            values[stat_address(src, D["REG_STAT_IN_BYTES_LO"], cls)].add(packet.length, written)
             if packet.outcome == DROP_MARKED:
                 values[stat_address(src, D["REG_STAT_IN_MARKED"])].add(1, certain)
             elif packet.maybe_marked:
@@ -206,6 +211,11 @@ class StatsModel:
                         packet.length, certain)
                     if port in packet.poisoned:
                         values[stat_address(port, D["REG_STAT_OUT_POISONED"])].add(1, certain)
+                    continue
+                if packet.outcome == CREDIT_REFUSED:
+                    values[stat_address(src, D["REG_STAT_IN_CREDIT_VIOL"])].add(1, certain)
+                    values[D["REG_CREDIT_VIOL"]].add(1, certain)
+                    cause_events[D["INT_CREDIT_VIOL"]].append((early, late, certain))
                     continue
                 annotated = packet.discard.get(port)
                 if annotated is not None and annotated[0] is None:
