@@ -9,7 +9,6 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
-from cocotbext.apb.constants import APBSlvErr
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from adapter import Adapter, decode_credit
@@ -423,10 +422,7 @@ class FabricEnv:
         start = self.cycle
         failed = set()
         for address in sorted(wanted):
-            seen = await self.read_counter(address)
-            if seen is None:
-                failed.add(address)
-                continue
+            seen = await self.read_reg(address)
             value = values.get(address)
             low, high = (value.low, value.high) if value else (0, 0)
             if value is not None and not value.holds(seen, COUNTER_BITS):
@@ -437,16 +433,14 @@ class FabricEnv:
                 self.error(f"statistics: register {address:#06x} reads {seen}, expected "
                            + (f"{low}" if low == high else f"{low} to {high}"))
             if address in high_words:
-                upper = await self.read_counter(address + 4)
+                upper = await self.read_reg(address + 4)
                 if upper != (high >> 32) and low == high:
                     self.error(f"statistics: register {address + 4:#06x} reads {upper}, "
                                f"expected {high >> 32}")
         for port, (lower, upper) in residence.items():
             read_at = self.cycle
-            seen = await self.read_counter(self.stats_address(port, "MAX_RES"))
+            seen = await self.read_reg(self.stats_address(port, "MAX_RES"))
             self.stats.res_read_at[port] = read_at
-            if seen is None:
-                continue
             if not lower <= seen <= upper:
                 self.error(f"statistics: MAX_RES of output {port} reads {seen}, expected "
                            f"{lower} to {upper} core cycles")
@@ -471,13 +465,6 @@ class FabricEnv:
         self.log.info("statistics: %d counters and %d residence times read in %d link cycles, "
                       "%d wrong, INT_STATUS %#04x with %d cause(s) left free by timing",
                       len(wanted), len(residence), self.cycle - start, len(failed), status, free)
-
-    async def read_counter(self, address):
-        try:
-            return await self.read_reg(address)
-        except APBSlvErr:
-            self.error(f"statistics: read of register {address:#06x} ended with PSLVERR")
-            return None
 
     def stats_address(self, port, name, cls=None):
         address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + D[f"REG_STAT_{name}"]

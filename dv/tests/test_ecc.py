@@ -2,7 +2,6 @@
 
 import cocotb
 from cocotb.triggers import RisingEdge
-from cocotbext.apb.constants import APBSlvErr
 
 from drain import drain_row
 from fabric_env import FabricEnv
@@ -227,12 +226,10 @@ async def test_ecc_inject_refused(dut):
     if env.num_ports < 32:
         cases.append(("row out of range", inject_value(env.num_ports, 0, D["INJECT_DATA"])))
         cases.append(("column out of range", inject_value(0, env.num_ports, D["INJECT_DATA"])))
+    # The APB master fails the test itself if PSLVERR does not come
     for name, value in cases:
-        try:
-            await env.apb.write(D["REG_ECC_INJECT"], value)
-            env.error(f"ECC_INJECT write with {name} ({value:#010x}) not refused")
-        except APBSlvErr:
-            env.log.info("ECC: write with %s refused with PSLVERR", name)
+        await env.apb.write(D["REG_ECC_INJECT"], value, error_expected=True)
+        env.log.info("ECC: write with %s refused with PSLVERR", name)
         seen = await env.read_reg(D["REG_ECC_INJECT"])
         if seen & ARM:
             env.error(f"ECC_INJECT armed ({seen:#010x}) after a refused write with {name}")

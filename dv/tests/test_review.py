@@ -407,14 +407,16 @@ async def test_stuck_output_drain(dut):
     row = 3 % ports
     out = 5 % ports
 
-    # Let the output take one word and then hold it with three packets queued
+    # Let the output take one word and then hold it with four packets queued
+    # Four 10-word packets overfill the 16-word egress FIFO, so the third one is
+    # still in progress at the column when the FIFO stops taking words.
     sink = env.sinks[out]
     sink.pause = True
-    stuck = [env.new_packet(row, 1 << out, 0, MAX_BYTES) for _ in range(3)]
+    stuck = [env.new_packet(row, 1 << out, 0, MAX_BYTES) for _ in range(4)]
     for packet in stuck:
         env.offer(packet)
     await wait_for(env, lambda: all(packet.in_cycle is not None for packet in stuck), 500,
-                   f"three packets into input {row}")
+                   f"four packets into input {row}")
     await wait_for(env, lambda: (int(dut.m_axis_tvalid.value) >> out) & 1, 200,
                    f"egress tvalid on output {out}")
     env.sinks[out] = HeldSink()
