@@ -83,6 +83,8 @@ class FabricEnv:
 
         # Statistics and interrupt model
         self.stats = StatsModel(self.num_ports)
+        if knob("MCQ_STATS_ALL", 0):
+            self.stats.not_built = set()
         self.stats_seen = {}
         self.stats_failed = set()
         self.stats_checked_at = None
@@ -415,7 +417,7 @@ class FabricEnv:
         residence = {}
         for port in range(ports):
             bounds = self.stats.residence_bounds(packets, port)
-            if bounds is not None and bounds[1] > 0:
+            if bounds is not None and (bounds[1] > 0 or port in whole):
                 residence[port] = bounds
 
         # Read them in one pass
@@ -462,6 +464,9 @@ class FabricEnv:
         self.stats_checked_at = self.scoreboard.sent
         self.stats_checks += 1
         free = sum(1 for want in causes.values() if want is None)
+        if self.stats.not_built and self.stats_checks == 1:
+            self.log.info("statistics: compared in the reduced form of this build for %s",
+                          ", ".join(sorted(self.stats.not_built)))
         self.log.info("statistics: %d counters and %d residence times read in %d link cycles, "
                       "%d wrong, INT_STATUS %#04x with %d cause(s) left free by timing",
                       len(wanted), len(residence), self.cycle - start, len(failed), status, free)

@@ -35,6 +35,18 @@ ECC_KINDS = {
 # Link cycles between a packet's last word at the port and its counter or cause
 SETTLE = 64
 
+# Statistics events the build does not report yet, as the interface specification
+# lists them under Not built yet. Each entry is compared in the reduced form that
+# the specification gives for this build, and removed when the events are built.
+#   class      IN_PKTS and OUT_PKTS count every packet under class 0
+#   bytes      byte counters stay zero
+#   reasons    every column discard counts in OUT_DISC_MARKED
+#   poison     OUT_POISONED stays zero
+#   residence  MAX_RES stays zero
+NOT_BUILT = ("class", "bytes", "reasons", "poison", "residence")
+BYTE_OFFSETS = (D["REG_STAT_IN_BYTES_LO"], D["REG_STAT_OUT_BYTES_LO"])
+PACKET_OFFSETS = (D["REG_STAT_IN_PKTS"], D["REG_STAT_OUT_PKTS"])
+
 
 def stat_address(port, offset, cls=None):
     address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + offset
@@ -124,6 +136,7 @@ class StatsModel:
         self.credit_violations = []
         self.reset_at = -1
         self.res_read_at = [-1] * num_ports
+        self.not_built = set(NOT_BUILT)
 
     # Clear everything on a core reset
     def core_reset(self, cycle):
@@ -242,7 +255,28 @@ class StatsModel:
 
         causes = {bit: self.causes.expected(bit, cause_events.get(bit, []))
                   for bit in range(D["INT_W"])}
-        return values, causes
+        return self.reduce(values), causes
+
+    # Fold the expected values into what a build without some events reports
+    def reduce(self, values):
+        reduced = defaultdict(Range)
+        for address, value in values.items():
+            port, offset = divmod(address - D["REG_STAT_BASE"], D["REG_STAT_STRIDE"])
+            if address < D["REG_STAT_BASE"]:
+                port, offset = None, None
+            elif offset < D["REG_STAT_IN_PROTO"]:
+                cls, field = divmod(offset, D["REG_STAT_CLASS_STRIDE"])
+                if field in BYTE_OFFSETS and "bytes" in self.not_built:
+                    continue
+                if field in PACKET_OFFSETS and "class" in self.not_built:
+                    address = stat_address(port, field, 0)
+            elif offset in REASON_OFFSET.values() and "reasons" in self.not_built:
+                address = stat_address(port, D["REG_STAT_OUT_DISC_MARKED"])
+            elif offset == D["REG_STAT_OUT_POISONED"] and "poison" in self.not_built:
+                continue
+            reduced[address].low += value.low
+            reduced[address].high += value.high
+        return reduced
 
     def residence_bounds(self, packets, port):
         """Bounds of MAX_RES on one output from the packets delivered since the last read."""
@@ -258,6 +292,8 @@ class StatsModel:
                 lower = 1
         if upper > RES_BITS:
             return None
+        if "residence" in self.not_built:
+            return 0, 0
         return lower, upper
 
     def all_addresses(self, port, classes):
