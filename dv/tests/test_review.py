@@ -23,6 +23,7 @@ RSVD_LSB = D["HDR_RSVD_LSB"]
 PROTOCOL = 1 << D["INT_PROTOCOL"]
 ALL_CAUSES = (1 << D["INT_W"]) - 1
 DRAIN_LIMIT = 2000
+STUCK_BYTES = 256
 
 
 def rewrite_header(word, mask, cls, length, reserved=0, fresh_crc=False):
@@ -407,12 +408,13 @@ async def test_stuck_output_drain(dut):
     row = 3 % ports
     out = 5 % ports
 
-    # Let the output take one word and then hold it with four packets queued
-    # Four 10-word packets overfill the 16-word egress FIFO, so the third one is
-    # still in progress at the column when the FIFO stops taking words.
+    # Let the output take a few words and then hold it with four packets queued
+    # The packets are 8 words long, so with 1 to 4 words moved the 16-word egress
+    # FIFO and its output register fill inside the third packet, which is then in
+    # progress at the column.
     sink = env.sinks[out]
     sink.pause = True
-    stuck = [env.new_packet(row, 1 << out, 0, MAX_BYTES) for _ in range(4)]
+    stuck = [env.new_packet(row, 1 << out, 0, STUCK_BYTES) for _ in range(4)]
     for packet in stuck:
         env.offer(packet)
     await wait_for(env, lambda: all(packet.in_cycle is not None for packet in stuck), 500,
