@@ -172,8 +172,15 @@ class StatsModel:
         self.credit_violations.append((row, certain))
         self.causes.event(D["INT_CREDIT_VIOL"], early, late, certain)
 
+    # A packet counts from its last word, or from its start if a link reset cut it
+    def closed_at(self, packet):
+        if packet.in_cycle is not None:
+            return packet.in_cycle
+        return packet.sent_cycle if packet.link_lost else None
+
     def counted(self, packet):
-        return packet.in_cycle is not None and packet.in_cycle > self.reset_at
+        closed = self.closed_at(packet)
+        return closed is not None and closed > self.reset_at
 
     # Build the expected value of every counter
     def expected(self, packets, cut, now):
@@ -186,7 +193,8 @@ class StatsModel:
                 continue
             certain = not packet.stats_free
             early = packet.sent_cycle
-            late = packet.in_cycle + SETTLE
+            late = max(self.closed_at(packet), now) if packet.in_cycle is None else (
+                packet.in_cycle + SETTLE)
             src = packet.src
             if packet.outcome == DROP_DISABLED:
                 values[stat_address(src, D["REG_STAT_IN_DISABLED"])].add(1, certain)
