@@ -2,7 +2,6 @@
 
 EXPECTED_FAILURES = {
     "test_uniform_four_classes": "classes beyond one are not in the RTL yet",
-    "test_stuck_output_drain": "the column drain of an output disable and the row drain are not in the RTL yet",
     "test_repartition_drain": "the row drain and repartition are not in the RTL yet",
     "test_repartition_load": "the row drain and repartition are not in the RTL yet",
     "test_drain_discard_load": "the row drain is not in the RTL yet",
@@ -16,4 +15,10 @@ EXPECTED_FAILURES = {
     "test_epoch_back_to_back": "the row drain is not in the RTL yet",
     "test_drain_link_reset": "the row drain is not in the RTL yet",
     "test_commit_error_regions": "a class below 10 words or an unused class with a nonzero size is not refused",
+    "test_hol_timeout": "the head-of-line timeout is not in the RTL yet",
+    "test_ecc_data_single": "the crosspoints do not act on ECC_INJECT yet",
+    "test_ecc_data_double": "the crosspoints do not act on ECC_INJECT yet",
+    "test_ecc_side_parity": "the crosspoints do not act on ECC_INJECT yet",
+    "test_ecc_desc_single": "the crosspoints do not act on ECC_INJECT yet",
+    "test_ecc_desc_double": "the crosspoints do not act on ECC_INJECT yet",
 }

@@ -400,7 +400,7 @@ async def test_credit_word_fields(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_stuck_output_drain(dut):
     env = FabricEnv(dut, seed=1602, credit_delay=8, cycle_limit=40000)
     await env.start()

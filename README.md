@@ -141,19 +141,24 @@ test that fails, or a weakness found by a test, a model or by reading.
   class a nonzero size, is not refused. The specification asks software not to
   write these and does not say that the switch refuses them. The expected
   failure `test_commit_error_regions` records it.
-- The column drain of a disabled output and its stuck-egress rule are not
-  built. A packet whose mask names a disabled output is written with the
-  discard mark, but complete packets already in the column are still sent.
-  The expected failure `test_stuck_output_drain` shows it.
 - The input disable is not built: the ingress ignores `IN_ENABLE`.
 - The head-of-line timeout is not built: `HOL_TIMEOUT` has no effect, and the
-  `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The timeout rule
-  that the pipeline model found (a request crossing a chosen packet of the
-  same class and tag) is specified and has no directed test yet.
+  `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The expected
+  failure `test_hol_timeout` shows it, and it also releases heads around their
+  timeout for the rule that the pipeline model found (a request crossing a
+  chosen packet of the same class and tag).
 - The statistics counters are built, but the ingress and the columns do not
   report class, length, poison, residence or discard reason yet, and the
   crosspoints do not act on `ECC_INJECT`. The
-  counters that need them read as the interface specification lists.
+  counters that need them read as the interface specification lists. The
+  statistics check at the end of every top-level test compares those counters
+  in that reduced form (`NOT_BUILT` in `dv/env/stats_model.py`), and
+  `MCQ_STATS_ALL=1` compares them in full. The ECC tests of `test_ecc` are
+  expected failures until the crosspoints act on `ECC_INJECT`.
+- At 32 ports the statistics check reads every counter that the model
+  expects to be nonzero, the switch-wide counters and one whole port in turn,
+  so a counter that moves where the model expects zero is caught only through
+  the switch-wide counters or when its port is read whole.
 - Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
   cycles are tested only in the scheduler's unit test. The class 0 latency
   target is not measured, and the uniform throughput target is measured in
@@ -163,11 +168,6 @@ test that fails, or a weakness found by a test, a model or by reading.
 - The crosspoint pushes one discard mark for a header mark and for an
   errored packet, so the column reports errored discards as marked until the
   crosspoint exports a separate errored flag.
-- No top-level test covers both resets asserted together.
-- The side parity check of stored words and the descriptor double-bit error
-  are not reached by the top-level tests, because the RAMs sit inside
-  hierarchical simulation blocks. The descriptor error is tested in the
-  crosspoint unit test. No test injects a side parity error.
 - `bash .ci/run` on a clean clone took 36 minutes on an 8-core machine
   against the aim of ten: about 22 for `make lint test elab`, mostly the
   32-port throughput tests, which simulate at about 80 link cycles per
