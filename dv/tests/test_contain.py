@@ -175,9 +175,9 @@ async def test_input_disable(dut):
     await env.cycles(ENABLE_RACE + 200)
 
     # Settle the open packet by what the output saw
+    # The specification closes an open packet on an input disable but also lets an
+    # ingress act on a port enable at its next packet boundary, so both are taken.
     await wait_for_quietly(env, lambda: out in open_packet.delivered, 1000)
-    # The specification closes an open packet on an input disable but also says an
-    # ingress acts on a port enable at its next packet boundary, so both are taken.
     if out in open_packet.delivered:
         env.log.info("input disable: packet %d finished before the disable", open_packet.ident)
     else:
