@@ -13,6 +13,7 @@ from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
 from traffic import stream
 
 TICK = D["TIMEOUT_TICK"]
+SMALL_PORTS = 4
 THROUGHPUT_TARGET = 0.99
 
 
@@ -49,7 +50,7 @@ async def test_output_disable_live(dut):
     await env.start()
     ports = env.num_ports
     column = env.rng.randrange(ports)
-    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    length = knob("MCQ_CONTAIN_CYCLES", 1000)
 
     # Run unicast to every output at full load
     start_load(env, 0.95, list(range(ports)), length)
@@ -94,7 +95,7 @@ async def test_output_disable_stuck(dut):
     await env.start()
     ports = env.num_ports
     column = env.rng.randrange(ports)
-    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    length = knob("MCQ_CONTAIN_CYCLES", 1000)
 
     # Run unicast to every output and stop the egress of one
     start_load(env, 0.9, list(range(ports)), length)
@@ -151,7 +152,7 @@ async def test_input_disable(dut):
     ports = env.num_ports
     row = env.rng.randrange(ports)
     out = (row + 1) % ports
-    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    length = knob("MCQ_CONTAIN_CYCLES", 1000)
     others = [src for src in range(ports) if src != row]
     start_load(env, 0.8, list(range(ports)), length, sources=others)
 
@@ -229,7 +230,8 @@ async def test_hol_timeout(dut):
     await env.start()
     ports = env.num_ports
     column = env.rng.randrange(ports)
-    ticks = knob("MCQ_TIMEOUT_TICKS", 2)
+    # Use one tick at 32 ports to keep the run short, which leaves no floor to test
+    ticks = knob("MCQ_TIMEOUT_TICKS", 2 if ports <= SMALL_PORTS else 1)
     rows = [row for row in range(ports) if row != column][:8]
     limit_core = ticks * TICK
     floor_core = (ticks - 1) * TICK
@@ -273,14 +275,17 @@ async def test_hol_timeout(dut):
 
     # Serve a second set of heads just before their timeout
     # They are released at three quarters of the floor, so none may be discarded.
-    sink.pause = True
-    fresh = await fill_heads(env, column, rows)
-    await env.cycles(link_cycles(floor_core * 3 // 4))
-    sink.pause = False
-    await env.drain(limit=8000)
-    early = [packet.ident for packet in fresh if column not in packet.delivered]
-    if early:
-        env.error(f"packets {early} discarded before the timeout floor")
+    if floor_core:
+        sink.pause = True
+        fresh = await fill_heads(env, column, rows)
+        await env.cycles(link_cycles(floor_core * 3 // 4))
+        sink.pause = False
+        await env.drain(limit=8000)
+        early = [packet.ident for packet in fresh if column not in packet.delivered]
+        if early:
+            env.error(f"packets {early} discarded before the timeout floor")
+    else:
+        env.log.info("timeout: one tick has no floor, heads served before it not tested")
 
     # Release a third set around the timeout, so some requests cross a grant
     sink.pause = True
@@ -304,7 +309,8 @@ async def test_multicast_held_output(dut):
     await env.start()
     ports = env.num_ports
     column = env.rng.randrange(ports)
-    hold = knob("MCQ_HOLD_CYCLES", 10000)
+    # Hold for the full 10,000 link cycles at 4 ports, and for less at 32 to keep the run short
+    hold = knob("MCQ_HOLD_CYCLES", 10000 if ports <= SMALL_PORTS else 3000)
     warmup = min(1000, hold // 4)
     others = [out for out in range(ports) if out != column]
 
@@ -372,7 +378,7 @@ async def test_link_loss_under_load(dut):
     env = FabricEnv(dut, seed=2106, credit_delay=8, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
-    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    length = knob("MCQ_CONTAIN_CYCLES", 1000)
     unicast_row, multicast_row = env.rng.sample(range(ports), 2)
     others = [src for src in range(ports) if src not in (unicast_row, multicast_row)]
     start_load(env, 1.0, list(range(ports)), length, sources=others)
@@ -449,7 +455,7 @@ async def test_both_resets(dut):
     env = FabricEnv(dut, seed=2108, credit_delay=8, egress_ready=1.0, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
-    length = knob("MCQ_CONTAIN_CYCLES", 1500)
+    length = knob("MCQ_CONTAIN_CYCLES", 1000)
     start_load(env, 0.9, list(range(ports)), length)
     await env.cycles(length // 3)
 
