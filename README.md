@@ -155,6 +155,11 @@ test that fails, or a weakness found by a test, a model or by reading.
   in that reduced form (`NOT_BUILT` in `dv/env/stats_model.py`), and
   `MCQ_STATS_ALL=1` compares them in full. The ECC tests of `test_ecc` are
   expected failures until the crosspoints act on `ECC_INJECT`.
+- At 32 ports `test_multicast_held_output` holds its output for 3,000 link
+  cycles and `test_hol_timeout` uses one tick, which has no floor to test, to
+  keep the run short. The 4-port run holds for the full 10,000 link cycles and
+  uses two ticks, and `MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2` gives the
+  same at 32 ports.
 - At 32 ports the statistics check reads every counter that the model
   expects to be nonzero, the switch-wide counters and one whole port in turn,
   so a counter that moves where the model expects zero is caught only through
