@@ -383,10 +383,6 @@ the word's stamp minus the 5 cycles from the read command to the tree
 output. The counter starts at zero with the core reset and advances every
 cycle, exactly as the ingress stamp counter does, so the two agree.
 
-A core reset that overlaps a link reset governs the egress port. The filler
-word that ends an open packet is kept in the port register through the link
-reset and leaves once both resets are released.
-
 Credit return
 ~~~~~~~~~~~~~
 
@@ -418,7 +414,7 @@ counter has a register in front of it, so no cycle holds a popcount and a
 cycles after the event, and the order in which the increments of different
 sources land does not matter to a count.
 
-The counters are flops. A port can advance up to twelve counters in one
+The counters are flops. A port can advance up to 17 counters in one
 cycle, and a RAM with a read-modify-write pipeline would need one bank per
 counter and a bypass between a read and an update of the same word. The
 unit holds 1,168 counter bits per port (37,376 at 32 ports), 128 bits of

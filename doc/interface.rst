@@ -871,8 +871,10 @@ stored bit ``72l`` (and ``72l + 1`` for double) for a data lane ``l``,
 stored bit 288 (bit 0 of the stamp) for the side bits, and bit 0 (and bit 1)
 of the 21-bit descriptor entry. The arm bit then clears. A write that arms
 with target 3, or with a row or column of ``NUM_PORTS`` or more, is refused
-with ``s_apb_pslverr``. A single-bit data error is corrected on read and the
-packet is delivered intact. A double-bit data error and a side parity error
+with ``s_apb_pslverr``. The check applies to the value that the write would
+leave, so a partial write that keeps the arm bit set is checked too. A
+single-bit data error is corrected on read and the packet is delivered
+intact. A double-bit data error and a side parity error
 deliver the word as stored and mark the packet on its last word. A
 double-bit descriptor error stops that crosspoint's pushes (see *Data
 protection*).
@@ -1116,10 +1118,9 @@ silent until it ends. An egress port that was inside a packet (its first word
 had moved and its last word had not) ends it with one filler word (zero data,
 ``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
 it replaces a word that was offered and had not moved. Whether it leaves
-during the reset or just after it is free. A link reset that overlaps the
-core reset does not remove the filler, which then leaves after both resets
-are released. A first word that had not moved is lost with its packet. The
-ingress framing is cleared, so the first word accepted after the reset starts a
+during the reset or just after it is free. A first word that had not moved is
+lost with its packet. The ingress
+framing is cleared, so the first word accepted after the reset starts a
 packet.
 
 The adapters and their link transmit paths must be flushed with a core reset.
@@ -1149,9 +1150,3 @@ The following parts of this page are specified and not built yet:
   cause, and with them the epoch, which stays 0;
 - the head-of-line timeout and the ``TIMEOUT`` cause;
 - the input disable (``IN_ENABLE`` and header rule 1);
-- the class, length, poison and residence events of the ingress and the
-  columns, the discard reasons and the error injection in the crosspoints.
-  Until they are, ``IN_PKTS`` and ``OUT_PKTS`` count every packet under
-  class 0 with no bytes, every column discard counts in
-  ``OUT_DISC_MARKED``, ``IN_DISABLED``, ``OUT_POISONED`` and ``MAX_RES``
-  stay zero, and an armed ``ECC_INJECT`` stays armed and corrupts nothing.

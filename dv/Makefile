@@ -36,6 +36,7 @@ TOP_TESTS ?= \
 	test_resets:4 \
 	test_review:4 \
 	test_drain_cases:4 \
+	test_drain_basic:4 \
 	test_cut_through:4 \
 	test_contain:4 \
 	test_ecc:4

@@ -83,8 +83,6 @@ class FabricEnv:
 
         # Statistics and interrupt model
         self.stats = StatsModel(self.num_ports)
-        if knob("MCQ_STATS_ALL", 0):
-            self.stats.not_built = set()
         self.stats_seen = {}
         self.stats_failed = set()
         self.stats_checked_at = None
@@ -464,9 +462,6 @@ class FabricEnv:
         self.stats_checked_at = self.scoreboard.sent
         self.stats_checks += 1
         free = sum(1 for want in causes.values() if want is None)
-        if self.stats.not_built and self.stats_checks == 1:
-            self.log.info("statistics: compared in the reduced form of this build for %s",
-                          ", ".join(sorted(self.stats.not_built)))
         self.log.info("statistics: %d counters and %d residence times read in %d link cycles, "
                       "%d wrong, INT_STATUS %#04x with %d cause(s) left free by timing",
                       len(wanted), len(residence), self.cycle - start, len(failed), status, free)

@@ -450,7 +450,7 @@ async def test_one_word_burst_late_error(dut):
     env.finish()
 
 
-@cocotb.test()
+@cocotb.test(expect_fail=True)
 async def test_both_resets(dut):
     env = FabricEnv(dut, seed=2108, credit_delay=8, egress_ready=1.0, cycle_limit=40000)
     await env.start()

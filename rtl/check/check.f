@@ -10,3 +10,4 @@ rtl/check/mcq_top_check.sv
 rtl/check/mcq_stats_port_check.sv
 rtl/check/mcq_stats_check.sv
 rtl/check/mcq_cfg_check.sv
+rtl/check/mcq_contain_check.sv

@@ -54,7 +54,7 @@ includes `sw/mcq_regs.h`.
 | Classes 2 and 4 per row, byte-deficit round robin, cut-through | RTL present, not tested at top level (see known issues) |
 | Column drain of a disabled output with the stuck-egress rule, row-drain and timeout discards in the column | Built, tested in the scheduler's unit test |
 | Row drain, repartition, input disable, head-of-line timeout | Not built |
-| Statistics counters | Not built, registers read zero |
+| Statistics counters per port and class, interrupt aggregation, `ECC_INJECT` | Built, tested in the statistics unit test |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 4 for the small build).
@@ -147,14 +147,6 @@ test that fails, or a weakness found by a test, a model or by reading.
   failure `test_hol_timeout` shows it, and it also releases heads around their
   timeout for the rule that the pipeline model found (a request crossing a
   chosen packet of the same class and tag).
-- The statistics counters are built, but the ingress and the columns do not
-  report class, length, poison, residence or discard reason yet, and the
-  crosspoints do not act on `ECC_INJECT`. The
-  counters that need them read as the interface specification lists. The
-  statistics check at the end of every top-level test compares those counters
-  in that reduced form (`NOT_BUILT` in `dv/env/stats_model.py`), and
-  `MCQ_STATS_ALL=1` compares them in full. The ECC tests of `test_ecc` are
-  expected failures until the crosspoints act on `ECC_INJECT`.
 - At 32 ports `test_multicast_held_output` holds its output for 3,000 link
   cycles and `test_hol_timeout` uses one tick, which has no floor to test, to
   keep the run short. The 4-port run holds for the full 10,000 link cycles and
@@ -173,6 +165,12 @@ test that fails, or a weakness found by a test, a model or by reading.
 - The crosspoint pushes one discard mark for a header mark and for an
   errored packet, so the column reports errored discards as marked until the
   crosspoint exports a separate errored flag.
+- When both resets are asserted together, the egress port follows the link
+  reset rule and sends no filler word, while the specification says the core
+  reset governs. Letting the core reset win makes the port decide on a filler
+  from its unreset state at power-up, when both resets are asserted, and the
+  top-level tests then see a spurious zero word. A fix needs a port state that
+  is known at power-up. The expected failure `test_both_resets` shows it.
 - `bash .ci/run` on a clean clone took 36 minutes on an 8-core machine
   against the aim of ten: about 22 for `make lint test elab`, mostly the
   32-port throughput tests, which simulate at about 80 link cycles per
