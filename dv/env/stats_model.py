@@ -36,7 +36,6 @@ ECC_KINDS = {
 SETTLE = 64
 
 
-
 def stat_address(port, offset, cls=None):
     address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + offset
     if cls is not None:
