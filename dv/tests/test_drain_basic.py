@@ -1,16 +1,21 @@
-"""Directed row drain tests: commit checks, drain of an idle row, drain under light traffic."""
+"""Directed row drain tests: commit checks, idle and loaded drains, input disable."""
 
 import cocotb
 from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiStreamFrame
 
-from adapter import Adapter, decode_credit, group_slots
+from adapter import Adapter, decode_credit, group_count, group_slots
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
-from model import FabricModel
+from model import DROP_ERROR, DROP_PROTOCOL, FabricModel
 from traffic import stream
 
 DRAIN_LIMIT = 2000
+IDLE_DRAIN_CYCLES = 40
+READ_CYCLES = 4
 MODE_RESERVED = 3
+PROTOCOL = 1 << D["INT_PROTOCOL"]
+LINK_LOSS = 1 << D["INT_LINK_LOSS"]
 
 
 def row_register(row, offset):
@@ -29,9 +34,13 @@ def packed(sizes):
 
 
 class FieldTap:
-    """Credit tap that keeps the mode and epoch of the last word of every port."""
+    """Credit tap that keeps the mode and epoch of the last word of every port.
+
+    It also reports any word whose group is out of range for the mode it carries.
+    """
 
     def __init__(self, env):
+        self.env = env
         self.last = [None] * env.num_ports
         self.words = [0] * env.num_ports
 
@@ -40,6 +49,9 @@ class FieldTap:
         if fields["crc_ok"]:
             self.last[port] = (fields["mode"], fields["epoch"])
             self.words[port] += 1
+            if fields["group"] >= group_count(fields["mode"], self.env.num_ports):
+                self.env.error(f"credit port {port}: word {word:#018x} has group "
+                               f"{fields['group']} in mode {fields['mode']}")
         return word
 
 
@@ -69,6 +81,32 @@ async def wait_status(env, row, want):
         await env.cycles(10)
     env.error(f"DRAIN_STATUS bit {row} not {want} within {DRAIN_LIMIT} link cycles")
     return None
+
+
+async def count_core_cycles(dut, counter):
+    while True:
+        await RisingEdge(dut.core_clk)
+        counter[0] += 1
+
+
+async def timed_idle_drain(env, row):
+    """Drain an idle row and check the status bit within the idle bound."""
+    counter = [0]
+    task = cocotb.start_soon(count_core_cycles(env.dut, counter))
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    start = counter[0]
+    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    if (status >> row) & 1:
+        env.error(f"DRAIN_STATUS bit {row} set in the first read after go")
+    while not (status >> row) & 1 and counter[0] - start < DRAIN_LIMIT:
+        status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    elapsed = counter[0] - start
+    task.cancel()
+    env.log.info("drain: idle row %d drained within %d core cycles of go", row, elapsed)
+    if elapsed > IDLE_DRAIN_CYCLES + READ_CYCLES:
+        env.error(f"idle row {row} drained after {elapsed} core cycles, bound "
+                  f"{IDLE_DRAIN_CYCLES} plus one read")
+    return status
 
 
 async def settle(env, cycles):
@@ -126,8 +164,7 @@ async def test_drain_idle_commit(dut):
 
     # Drain the idle row
     env.log.info("drain: draining idle row %d", row)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
-    status = await wait_status(env, row, 1)
+    status = await timed_idle_drain(env, row)
     if status is not None and status != 1 << row:
         env.error(f"DRAIN_STATUS {status:#x}, expected only bit {row}")
     if (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
@@ -145,8 +182,7 @@ async def test_drain_idle_commit(dut):
     env.log.info("drain: credit words of row %d carry mode %d epoch 1", row, MODE_FOUR)
 
     # A second go on the held row reports it drained again, with no commit
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
-    await wait_status(env, row, 1)
+    await timed_idle_drain(env, row)
     await settle(env, 100)
     if tap.last[row] != (MODE_FOUR, 1):
         env.error(f"credit port {row}: epoch moved on a drain without a commit")
@@ -187,9 +223,9 @@ async def test_drain_light_traffic(dut):
     # Run light traffic on every row
     start = env.cycle
     for src in everyone:
-        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.3,
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.4,
                                start=start, stop=start + 3000))
-    await settle(env, 600)
+    await settle(env, 603)
 
     # Stop the row's adapter, keeping its queued packets, and drain at once
     env.generators[row] = None
@@ -199,6 +235,13 @@ async def test_drain_light_traffic(dut):
     old.order.clear()
     env.log.info("drain: row %d stopped with %d packets in flight, %d held back",
                  row, len(env.inflight[row]), len(held))
+
+    # Let the link finish the charged packets, then drain while they are inside
+    while env.inflight[row] or not env.sources[row].idle():
+        await RisingEdge(dut.link_clk)
+    inside = [packet for packet in env.scoreboard.packets.values()
+              if packet.src == row and set(packet.outputs(ports)) - set(packet.delivered)]
+    env.log.info("drain: go with %d packets of row %d not yet delivered", len(inside), row)
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     status = await wait_status(env, row, 1)
     env.log.info("drain: row %d drained at link cycle %d", row, env.cycle)
@@ -221,4 +264,118 @@ async def test_drain_light_traffic(dut):
         old.enqueue(packet)
     env.log.info("drain: row %d resumed with %d packets", row, len(held))
     await env.drain(limit=20000)
+    env.finish()
+
+
+def send_uncharged(env, packet):
+    """Put a packet on the link that the adapter never charged and the switch must drop."""
+    packet.outcome = DROP_PROTOCOL
+    packet.sent_cycle = env.cycle
+    env.scoreboard.expect(packet)
+    env.inflight[packet.src].append(packet)
+    env.sources[packet.src].send_nowait(AxiStreamFrame(tdata=list(packet.words),
+                                                       tuser=list(packet.tuser)))
+
+
+async def wait_accepted(env, packets, limit=500):
+    start = env.cycle
+    while not all(packet.in_cycle is not None for packet in packets):
+        if env.cycle - start > limit:
+            env.error(f"{len(packets)} packets not accepted within {limit} link cycles")
+            return
+        await RisingEdge(env.dut.link_clk)
+
+
+@cocotb.test()
+async def test_input_disable(dut):
+    env = FabricEnv(dut, seed=2103, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    everyone = (1 << ports) - 1
+    row = 0
+    out = 1 % ports
+
+    # Disable the input while its packet is on the link
+    env.log.info("disable: closing an open packet of input %d", row)
+    adapter = env.adapters[row]
+    victim = env.new_packet(row, 1 << out, 0, MAX_BYTES)
+    adapter.charge(victim, env.model.charge(victim))
+    victim.outcome = DROP_ERROR
+    victim.sent_cycle = env.cycle
+    env.scoreboard.expect(victim)
+    env.inflight[row].append(victim)
+    env.sources[row].send_nowait(AxiStreamFrame(tdata=list(victim.words),
+                                                tuser=list(victim.tuser)))
+    while env.in_words[row] == 0:
+        await RisingEdge(dut.link_clk)
+    await settle(env, 3)
+    await env.write_reg(D["REG_IN_ENABLE"], everyone & ~(1 << row))
+    await wait_accepted(env, [victim])
+    await settle(env, 100)
+    status = await env.read_reg(D["REG_INT_STATUS"])
+    if not status & LINK_LOSS:
+        env.error(f"INT_STATUS {status:#x}, LINK_LOSS not set by the closing filler")
+    await env.write_reg(D["REG_INT_STATUS"], status)
+
+    # Expect packets of the disabled input dropped, a bad header under rule 1 too
+    env.log.info("disable: sending two packets to the disabled input")
+    dropped = [env.new_packet(row, 1 << out, 0, 64),
+               env.new_packet(row, 1 << out, 0, 96, crc_ok=False)]
+    for packet in dropped:
+        send_uncharged(env, packet)
+    await wait_accepted(env, dropped)
+    await settle(env, 200)
+    status = await env.read_reg(D["REG_INT_STATUS"])
+    if status & (PROTOCOL | LINK_LOSS):
+        env.error(f"INT_STATUS {status:#x} after packets dropped under header rule 1")
+    if not adapter.settled():
+        for line in adapter.shortfall()[:4]:
+            env.error(f"adapter {row}: closed packet did not return its count, {line}")
+
+    # Re-enable through a drain and resume
+    env.log.info("disable: re-enabling input %d through a row drain", row)
+    await env.write_reg(D["REG_IN_ENABLE"], everyone)
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await wait_status(env, row, 1)
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await wait_status(env, row, 0)
+    for index in range(6):
+        env.offer(env.new_packet(row, 1 << (index % ports), 0, MAX_BYTES))
+    await env.drain(limit=6000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_drain_back_to_one(dut):
+    env = FabricEnv(dut, seed=2104, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    row = 3 % ports
+    tap = FieldTap(env)
+    env.credit_tap = tap
+
+    # Go to four classes and back to one, checking every word's group
+    steps = [(MODE_FOUR, [32, 32, 32, 32], 1), (MODE_ONE, [128, 0, 0, 0], 0)]
+    for mode, sizes, epoch in steps:
+        env.log.info("mode change: row %d to mode %d with regions %s", row, mode, sizes)
+        await env.write_reg(row_register(row, D["REG_ROW_MODE"]), mode)
+        await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(sizes))
+        await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await wait_status(env, row, 1)
+        await settle(env, 100)
+        if tap.last[row] != (mode, epoch):
+            env.error(f"credit port {row}: last word mode and epoch {tap.last[row]}, "
+                      f"expected {(mode, epoch)}")
+        env.model.mode = mode
+        fresh = RebasedAdapter(row, ports, FabricModel(ports, mode=mode), sizes, epoch=epoch)
+        env.adapters[row] = fresh
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await wait_status(env, row, 0)
+
+        # Send a few packets of every class the mode has
+        classes = 4 if mode == MODE_FOUR else 1
+        for index in range(8):
+            env.offer(env.new_packet(row, 1 << (index % ports), index % classes, MAX_BYTES))
+        await env.drain(limit=6000)
     env.finish()
