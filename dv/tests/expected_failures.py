@@ -16,10 +16,5 @@ EXPECTED_FAILURES = {
     "test_drain_link_reset": "the row drain is not in the RTL yet",
     "test_commit_error_regions": "a class below 10 words or an unused class with a nonzero size is not refused",
     "test_both_resets": "with both resets asserted the egress port sends no filler word for its open packet",
-    "test_hol_timeout": "the head-of-line timeout is not in the RTL yet",
-    "test_ecc_data_single": "the crosspoints do not act on ECC_INJECT yet",
-    "test_ecc_data_double": "the crosspoints do not act on ECC_INJECT yet",
-    "test_ecc_side_parity": "the crosspoints do not act on ECC_INJECT yet",
-    "test_ecc_desc_single": "the crosspoints do not act on ECC_INJECT yet",
-    "test_ecc_desc_double": "the crosspoints do not act on ECC_INJECT yet",
+    "test_hol_timeout": "heads of a held output are not discarded on the head-of-line timeout",
 }

@@ -34,12 +34,6 @@ async def wait_for(env, condition, limit, what):
     return True
 
 
-async def wait_for_quietly(env, condition, limit):
-    start = env.cycle
-    while not condition() and env.cycle - start <= limit:
-        await RisingEdge(env.dut.link_clk)
-
-
 def end_check(env, name):
     env.log.info("%s: adapter free space equals crosspoint occupancy on every row", name)
 
@@ -175,12 +169,12 @@ async def test_input_disable(dut):
                    f"dropped packets through input {row}")
     await env.cycles(ENABLE_RACE + 200)
 
-    # Settle the open packet by what the output saw
-    # The specification closes an open packet on an input disable but also lets an
-    # ingress act on a port enable at its next packet boundary, so both are taken.
-    await wait_for_quietly(env, lambda: out in open_packet.delivered, 1000)
-    if out in open_packet.delivered:
+    # Expect the open packet closed unless its last word came before the write
+    finished = open_packet.in_cycle is not None and open_packet.in_cycle < before
+    if finished:
         env.log.info("input disable: packet %d finished before the disable", open_packet.ident)
+    elif out in open_packet.delivered:
+        env.error(f"packet {open_packet.ident} open at the input disable was sent whole")
     else:
         open_packet.outcome = DROP_ERROR
         open_packet.link_lost = True

@@ -73,7 +73,7 @@ def pick_pair(env):
     return row, column
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ecc_data_single(dut):
     env = FabricEnv(dut, seed=2201, credit_delay=8, cycle_limit=20000)
     await env.start()
@@ -89,7 +89,7 @@ async def test_ecc_data_single(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ecc_data_double(dut):
     env = FabricEnv(dut, seed=2202, credit_delay=8, cycle_limit=20000)
     await env.start()
@@ -113,7 +113,7 @@ async def test_ecc_data_double(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ecc_side_parity(dut):
     env = FabricEnv(dut, seed=2203, credit_delay=8, cycle_limit=20000)
     await env.start()
@@ -134,7 +134,7 @@ async def test_ecc_side_parity(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ecc_desc_single(dut):
     env = FabricEnv(dut, seed=2204, credit_delay=8, cycle_limit=20000)
     await env.start()
@@ -155,7 +155,7 @@ async def test_ecc_desc_single(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_ecc_desc_double(dut):
     env = FabricEnv(dut, seed=2205, credit_delay=8, cycle_limit=30000)
     await env.start()

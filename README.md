@@ -140,11 +140,11 @@ test that fails, or a weakness found by a test, a model or by reading.
   class a nonzero size, is not refused. The specification asks software not to
   write these and does not say that the switch refuses them. The expected
   failure `test_commit_error_regions` records it.
-- The head-of-line timeout is not built: `HOL_TIMEOUT` has no effect, and the
-  `TIMEOUT` and `DRAIN_DONE` interrupt causes have no source. The expected
-  failure `test_hol_timeout` shows it, and it also releases heads around their
-  timeout for the rule that the pipeline model found (a request crossing a
-  chosen packet of the same class and tag).
+- The head-of-line timeout is specified as not built yet, and at the top level
+  the heads of a held output are not discarded after `HOL_TIMEOUT` is set and
+  committed. The expected failure `test_hol_timeout` shows it, and it also
+  releases heads around their timeout for the rule that the pipeline model
+  found (a request crossing a chosen packet of the same class and tag).
 - At 32 ports `test_multicast_held_output` holds its output for 3,000 link
   cycles and `test_hol_timeout` uses one tick, which has no floor to test, to
   keep the run short. The 4-port run holds for the full 10,000 link cycles and
@@ -162,7 +162,9 @@ test that fails, or a weakness found by a test, a model or by reading.
   output, not for every input-output pair at 32 ports.
 - The crosspoint pushes one discard mark for a header mark and for an
   errored packet, so the column reports errored discards as marked until the
-  crosspoint exports a separate errored flag.
+  crosspoint exports a separate errored flag. The statistics check at the end
+  of every top-level test expects them under `OUT_DISC_MARKED` until then
+  (`ERRORED_AS_MARKED` in `dv/env/stats_model.py`).
 - When both resets are asserted together, the egress port follows the link
   reset rule and sends no filler word, while the specification says the core
   reset governs. Letting the core reset win makes the port decide on a filler
