@@ -34,8 +34,13 @@ async def wait_for(env, condition, limit, what):
     return True
 
 
+# Check that every row got its free space back, with the switch idle
 def end_check(env, name):
-    env.log.info("%s: adapter free space equals crosspoint occupancy on every row", name)
+    short = [adapter.port for adapter in env.adapters if not adapter.settled()]
+    if short:
+        env.error(f"{name}: adapter free space differs from crosspoint occupancy on rows {short}")
+    else:
+        env.log.info("%s: adapter free space equals crosspoint occupancy on every row", name)
 
 
 @cocotb.test()
@@ -515,7 +520,7 @@ async def test_both_resets(dut):
     await env.wait_ready()
 
     # Expect every count to restart at zero and traffic to run out
-    await env.drain(limit=20000)
+    await env.drain(limit=4000)
     board = env.scoreboard
     env.log.info("both resets: %d packets lost, %d cut by a filler word, %d delivered late",
                  board.lost_to_reset, board.cut_by_reset, board.late)
