@@ -46,11 +46,9 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - An output disabled at once stops the scheduler inside a packet that
        egress has started, leaving a gap or a missing ``tlast``.
      - Egress gap, hang
-     - The disable takes effect at the column's next packet boundary. The
-       column drain is not built yet.
+     - The disable takes effect at the column's next packet boundary.
      - ``test_output_disable_live``, ``test_output_disable_stuck``,
-       ``test_stuck_output_drain``, expected failures until the column drain
-       is built
+       ``test_stuck_output_drain``
    * - 5
      - After a credit violation or an input disable, nothing short of a core
        reset brings a row and its adapter back in step.
@@ -151,9 +149,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - The scheduler completes the packet's remaining commands without
        egress credit, the reader drops the words, and the packet is freed
        and counted. The egress port ends its open packet with an errored
-       filler word when ``tready`` returns. Not built yet.
-     - ``test_stuck_output_drain``, ``test_output_disable_stuck``, expected
-       failures until the column drain is built
+       filler word when ``tready`` returns.
+     - ``test_stuck_output_drain``, ``test_output_disable_stuck``
    * - 18
      - A double-bit descriptor error stops a crosspoint that has a packet
        half sent, so egress sees a gap and the whole output hangs.
