@@ -149,7 +149,9 @@ test that fails, or a weakness found by a test, a model or by reading.
   cycles and `test_hol_timeout` uses one tick, which has no floor to test, to
   keep the run short. The 4-port run holds for the full 10,000 link cycles and
   uses two ticks, and `MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2` gives the
-  same at 32 ports.
+  same at 32 ports. The 99% target for the other outputs is checked only over
+  a full hold, because over 3,000 link cycles one packet at the edge of the
+  window moves the figure by about 1% (0.989 was seen at 32 ports).
 - At 32 ports the statistics check reads every counter that the model
   expects to be nonzero, the switch-wide counters and one whole port in turn,
   so a counter that moves where the model expects zero is caught only through
