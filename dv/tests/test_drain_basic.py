@@ -424,7 +424,7 @@ async def test_commit_rewritten(dut):
 
 
 @cocotb.test()
-async def test_hol_timeout(dut):
+async def test_hol_timeout_stalled_egress(dut):
     env = FabricEnv(dut, seed=2106, cycle_limit=30000)
     await env.start()
     ports = env.num_ports

@@ -136,10 +136,17 @@ test that fails, or a weakness found by a test, a model or by reading.
 - The expected failure `test_uniform_four_classes` waits for row commits to
   apply without a row drain, which the specification does not allow, so the
   test itself must drain each row.
-- The expected failure `test_stuck_output_drain` now drains its row, but after
-  the output is released it receives a whole packet that was already in the
-  egress FIFO before the packet that ends with the filler word, and the test
-  expects every frame to end with a filler.
+- At 32 ports `test_multicast_held_output` holds its output for 3,000 link
+  cycles and `test_hol_timeout` uses one tick, which has no floor to test, to
+  keep the run short. The 4-port run holds for the full 10,000 link cycles and
+  uses two ticks, and `MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2` gives the
+  same at 32 ports. The 99% target for the other outputs is checked only over
+  a full hold, because over 3,000 link cycles one packet at the edge of the
+  window moves the figure by about 1% (0.989 was seen at 32 ports).
+- At 32 ports the statistics check reads every counter that the model
+  expects to be nonzero, the switch-wide counters and one whole port in turn,
+  so a counter that moves where the model expects zero is caught only through
+  the switch-wide counters or when its port is read whole.
 - Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
   cycles are tested only in the scheduler's unit test. The class 0 latency
   target is not measured, and the uniform throughput target is measured in
@@ -149,10 +156,6 @@ test that fails, or a weakness found by a test, a model or by reading.
 - The crosspoint pushes one discard mark for a header mark and for an
   errored packet, so the column reports errored discards as marked until the
   crosspoint exports a separate errored flag.
-- The side parity check of stored words and the descriptor double-bit error
-  are not reached by the top-level tests, because the RAMs sit inside
-  hierarchical simulation blocks. The descriptor error is tested in the
-  crosspoint unit test. No test injects a side parity error.
 - `bash .ci/run` on a clean clone took 36 minutes on an 8-core machine
   against the aim of ten: about 22 for `make lint test elab`, mostly the
   32-port throughput tests, which simulate at about 80 link cycles per
