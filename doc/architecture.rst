@@ -185,16 +185,13 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
        this column is empty
    * - ``ctl_row_apply``
      - Contain to cfg
-     - One-cycle pulse per row at the end of a drain: load the pending row
-       commit
+     - One-cycle pulse per row when the confirm window ends: end the drain
+       unless a drain command for the row is written in the same cycle
    * - ``cfg_row_apply``
      - Cfg to columns
-     - One-cycle pulse per row in the first cycle that shows the row
-       settings loaded by ``ctl_row_apply``. The crosspoints of the row
+     - One-cycle pulse per row in the first cycle that shows the settings,
+       epoch and status bit of a drain end. The crosspoints of the row
        re-base their class pointers on it
-   * - ``drain_status``
-     - Contain to cfg
-     - ``DRAIN_STATUS``, set in the same cycle as ``cfg_row_apply``
    * - ``ctl_row_discard``
      - Contain to columns
      - Rows in a drain with discard. The scheduler discards their complete
@@ -233,10 +230,17 @@ When the term is first seen true, the row goes to confirming and
 two-flop synchronizer, and the link side applies it only between packets,
 so a packet that has started is never cut. The term must then stay true for
 32 consecutive core cycles. If it drops, the hold is released and the row
-goes back to draining. After the window the row goes to held,
-``ctl_row_apply`` pulses, and one cycle later ``mcq_cfg`` shows the new
-settings with ``cfg_row_apply`` while the status bit and ``evt_drain_done``
-rise.
+goes back to draining. After the window the row goes to held and
+``ctl_row_apply`` pulses.
+
+``mcq_cfg`` ends the drain in one registered step that also sees the APB
+write of that cycle. It loads the pending commit, or a commit written in
+that cycle, toggles the epoch, and sets the ``DRAIN_STATUS`` bit, so all
+three show together one cycle later with ``cfg_row_apply`` and
+``evt_drain_done``. A go or resume for the row written in the cycle of
+``ctl_row_apply`` cancels the end in both units, because ``mcq_contain``
+leaves the held state on the same command. The status bit lives in
+``mcq_cfg`` and clears on any go or resume for the row.
 
 A row seen empty is really empty for the following reasons. Every place
 that holds a word or a count of the row is covered by one sampled term: the
@@ -254,8 +258,8 @@ raised. Any word accepted before the hold took effect, whether just before
 or just after the empty sample, shows up in ``m_ingress_idle`` within about
 twelve core cycles of the hold, and the 32-cycle window covers this more than
 twice. The checker ``mcq_contain_check`` asserts that every raw term was
-empty for the full window before each apply, and that the status bit is set
-only while every term is empty.
+empty for the full window before each apply, and that ``evt_drain_done``
+rises only while every term is empty and the row is held.
 
 Ingress
 ~~~~~~~
@@ -460,7 +464,8 @@ pointer synchronizers, and eight leave margin.
 
 The counts are never cleared by a mode change. The unit registers the row's
 mode and epoch from ``mcq_cfg``, and both change together, so every word
-carries a matching pair. A pick made in the old layout that names a group
+carries a matching pair. The epoch toggles at every drain end, so a word
+built before the end is never taken as a base after it. A pick made in the old layout that names a group
 past the last group of the new mode is not built.
 
 Statistics and interrupts

@@ -423,7 +423,7 @@ so the counts never alias.
      - The row's class mode, as in ``ROW_MODE``
    * - ``[39]``
      - epoch
-     - The row's epoch, toggled each time new row settings are applied
+     - The row's epoch, toggled at the end of every row drain
    * - ``[47:40]``
      - reserved
      - Zero
@@ -569,8 +569,9 @@ core reset always reaches the registers. Writes honour
 its go bit is written. Reserved bits read as zero and ignore writes.
 ``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
 unmapped address (a row, column or port register at an index of
-``NUM_PORTS`` or more is unmapped) and for a commit with go set and an index
-of ``NUM_PORTS`` or more. A read with ``s_apb_pslverr`` returns zero.
+``NUM_PORTS`` or more is unmapped), for a commit or ``DRAIN_CTRL`` write with
+go set and an index of ``NUM_PORTS`` or more. A read with ``s_apb_pslverr``
+returns zero.
 
 Register access types are RO (read only), RW (read and write), W1C (write 1
 to clear), WO (write only, reads zero) and SH (shadow: read and write, takes
@@ -675,6 +676,12 @@ effect only after a commit, and reads back the last value written).
      - W1C
      - 0
      - Bit ``r``: a row ``r`` commit was refused
+   * - 0x054
+     - ``ROW_EPOCH``
+     - RO
+     - 0
+     - Bit ``r``: the current epoch of row ``r``, as carried in its credit
+       words
    * - 0x100 + 8r
      - ``ROW_MODE``
      - SH
@@ -1021,8 +1028,13 @@ You run it as follows:
 3. Write ``DRAIN_CTRL`` with the row, go, and discard if you want the row's
    complete packets discarded rather than sent.
 4. Wait for the row's bit in ``DRAIN_STATUS`` or the ``DRAIN_DONE`` cause.
-5. Reset or reconfigure the adapter with the new regions. It takes the first
-   counts it receives with the new mode and epoch as its base.
+5. Read the row's bit in ``ROW_EPOCH``, and reset or reconfigure the adapter
+   with the new regions, the new mode and that epoch. It takes the first
+   counts it receives with the new mode and epoch as its base. It must send
+   to a crosspoint only after it has taken a base for that crosspoint's group
+   in the new epoch. While ``m_credit_tready`` is high, a base for every
+   group arrives within 2G link cycles after the words already queued in the
+   credit FIFO have left.
 6. Write ``DRAIN_CTRL`` with the row, go and resume.
 
 During the drain the ingress keeps accepting packets, so every packet the
@@ -1034,13 +1046,16 @@ departure is on its way to the row's credit unit. The switch then holds
 stays empty for 32 more core cycles, which covers every word that the port
 accepted before the hold took effect. If a word appears, the hold is
 released and the drain goes on waiting. Once the row has stayed empty, the
-switch applies any pending row commit, toggles the row's epoch if it applied
-one, and sets the status bit and the ``DRAIN_DONE`` cause. ``ROW_PENDING``
-is clear in the cycle in which the status bit is set, and every credit word
-built from the next core cycle on carries the new mode and epoch. Words
-already queued in the row's credit FIFO still carry the old ones. The
-ingress stays stopped until you write resume, which clears the status bit.
-Other rows run on untouched.
+drain ends. In one step the switch applies any pending row commit, toggles
+the row's epoch, and sets the status bit and the ``DRAIN_DONE`` cause. The
+epoch toggles at the end of every drain, whether or not a commit is applied,
+so that no credit word built before the end can be taken as a base after
+it. ``ROW_PENDING`` is clear and ``ROW_EPOCH`` shows the new epoch in the
+cycle in which the status bit is set, and every credit word built from the
+next core cycle on carries the new mode and epoch. Words already queued in
+the row's credit FIFO still carry the old ones. The ingress stays stopped
+until you write resume, which clears the status bit. Other rows run on
+untouched.
 
 A drain with discard discards the row's complete packets at the heads of
 their crosspoints instead of sending them, and clears a crosspoint stopped
@@ -1136,11 +1151,18 @@ Requests that meet
      - No effect
    * - Resume to a row whose drain has not finished
      - The drain is cancelled and the ingress released. A pending commit
-       stays pending and the epoch does not change
+       stays pending, the epoch does not change and no ``DRAIN_DONE`` is
+       raised. A resume whose access completes in the last cycle before
+       ``DRAIN_STATUS`` shows the row drained counts as such a resume
+   * - Go to a row in the last cycle before ``DRAIN_STATUS`` shows it
+       drained
+     - That drain end is cancelled, so nothing is applied and the epoch does
+       not change. The confirm window runs again and the drain ends later
    * - Row commit during a drain
-     - A commit accepted before ``DRAIN_STATUS`` shows the row drained is
-       applied by that drain. A later one stays pending until the next drain
-       of the row
+     - A commit whose access completes no later than the last cycle before
+       ``DRAIN_STATUS`` shows the row drained is applied by that drain, and
+       ``ROW_PENDING`` reads clear with the status bit. A later one stays
+       pending until the next drain of the row
    * - Go and a read of ``DRAIN_STATUS`` right after it
      - The read shows the row's bit clear
    * - Core reset and link reset together

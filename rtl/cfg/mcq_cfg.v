@@ -30,7 +30,6 @@ module mcq_cfg #(
     output wire                                             ctl_drain_discard,
     output wire                                             ctl_drain_resume,
     input  wire [                            NUM_PORTS-1:0] ctl_row_apply,
-    input  wire [                            NUM_PORTS-1:0] s_drain_status,
     output wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     output wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
     output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
@@ -155,6 +154,7 @@ module mcq_cfg #(
   reg [NUM_PORTS*SIZE_W-1:0] row_size_reg;
   reg [NUM_PORTS-1:0] row_epoch_reg;
   reg [NUM_PORTS-1:0] row_apply_reg;
+  reg [NUM_PORTS-1:0] drain_status_reg;
   reg [NUM_PORTS-1:0] col_ct_shadow_reg;
   reg [NUM_PORTS*THR_W-1:0] col_threshold_shadow_reg;
   reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_shadow_reg;
@@ -207,7 +207,8 @@ module mcq_cfg #(
         `MCQ_REG_HOL_TIMEOUT: read_value[`MCQ_TIMEOUT_W-1:0] = timeout_shadow_reg;
         `MCQ_REG_ROW_PENDING: read_value[NUM_PORTS-1:0] = row_pending_reg;
         `MCQ_REG_COMMIT_ERROR: read_value[NUM_PORTS-1:0] = commit_error_reg;
-        `MCQ_REG_DRAIN_STATUS: read_value[NUM_PORTS-1:0] = s_drain_status;
+        `MCQ_REG_DRAIN_STATUS: read_value[NUM_PORTS-1:0] = drain_status_reg;
+        `MCQ_REG_ROW_EPOCH: read_value[NUM_PORTS-1:0] = row_epoch_reg;
         `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_COL_PENDING, `MCQ_REG_GLOBAL_PENDING:
         read_value = {DATA_W{1'b0}};
         `MCQ_REG_ROW_COMMIT, `MCQ_REG_COL_COMMIT, `MCQ_REG_DRAIN_CTRL:
@@ -353,7 +354,9 @@ module mcq_cfg #(
       wire commit_this_col = write_col_commit && commit_index == PORT_INDEX[INDEX_W-1:0];
       wire row_valid = row_check_ok_reg[port];
       wire commit_taken = commit_this_row && row_valid;
-      wire apply_commit = ctl_row_apply[port] && (row_pending_reg[port] || commit_taken);
+      wire drain_command = write_drain_ctrl && ctl_drain_row == PORT_INDEX[`MCQ_DRAIN_INDEX_W-1:0];
+      wire drain_end = ctl_row_apply[port] && !drain_command;
+      wire apply_commit = drain_end && (row_pending_reg[port] || commit_taken);
       wire apply_valid = apply_commit && row_check_ok_reg[port];
 
       // Build the read words of this port
@@ -380,8 +383,8 @@ module mcq_cfg #(
 
       // Write the row shadow and check commits
       // A row commit is checked and then held pending, because row settings
-      // only apply at the end of a row drain. A commit accepted in the cycle
-      // of the apply is applied at once.
+      // only apply at the end of a row drain. A commit written in the cycle
+      // of the drain end is merged into that end.
       always @(posedge clk) begin
         if (rst) begin
           row_mode_shadow_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= `MCQ_MODE_ONE;
@@ -452,11 +455,13 @@ module mcq_cfg #(
         };
       end
 
-      // Apply the row settings at the end of a drain
-      // The epoch toggles only when a commit is applied. The apply pulse goes
-      // out on every drain end, in the first cycle that shows the settings. A
-      // shadow rewritten after its commit with values that fail the checks is
-      // not applied and is reported in COMMIT_ERROR.
+      // End the drain in one step
+      // The settings, the epoch, the status bit and the apply pulse all change
+      // on the same edge, so software never sees one without the others. A go
+      // or resume written to the row in the cycle of the drain end cancels
+      // that end, matching mcq_contain, which leaves the held state on the
+      // same command. A shadow rewritten after its commit with values that
+      // fail the checks is not applied and is reported in COMMIT_ERROR.
       always @(posedge clk) begin
         if (rst) begin
           row_mode_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= `MCQ_MODE_ONE;
@@ -464,14 +469,20 @@ module mcq_cfg #(
           row_size_reg[port*SIZE_W+:SIZE_W]           <= RESET_SIZE;
           row_epoch_reg[port]                         <= 1'b0;
           row_apply_reg[port]                         <= 1'b0;
+          drain_status_reg[port]                      <= 1'b0;
         end else begin
-          row_apply_reg[port] <= ctl_row_apply[port];
+          row_apply_reg[port] <= drain_end;
+          if (drain_end) begin
+            row_epoch_reg[port]    <= !row_epoch_reg[port];
+            drain_status_reg[port] <= 1'b1;
+          end else if (drain_command) begin
+            drain_status_reg[port] <= 1'b0;
+          end
           if (apply_valid) begin
             row_mode_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <=
                 row_mode_staged_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W];
             row_base_reg[port*BASE_W+:BASE_W] <= row_base_staged_reg[port*BASE_W+:BASE_W];
             row_size_reg[port*SIZE_W+:SIZE_W] <= row_size_staged_reg[port*SIZE_W+:SIZE_W];
-            row_epoch_reg[port] <= !row_epoch_reg[port];
           end
         end
       end

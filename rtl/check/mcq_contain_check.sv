@@ -13,7 +13,6 @@ module mcq_contain_check #(
     input wire [          NUM_PORTS-1:0] ctl_row_hold,
     input wire [          NUM_PORTS-1:0] ctl_row_discard,
     input wire [          NUM_PORTS-1:0] ctl_row_apply,
-    input wire [          NUM_PORTS-1:0] m_drain_status,
     input wire [          NUM_PORTS-1:0] evt_drain_done,
     input wire                           ctl_hol_tick
 );
@@ -81,10 +80,21 @@ module mcq_contain_check #(
       assert property (@(posedge clk) disable iff (rst || !armed)
           ctl_row_apply[row] |-> run_reg >= EMPTY_RUN && ctl_row_hold[row]);
 
-      // Status only on an empty held row
-      a_status_empty :
+      // Track a row drained and still held
+      logic drained_reg;
+
+      always_ff @(posedge clk) begin
+        if (rst || !ctl_row_hold[row]) begin
+          drained_reg <= 1'b0;
+        end else if (evt_drain_done[row]) begin
+          drained_reg <= 1'b1;
+        end
+      end
+
+      // Done only on an empty held row
+      a_done_empty :
       assert property (@(posedge clk) disable iff (rst || !armed)
-          m_drain_status[row] |-> all_empty && ctl_row_hold[row] && !ctl_row_discard[row]);
+          evt_drain_done[row] |-> all_empty && ctl_row_hold[row] && !ctl_row_discard[row]);
 
       // Hold rises only on an idle ingress, so at a packet boundary
       a_hold_idle :
@@ -107,7 +117,7 @@ module mcq_contain_check #(
       cover property (@(posedge clk) disable iff (rst || !armed) $fell(
           ctl_row_hold[row]
       ) && !$past(
-          m_drain_status[row]
+          drained_reg
       ));
     end
   endgenerate
@@ -125,7 +135,6 @@ bind mcq_contain mcq_contain_check #(
     .ctl_row_hold   (ctl_row_hold),
     .ctl_row_discard(ctl_row_discard),
     .ctl_row_apply  (ctl_row_apply),
-    .m_drain_status (m_drain_status),
     .evt_drain_done (evt_drain_done),
     .ctl_hol_tick   (ctl_hol_tick)
 );

@@ -17,7 +17,6 @@ module mcq_contain #(
     output wire [          NUM_PORTS-1:0] ctl_row_hold,
     output wire [          NUM_PORTS-1:0] ctl_row_discard,
     output wire [          NUM_PORTS-1:0] ctl_row_apply,
-    output wire [          NUM_PORTS-1:0] m_drain_status,
     output wire [          NUM_PORTS-1:0] evt_drain_done,
     output wire                           ctl_hol_tick
 );
@@ -112,7 +111,6 @@ module mcq_contain #(
       reg                discard_reg;
       reg                apply_reg;
       reg                hold_reg;
-      reg                status_reg;
       reg                done_reg;
 
       // Step the drain
@@ -163,8 +161,8 @@ module mcq_contain #(
       end
 
       // Register the state and the row outputs
-      // The status bit rises one cycle after the apply request, in the cycle
-      // in which the configuration shows the applied settings.
+      // A go or resume in the cycle of the apply request cancels that drain
+      // end, here and in mcq_cfg alike, so no done event is sent for it.
       always @(posedge clk) begin
         if (rst) begin
           state_reg   <= STATE_IDLE;
@@ -172,15 +170,13 @@ module mcq_contain #(
           discard_reg <= 1'b0;
           apply_reg   <= 1'b0;
           hold_reg    <= 1'b0;
-          status_reg  <= 1'b0;
           done_reg    <= 1'b0;
         end else begin
-          state_reg  <= state_next;
-          count_reg  <= count_next;
-          apply_reg  <= apply_next;
-          hold_reg   <= state_next == STATE_CONFIRM || state_next == STATE_HELD;
-          status_reg <= (status_reg || apply_reg) && state_next == STATE_HELD;
-          done_reg   <= apply_reg;
+          state_reg <= state_next;
+          count_reg <= count_next;
+          apply_reg <= apply_next;
+          hold_reg  <= state_next == STATE_CONFIRM || state_next == STATE_HELD;
+          done_reg  <= apply_reg && !row_hit;
           if (go_resume) begin
             discard_reg <= 1'b0;
           end else if (go_start) begin
@@ -192,7 +188,6 @@ module mcq_contain #(
       assign ctl_row_hold[row] = hold_reg;
       assign ctl_row_discard[row] = discard_reg && (state_reg == STATE_DRAIN || state_reg == STATE_CONFIRM);
       assign ctl_row_apply[row] = apply_reg;
-      assign m_drain_status[row] = status_reg;
       assign evt_drain_done[row] = done_reg;
     end
   endgenerate

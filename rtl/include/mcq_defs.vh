@@ -138,6 +138,7 @@
 `define MCQ_REG_DRAIN_STATUS            16'h0044
 `define MCQ_REG_GLOBAL_PENDING          16'h0048
 `define MCQ_REG_COMMIT_ERROR            16'h004C
+`define MCQ_REG_ROW_EPOCH               16'h0054
 `define MCQ_REG_ROW_BASE                16'h0100
 `define MCQ_REG_ROW_STRIDE              8
 `define MCQ_REG_ROW_MODE                16'h0000

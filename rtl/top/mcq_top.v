@@ -77,7 +77,6 @@ module mcq_top (
   wire [                       NUM_PORTS-1:0] ctl_row_hold;
   wire [                       NUM_PORTS-1:0] ctl_row_discard;
   wire                                        ctl_hol_tick;
-  wire [                       NUM_PORTS-1:0] drain_status;
   wire [                       NUM_PORTS-1:0] ingress_idle;
   wire [                       NUM_PORTS-1:0] dep_idle;
   wire [             NUM_PORTS*NUM_PORTS-1:0] column_empty;
@@ -174,7 +173,6 @@ module mcq_top (
       .ctl_drain_discard   (ctl_drain_discard),
       .ctl_drain_resume    (ctl_drain_resume),
       .ctl_row_apply       (ctl_row_apply),
-      .s_drain_status      (drain_status),
       .cfg_col_ct_enable   (cfg_col_ct_enable),
       .cfg_col_ct_threshold(cfg_col_ct_threshold),
       .cfg_col_quanta      (cfg_col_quanta),
@@ -250,7 +248,6 @@ module mcq_top (
       .ctl_row_hold   (ctl_row_hold),
       .ctl_row_discard(ctl_row_discard),
       .ctl_row_apply  (ctl_row_apply),
-      .m_drain_status (drain_status),
       .evt_drain_done (evt_drain_done),
       .ctl_hol_tick   (ctl_hol_tick)
   );
