@@ -570,7 +570,8 @@ its go bit is written. Reserved bits read as zero and ignore writes.
 ``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
 unmapped address (a row, column or port register at an index of
 ``NUM_PORTS`` or more is unmapped), for a commit or ``DRAIN_CTRL`` write with
-go set and an index of ``NUM_PORTS`` or more. A read with ``s_apb_pslverr``
+go set and an index of ``NUM_PORTS`` or more, and for a column commit that
+would apply a quantum of 0 to class 1, 2 or 3. A read with ``s_apb_pslverr``
 returns zero.
 
 Register access types are RO (read only), RW (read and write), W1C (write 1
@@ -971,6 +972,10 @@ row's next drain (see *Row drain*). If you rewrite the row's shadow registers
 after the commit with values that fail these checks, that drain applies
 nothing, clears the pending bit and sets the row's ``COMMIT_ERROR`` bit.
 
+A column commit whose ``COL_QUANTA`` shadow holds 0 for class 1, 2 or 3 is
+refused with ``s_apb_pslverr``, and the column keeps its settings. The
+quantum of class 0 is not used and can be 0.
+
 A cut-through threshold of 0 or 1 makes a packet eligible on its first word.
 A threshold above a packet's word count makes that packet wait until it is
 complete.
@@ -1163,6 +1168,14 @@ Requests that meet
        ``DRAIN_STATUS`` shows the row drained is applied by that drain, and
        ``ROW_PENDING`` reads clear with the status bit. A later one stays
        pending until the next drain of the row
+   * - Refusal at the end of a drain and a ``COMMIT_ERROR`` write of 1 to
+       the same bit in that cycle
+     - The bit stays set
+   * - ``DRAIN_CTRL`` with go and a row of ``NUM_PORTS`` or more
+     - ``s_apb_pslverr``, and no row is affected. Only builds below 32 ports
+       have such rows
+   * - Column commit with a quantum of 0 for class 1, 2 or 3
+     - ``s_apb_pslverr``, and the column keeps its settings
    * - Go and a read of ``DRAIN_STATUS`` right after it
      - The read shows the row's bit clear
    * - Core reset and link reset together

@@ -136,6 +136,21 @@ module mcq_cfg #(
   wire commit_go = s_apb_pwdata[`MCQ_COMMIT_GO];
   wire commit_in_range = {1'b0, commit_index} < PORT_LIMIT;
 
+  // Select the quanta check of the named column
+  wire [NUM_PORTS-1:0] col_quanta_ok;
+  reg commit_quanta_ok;
+
+  integer check_port;
+
+  always @* begin
+    commit_quanta_ok = 1'b0;
+    for (check_port = 0; check_port < NUM_PORTS; check_port = check_port + 1) begin
+      if (commit_index == check_port[INDEX_W-1:0]) begin
+        commit_quanta_ok = col_quanta_ok[check_port];
+      end
+    end
+  end
+
   // Registers
   reg [NUM_PORTS-1:0] in_enable_reg;
   reg [NUM_PORTS-1:0] out_enable_reg;
@@ -211,8 +226,10 @@ module mcq_cfg #(
         `MCQ_REG_ROW_EPOCH: read_value[NUM_PORTS-1:0] = row_epoch_reg;
         `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_COL_PENDING, `MCQ_REG_GLOBAL_PENDING:
         read_value = {DATA_W{1'b0}};
-        `MCQ_REG_ROW_COMMIT, `MCQ_REG_COL_COMMIT, `MCQ_REG_DRAIN_CTRL:
+        `MCQ_REG_ROW_COMMIT, `MCQ_REG_DRAIN_CTRL:
         write_refused = s_apb_pwrite && commit_go && !commit_in_range;
+        `MCQ_REG_COL_COMMIT:
+        write_refused = s_apb_pwrite && commit_go && !(commit_in_range && commit_quanta_ok);
         default: mapped = 1'b0;
       endcase
     end
@@ -358,6 +375,10 @@ module mcq_cfg #(
       wire drain_end = ctl_row_apply[port] && !drain_command;
       wire apply_commit = drain_end && (row_pending_reg[port] || commit_taken);
       wire apply_valid = apply_commit && row_check_ok_reg[port];
+
+      assign col_quanta_ok[port] = quanta[1*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != 0 &&
+          quanta[2*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != 0 &&
+          quanta[3*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != 0;
 
       // Build the read words of this port
       reg [DATA_W-1:0] read_word;
