@@ -1,7 +1,7 @@
 """Directed containment tests: commit checks, row drains, input disable, head-of-line timeout."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 from adapter import Adapter, decode_credit, group_count, group_slots
@@ -56,11 +56,23 @@ class FieldTap:
 
 
 class RebasedAdapter(Adapter):
-    """Adapter restarted after a drain, which takes the first count of each slot as its base."""
+    """Adapter restarted after a drain, which takes the first count of each slot as its base.
+
+    It sends to a crosspoint only once it holds a base for it.
+    """
 
     def restart(self):
         super().restart()
         self.based = set()
+
+    def has_credit(self, packet, words):
+        if words and any((col, packet.cls) not in self.based
+                         for col in packet.outputs(self.num_ports)):
+            return False
+        return super().has_credit(packet, words)
+
+    def all_based(self):
+        return len(self.based) == self.num_ports * self.classes
 
     def apply_credit(self, word):
         fields = decode_credit(word)
@@ -69,7 +81,42 @@ class RebasedAdapter(Adapter):
                 if (col, cls) not in self.based and cls < self.classes:
                     self.based.add((col, cls))
                     self.saved[col][cls] = count
+                    self.blocked = False
         return super().apply_credit(word)
+
+
+async def read_epoch(env, row):
+    return (await env.read_reg(D["REG_ROW_EPOCH"]) >> row) & 1
+
+
+async def rebase(env, row, mode=None, regions=None, limit=400):
+    """Restart the row's adapter in the row's current epoch and wait for its bases.
+
+    Packets queued or still waiting at the port stay charged, because they
+    have not been written and their departures come after the base.
+    """
+    old = env.adapters[row]
+    mode = old.mode if mode is None else mode
+    regions = old.region_sizes if regions is None else regions
+    epoch = await read_epoch(env, row)
+    model = old.model if mode == old.mode else FabricModel(env.num_ports, mode=mode)
+    fresh = RebasedAdapter(row, env.num_ports, model, regions, credit_delay=old.credit_delay,
+                           epoch=epoch)
+    fresh.voqs = old.voqs
+    fresh.order = old.order
+    for packet in env.inflight[row]:
+        fresh.charge(packet, packet.charge)
+    env.adapters[row] = fresh
+    start = env.cycle
+    while not fresh.all_based():
+        if env.cycle - start > limit:
+            env.error(f"adapter {row} has no base for every crosspoint in epoch {epoch} "
+                      f"{limit} link cycles after the drain")
+            break
+        await RisingEdge(env.dut.link_clk)
+    env.log.info("rebase: adapter %d restarted in epoch %d, based after %d link cycles",
+                 row, epoch, env.cycle - start)
+    return fresh
 
 
 async def wait_status(env, row, want):
@@ -183,16 +230,17 @@ async def test_drain_idle_commit(dut):
                       f"expected {want}")
     env.log.info("drain: credit words of row %d carry mode %d epoch 1", row, MODE_FOUR)
 
-    # A second go on the held row reports it drained again, with no commit
+    # A second go on the held row drains it again and toggles the epoch with no commit
     await timed_idle_drain(env, row)
     await settle(env, 100)
-    if tap.last[row] != (MODE_FOUR, 1):
-        env.error(f"credit port {row}: epoch moved on a drain without a commit")
+    epoch = await read_epoch(env, row)
+    if epoch != 0 or tap.last[row] != (MODE_FOUR, epoch):
+        env.error(f"credit port {row}: mode and epoch {tap.last[row]}, ROW_EPOCH bit {epoch}, "
+                  f"after a drain without a commit, expected {(MODE_FOUR, 0)}")
 
     # Restart the adapter in four classes and resume
     env.model.mode = MODE_FOUR
-    fresh = RebasedAdapter(row, ports, FabricModel(ports, mode=MODE_FOUR), regions, epoch=1)
-    env.adapters[row] = fresh
+    await rebase(env, row, MODE_FOUR, regions)
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
     await wait_status(env, row, 0)
     await settle(env, 20)
@@ -259,11 +307,12 @@ async def test_drain_light_traffic(dut):
         for line in old.shortfall()[:4]:
             env.error(f"adapter {row} short after the drain: {line}")
 
-    # Resume without a commit and send the held packets
+    # Resume without a commit in the new epoch and send the held packets
+    fresh = await rebase(env, row)
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
     await wait_status(env, row, 0)
     for packet in held:
-        old.enqueue(packet)
+        fresh.enqueue(packet)
     env.log.info("drain: row %d resumed with %d packets", row, len(held))
     await env.drain(limit=20000)
     env.finish()
@@ -339,6 +388,7 @@ async def test_input_disable(dut):
     await env.write_reg(D["REG_IN_ENABLE"], everyone)
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     await wait_status(env, row, 1)
+    await rebase(env, row)
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
     await wait_status(env, row, 0)
     for index in range(6):
@@ -410,11 +460,14 @@ async def test_commit_rewritten(dut):
     if (pending >> row) & 1:
         env.error(f"spoiled commit of row {row} still pending")
     await settle(env, 100)
-    if tap.last[row] != (MODE_ONE, 0):
-        env.error(f"credit port {row}: mode and epoch {tap.last[row]} after a refused apply")
-    env.log.info("rewrite: refused at the drain, row %d stays in one class, epoch 0", row)
+    epoch = await read_epoch(env, row)
+    if epoch != 1 or tap.last[row] != (MODE_ONE, 1):
+        env.error(f"credit port {row}: mode and epoch {tap.last[row]}, ROW_EPOCH bit {epoch}, "
+                  f"after a refused apply, expected {(MODE_ONE, 1)}")
+    env.log.info("rewrite: refused at the drain, row %d stays in one class, epoch 1", row)
 
     # Resume and run one-class traffic
+    await rebase(env, row)
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
     await wait_status(env, row, 0)
     for index in range(4):
@@ -516,6 +569,7 @@ async def test_two_rows_drain(dut):
 
     # Resume one row at a time and send the held packets
     for row in rows:
+        await rebase(env, row)
         await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
         await wait_status(env, row, 0)
         for packet in held[row]:
@@ -563,6 +617,7 @@ async def test_drain_under_arrivals(dut):
             break
         aborted += max(drops[0] - 1, 0)
         await settle(env, env.rng.randrange(20, 60))
+        await rebase(env, row)
         await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
         await settle(env, env.rng.randrange(20, 120))
     monitor.cancel()
@@ -572,4 +627,244 @@ async def test_drain_under_arrivals(dut):
     # Stop the traffic and expect every packet delivered and every count home
     env.generators[row] = None
     await env.drain(limit=10000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_drain_no_commit(dut):
+    env = FabricEnv(dut, seed=2109, credit_delay=72, credit_ready=0.5, cycle_limit=60000)
+    await env.start()
+    ports = env.num_ports
+    row = 3 % ports
+    everyone = list(range(ports))
+    tap = FieldTap(env)
+    env.credit_tap = tap
+
+    # Drain the row twice under credit backpressure, with no commit
+    for round_index in range(2):
+        start = env.cycle
+        env.attach(row, stream(env, env.rng, row, everyone, "random", load=0.6,
+                               start=start, stop=start + 800))
+        await settle(env, 900)
+        env.generators[row] = None
+        adapter = env.adapters[row]
+        held = [packet for queue in adapter.voqs.values() for packet in queue]
+        adapter.voqs = {}
+        adapter.order.clear()
+        while env.inflight[row] or not env.sources[row].idle():
+            await RisingEdge(dut.link_clk)
+        before = await read_epoch(env, row)
+        env.log.info("no commit: drain %d of row %d in epoch %d, %d packets held back",
+                     round_index, row, before, len(held))
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await wait_status(env, row, 1)
+
+        # Expect the epoch toggled and carried by the credit words
+        epoch = await read_epoch(env, row)
+        if epoch == before:
+            env.error(f"ROW_EPOCH bit {row} stayed {epoch} over a drain without a commit")
+        await settle(env, 300)
+        if tap.last[row] != (MODE_ONE, epoch):
+            env.error(f"credit port {row}: last word mode and epoch {tap.last[row]}, "
+                      f"expected {(MODE_ONE, epoch)}")
+        if not adapter.settled():
+            for line in adapter.shortfall()[:4]:
+                env.error(f"adapter {row} short after drain {round_index}: {line}")
+
+        # Restart the adapter in the new epoch, resume and send what was held
+        fresh = await rebase(env, row)
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await wait_status(env, row, 0)
+        for packet in held:
+            fresh.enqueue(packet)
+        env.log.info("no commit: row %d resumed in epoch %d with %d packets", row, epoch,
+                     len(held))
+    await env.drain(limit=20000)
+    env.finish()
+
+
+class CoreClock:
+    """Counts core cycles and notes the setup and access cycles of register accesses."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.count = 0
+        self.setup = None
+        self.access = None
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.core_clk)
+            self.count += 1
+            await FallingEdge(self.dut.core_clk)
+            select = int(self.dut.s_apb_psel.value)
+            enable = int(self.dut.s_apb_penable.value)
+            if select and not enable:
+                self.setup = self.count
+            if select and enable and int(self.dut.s_apb_pready.value):
+                self.access = self.count
+
+    async def until(self, cycle):
+        while self.count < cycle:
+            await RisingEdge(self.dut.core_clk)
+
+
+async def find_drain_end(env, clock, row):
+    """Bound the core cycle of an idle row's drain end relative to the go.
+
+    A read samples the status in its setup cycle, and the bit is set from the
+    cycle after the end. The earliest read that shows the bit, over passes
+    shifted by one cycle, bounds the end. The sweep then checks every write
+    cycle around that bound, so a bound past the real end fails there.
+    """
+    low = None
+    high = None
+    for shift in range(3):
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        go_cycle = clock.access
+        await clock.until(go_cycle + shift + 1)
+        while True:
+            status = await env.read_reg(D["REG_DRAIN_STATUS"])
+            sample = clock.setup - go_cycle
+            if (status >> row) & 1:
+                high = sample - 1 if high is None else min(high, sample - 1)
+                break
+            low = sample if low is None else max(low, sample)
+            if sample > DRAIN_LIMIT:
+                env.error(f"idle row {row} not drained in the calibration")
+                return None
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    env.log.info("race: drain end of idle row %d at most %d core cycles after the go "
+                 "(last clear sample at %d)", row, high, low)
+    return high
+
+
+@cocotb.test()
+async def test_drain_end_race(dut):
+    env = FabricEnv(dut, seed=2110, cycle_limit=60000)
+    await env.start()
+    row = 2 % env.num_ports
+    tap = FieldTap(env)
+    env.credit_tap = tap
+    clock = CoreClock(dut)
+    settings = {MODE_ONE: [128, 0, 0, 0], MODE_FOUR: [32, 32, 32, 32]}
+    end = await find_drain_end(env, clock, row)
+    if end is None:
+        env.finish()
+        return
+    active = MODE_ONE
+
+    # Sweep a write across the drain end, one core cycle at a time
+    # A write acts in its access cycle and meets the end when that cycle is
+    # the end cycle or earlier.
+    for kind in ("commit", "resume", "clear"):
+        for delay in range(end - 6, end + 3):
+            target = MODE_FOUR if active == MODE_ONE else MODE_ONE
+            await env.write_reg(row_register(row, D["REG_ROW_MODE"]), target)
+            await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(settings[target]))
+            if kind == "resume":
+                await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+            if kind == "clear":
+                await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+                await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_RESERVED)
+            epoch = await read_epoch(env, row)
+
+            # Start the drain and place the write
+            await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+            go_cycle = clock.access
+            await clock.until(go_cycle + delay)
+            if kind == "commit":
+                await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+            elif kind == "resume":
+                await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+            else:
+                await env.write_reg(D["REG_COMMIT_ERROR"], 1 << row)
+            act = clock.access - go_cycle
+            before_end = act <= end
+            await clock.until(go_cycle + end + 8)
+
+            # Read the outcome
+            status = (await env.read_reg(D["REG_DRAIN_STATUS"]) >> row) & 1
+            pending = (await env.read_reg(D["REG_ROW_PENDING"]) >> row) & 1
+            error = (await env.read_reg(D["REG_COMMIT_ERROR"]) >> row) & 1
+            new_epoch = await read_epoch(env, row)
+            ended = not (kind == "resume" and before_end)
+            applied = kind == "commit" and before_end or kind == "resume" and ended
+            want = {"status": int(ended and kind != "resume"),
+                    "pending": int(kind in ("commit", "resume") and not applied),
+                    "error": int(kind == "clear" and before_end),
+                    "epoch": epoch ^ int(ended)}
+            seen = {"status": status, "pending": pending, "error": error, "epoch": new_epoch}
+            env.log.info("race: %s acting %d cycles after the go (end at %d): %s", kind, act,
+                         end, seen)
+            if seen != want:
+                env.error(f"{kind} acting {act} core cycles after the go, drain end at {end}: "
+                          f"seen {seen}, expected {want}")
+            if applied:
+                active = target
+
+            # Leave the row idle, released and with nothing pending
+            if pending:
+                await env.write_reg(row_register(row, D["REG_ROW_MODE"]), active)
+                await env.write_reg(row_register(row, D["REG_ROW_REGION"]),
+                                    packed(settings[active]))
+                await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+                await wait_status(env, row, 1)
+            await env.write_reg(D["REG_COMMIT_ERROR"], 1 << row)
+            await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+            await settle(env, 60)
+            new_epoch = await read_epoch(env, row)
+            if tap.last[row] != (active, new_epoch):
+                env.error(f"credit port {row}: mode and epoch {tap.last[row]}, expected "
+                          f"{(active, new_epoch)}")
+
+    # Send through the row in the mode it ended in
+    env.model.mode = active
+    await rebase(env, row, active, settings[active])
+    classes = 4 if active == MODE_FOUR else 1
+    for index in range(8):
+        env.offer(env.new_packet(row, 1 << (index % env.num_ports), index % classes, MAX_BYTES))
+    await env.drain(limit=6000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_column_commit_checks(dut):
+    env = FabricEnv(dut, seed=2111, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    row = 0
+    column = 3 % ports
+    regions = [32, 32, 32, 32]
+    quanta_address = D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + D["REG_COL_QUANTA"]
+
+    # Put the row in four classes
+    env.log.info("quanta: moving row %d to four classes", row)
+    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_FOUR)
+    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(regions))
+    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await wait_status(env, row, 1)
+    env.model.mode = MODE_FOUR
+    await rebase(env, row, MODE_FOUR, regions)
+    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await wait_status(env, row, 0)
+
+    # Refuse a zero quantum for each of classes 1 to 3
+    for cls in (1, 2, 3):
+        quanta = 0x28282828 & ~(0xFF << (8 * cls))
+        await env.write_reg(quanta_address, quanta)
+        env.log.info("quanta: committing column %d with %#010x", column, quanta)
+        await env.apb.write(D["REG_COL_COMMIT"], command(column), error_expected=True)
+
+    # A zero class 0 quantum is unused and taken
+    await env.write_reg(quanta_address, 0x28282800)
+    await env.apb.write(D["REG_COL_COMMIT"], command(column))
+
+    # Expect every class to reach the column
+    env.log.info("quanta: sending every class from row %d to column %d", row, column)
+    for index in range(16):
+        env.offer(env.new_packet(row, 1 << column, index % 4, MAX_BYTES))
+    await env.drain(limit=8000)
     env.finish()
