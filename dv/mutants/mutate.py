@@ -22,7 +22,7 @@ TABLE = os.path.join(HERE, "mutants.tsv")
 WAIVERS = os.path.join(HERE, "waivers.tsv")
 PROOFS = os.path.join(HERE, "eqy")
 OUT = os.path.join(REPO, "build", "mutants")
-UNITS = ["common", "ingress", "xpoint", "osched", "colread", "credit", "cfg", "top"]
+UNITS = ["common", "ingress", "xpoint", "osched", "colread", "credit", "cfg", "top", "contain", "stats"]
 HEADER = [
     "# Deliberate test bugs. Each row is applied to a copy of the RTL under",
     "# build/mutants/<id>/ and run against its test, never to the product RTL.",
@@ -63,6 +63,7 @@ TOP_TESTS = {
     "colread": "test_traffic_set",
     "credit": "test_credit",
     "cfg": "test_smoke",
+    "contain": "test_drain_basic",
     "top": "test_traffic_set",
 }
 
@@ -78,7 +79,7 @@ def say(text):
 
 
 def test_for(unit):
-    if unit in ("xpoint", "osched"):
+    if unit in ("xpoint", "osched", "stats"):
         return f"make -C dv/unit {unit}"
     return f"python3 dv/env/run.py --jobs 2 {TOP_TESTS[unit]}:4"
 
@@ -160,7 +161,7 @@ def read_notes():
     if not os.path.exists(TABLE):
         return []
     with open(TABLE, encoding="utf-8") as handle:
-        return [line.rstrip("\n") for line in handle if line.startswith("# Draw")]
+        return [line.rstrip("\n") for line in handle if line.startswith(("# Draw", "# Removed"))]
 
 
 def write_table(rows, notes):
