@@ -224,7 +224,7 @@ async def fill_heads(env, column, rows, length=MAX_BYTES):
     return heads
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_hol_timeout(dut):
     env = FabricEnv(dut, seed=2104, credit_delay=8, cycle_limit=60000)
     await env.start()
@@ -466,7 +466,7 @@ async def test_one_word_burst_late_error(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_both_resets(dut):
     env = FabricEnv(dut, seed=2108, credit_delay=8, egress_ready=1.0, cycle_limit=40000)
     await env.start()
@@ -477,7 +477,9 @@ async def test_both_resets(dut):
 
     # Assert both resets between clock edges
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
-    env.log.info("both resets: asserted at link cycle %d", env.cycle)
+    open_outputs = [port for port in range(ports) if env.eg_in_packet[port]]
+    env.log.info("both resets: asserted at link cycle %d, outputs %s inside a packet",
+                 env.cycle, open_outputs)
     dut.core_rst_n.value = 0
     dut.link_rst_n.value = 0
     env.in_reset = True
@@ -496,6 +498,12 @@ async def test_both_resets(dut):
         env.in_packet[port] = False
         env.in_words[port] = 0
         env.sources[port].assert_reset(False)
+
+    # Drop the words of every egress packet that the resets cut
+    # The link reset governs the egress ports, so no filler word ends these frames.
+    for sink in env.sinks:
+        sink.assert_reset(True)
+        sink.assert_reset(False)
     env.scoreboard.core_reset()
     for adapter in env.adapters:
         adapter.restart()
@@ -512,11 +520,7 @@ async def test_both_resets(dut):
             taken = int(dut.s_axis_tvalid.value) & int(dut.s_axis_tready.value)
             sent = int(dut.m_axis_tvalid.value)
             credit = int(dut.m_credit_tvalid.value)
-            if taken or credit:
-                moved += 1
-            # The filler that ends an egress packet cut by the core reset may leave
-            if sent and any(int(getattr(dut, f"m_axis_p{port}_tdata").value) for port in
-                            range(ports) if (sent >> port) & 1):
+            if taken or sent or credit:
                 moved += 1
     await watch_ports(env.rng.randrange(8, 40))
     first, second = (dut.link_rst_n, dut.core_rst_n) if link_first else (dut.core_rst_n,
@@ -526,21 +530,23 @@ async def test_both_resets(dut):
             sink.recv_nowait()
     first.value = 1
     await watch_ports(env.rng.randrange(8, 40))
-    env.log.info("both resets: %s reset released first, %d link cycles with a port moving "
-                 "a word before both ended", "link" if link_first else "core", moved)
+    env.log.info("both resets: %s reset released first, %d link cycles with a port valid or "
+                 "moving a word before both ended", "link" if link_first else "core", moved)
     if moved:
-        env.error(f"ports moved words in {moved} link cycles before both resets ended")
+        env.error(f"ports were valid or moved words in {moved} link cycles before both resets "
+                  f"ended")
     env.credit_open = True
     env.eg_in_packet = [False] * ports
     env.in_reset = False
     second.value = 1
     await env.wait_ready()
 
-    # Expect every count to restart at zero and traffic to run out
+    # Expect every count to restart at zero and no frame ended by a filler word
     await env.drain(limit=4000)
     board = env.scoreboard
     env.log.info("both resets: %d packets lost, %d cut by a filler word, %d delivered late",
                  board.lost_to_reset, board.cut_by_reset, board.late)
+    if board.cut_by_reset:
+        env.error(f"{board.cut_by_reset} egress frames ended by a filler word after both resets")
     end_check(env, "both resets")
     env.finish()
-
