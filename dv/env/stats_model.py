@@ -35,12 +35,6 @@ ECC_KINDS = {
 # Link cycles between a packet's last word at the port and its counter or cause
 SETTLE = 64
 
-# Expect errored discards under OUT_DISC_MARKED, because the crosspoint pushes one
-# discard mark for both and the column cannot tell them apart. This is a known
-# issue against the specification, kept here so that the other counters are
-# still compared.
-ERRORED_AS_MARKED = True
-
 
 def stat_address(port, offset, cls=None):
     address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + offset
@@ -70,8 +64,6 @@ def discard_reason(packet, port):
         reasons.add(annotated[0])
     for reason in REASONS:
         if reason in reasons:
-            if reason == ERRORED and ERRORED_AS_MARKED:
-                return MARKED
             return reason
     return None
 
@@ -200,15 +192,10 @@ class StatsModel:
                 cause_events[D["INT_PROTOCOL"]].append((early, late, certain))
                 continue
 
-            # Written normally or with the discard mark
-            # A packet that every crosspoint of its mask may have refused is written
-            # nowhere, so it counts as written only when some output sent it.
+            # Count every packet under header rule 3 or 4, refused or not
             cls = packet.cls
-            written = certain
-            if packet.outcome == CREDIT_REFUSED and not packet.delivered:
-                written = False
-            values[stat_address(src, D["REG_STAT_IN_PKTS"], cls)].add(1, written)
-            values[stat_address(src, D["REG_STAT_IN_BYTES_LO"], cls)].add(packet.length, written)
+            values[stat_address(src, D["REG_STAT_IN_PKTS"], cls)].add(1, certain)
+            values[stat_address(src, D["REG_STAT_IN_BYTES_LO"], cls)].add(packet.length, certain)
             if packet.outcome == DROP_MARKED:
                 values[stat_address(src, D["REG_STAT_IN_MARKED"])].add(1, certain)
             elif packet.maybe_marked:
