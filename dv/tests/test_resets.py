@@ -195,3 +195,150 @@ async def test_link_reset(dut):
     first.check()
     env.log.info("link reset: %d packets cut at egress", env.scoreboard.lost_to_reset)
     env.finish()
+
+
+
+# Order of the outcomes as the core reset moves earlier against an access
+COMPLETED, CUT, HELD = "completed before the reset", "cut by the reset", "held through the reset"
+
+
+async def quarter_cycle(dut):
+    await RisingEdge(dut.core_clk)
+    await Timer(CORE_PERIOD_PS // 4, unit="ps")
+
+
+# Assert the core reset `lead` core cycles after the setup phase of an access
+# A negative lead asserts it before the access starts. From a lead of 1 on the
+# switch has sampled the setup phase, so the access cannot be held by the reset.
+async def start_cut_access(env, start_access, lead):
+    dut = env.dut
+    if lead < 0:
+        await quarter_cycle(dut)
+        dut.core_rst_n.value = 0
+        for _ in range(-lead):
+            await RisingEdge(dut.core_clk)
+        return cocotb.start_soon(start_access())
+    access = cocotb.start_soon(start_access())
+    await quarter_cycle(dut)
+    while not int(dut.s_apb_psel.value):
+        await quarter_cycle(dut)
+    for _ in range(lead):
+        await quarter_cycle(dut)
+    dut.core_rst_n.value = 0
+    return access
+
+
+# Hold the core reset, release it and time the completion of the access
+async def finish_cut_access(env, access, what, hold=24, limit=16):
+    dut = env.dut
+    env.in_reset = True
+    env.feeding = False
+    env.credit_open = False
+    before_release = None
+    for cycle in range(hold):
+        await RisingEdge(dut.core_clk)
+        if before_release is None and access.done():
+            before_release = cycle + 1
+    env.scoreboard.core_reset()
+    for adapter in env.adapters:
+        adapter.restart()
+    for sink in env.credit_sinks:
+        while not sink.empty():
+            sink.recv_nowait()
+
+    # Release on a core edge and count core cycles to the completion
+    await RisingEdge(dut.core_clk)
+    dut.core_rst_n.value = 1
+    waited = 0
+    while not access.done():
+        await RisingEdge(dut.core_clk)
+        waited += 1
+        if waited > limit:
+            env.error(f"{what}: access still waiting {limit} core cycles after the release")
+            break
+    env.credit_open = True
+    env.feeding = True
+    env.eg_in_packet = [False] * env.num_ports
+    env.in_reset = False
+    result = None
+    if access.done():
+        try:
+            result = access.result()
+        except Exception as failure:
+            env.error(f"{what}: access ended with {failure!r}")
+    await env.wait_ready()
+    return before_release, waited, result
+
+
+# Check that the outcomes move one way as the reset moves earlier
+def check_order(env, what, outcomes):
+    rank = {COMPLETED: 0, CUT: 1, HELD: 2}
+    leads = sorted(outcomes, reverse=True)
+    for later, earlier in zip(leads, leads[1:]):
+        if rank[outcomes[earlier]] < rank[outcomes[later]]:
+            env.error(f"{what}: {outcomes[later]} with the reset at lead {later} but "
+                      f"{outcomes[earlier]} at the earlier lead {earlier}")
+    env.log.info("%s: outcome by lead %s", what,
+                 ", ".join(f"{lead}: {outcomes[lead]}" for lead in sorted(outcomes)))
+
+
+@cocotb.test()
+async def test_core_reset_forwarded_access(dut):
+    env = FabricEnv(dut, seed=703, credit_delay=8, cycle_limit=30000)
+    await env.start()
+    setting = 0xA5
+    address = D["REG_INT_ENABLE"]
+    leads = range(-4, 4)
+
+    # Sweep the reset across a forwarded read of a set register
+    # The value read tells a read that completed before the reset took effect from
+    # one that the reset cut, because the cut read returns zero.
+    reads = {}
+    for lead in leads:
+        await env.write_reg(address, setting)
+        access = await start_cut_access(env, lambda: env.read_reg(address), lead)
+        done, waited, seen = await finish_cut_access(env, access, f"read at lead {lead}")
+        if done is None:
+            reads[lead] = HELD
+        else:
+            reads[lead] = COMPLETED if seen == setting else CUT
+        if seen not in (0, setting) or (done is None and seen):
+            env.error(f"read at lead {lead}: returned {seen}, expected 0 after the reset or "
+                      f"{setting:#04x} before it")
+        when = (f"{done} core cycles into the reset" if done is not None
+                else f"{waited} core cycles after the release")
+        env.log.info("forwarded read at lead %d: %s, returned %#04x %s", lead, reads[lead],
+                     seen or 0, when)
+    check_order(env, "forwarded read", reads)
+    if CUT not in reads.values():
+        env.error("forwarded read: no lead cut the read in its wait states")
+
+    # Sweep the reset across a forwarded write and expect no cut write to act later
+    # A write that completes after the release may have been held, so only a write
+    # that completed during the reset or was started before it must leave no value.
+    for lead in leads:
+        access = await start_cut_access(env, lambda: env.apb.write(address, setting), lead)
+        done, waited, _ = await finish_cut_access(env, access, f"write at lead {lead}")
+        seen = await env.read_reg(address)
+        if seen and (done is not None or lead > 0):
+            env.error(f"write at lead {lead}: INT_ENABLE reads {seen:#04x} after the reset, "
+                      f"although the write was not held by it")
+        if seen not in (0, setting):
+            env.error(f"write at lead {lead}: INT_ENABLE reads {seen:#04x}")
+        env.log.info("forwarded write at lead %d: INT_ENABLE reads %#04x after the reset, "
+                     "write completed %s", lead, seen,
+                     f"{done} core cycles into the reset" if done is not None
+                     else f"{waited} core cycles after the release")
+        await env.write_reg(address, 0)
+
+    # Expect the register to take a write after the reset
+    await env.write_reg(address, setting)
+    seen = await env.read_reg(address)
+    if seen != setting:
+        env.error(f"INT_ENABLE reads {seen:#04x} after writing {setting:#04x}")
+    await env.write_reg(address, 0)
+
+    # Run traffic after the sweep
+    start_traffic(env, 400)
+    await env.drain(limit=10000)
+    env.finish()
