@@ -5,7 +5,7 @@ from cocotb.triggers import RisingEdge
 
 from drain import drain_row
 from fabric_env import FabricEnv
-from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from mcq_defs import D, MAX_BYTES, MIN_BYTES, XP_DEPTH
 from stats_model import SETTLE
 
 ARM = 1 << D["INJECT_ARM"]
@@ -237,5 +237,99 @@ async def test_ecc_inject_refused(dut):
     # Expect clean traffic after the refused writes
     for src in range(env.num_ports):
         env.offer(env.new_packet(src, 1 << src, 0, MAX_BYTES))
+    await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_ecc_inject_rewrite(dut):
+    env = FabricEnv(dut, seed=2207, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+
+    # Rewrite ECC_INJECT at a sweep of offsets around the corruption of the armed setting
+    for trial, offset in enumerate(range(0, 16, 2)):
+        row, column = pick_pair(env)
+        new_row = (row + 1) % ports
+        new_column = column if trial % 2 else (column + 1) % ports
+        await arm(env, row, column, D["INJECT_DATA"], 0)
+        first = env.new_packet(row, 1 << column, 0, MAX_BYTES)
+        env.offer(first)
+        await wait_for(env, lambda: env.in_words[row] or first.in_cycle is not None, 500,
+                       f"first word of packet {first.ident} at input {row}")
+        await env.cycles(offset)
+        setting = inject_value(new_row, new_column, D["INJECT_DATA"], 1)
+        await env.write_reg(D["REG_ECC_INJECT"], setting)
+        seen = await env.read_reg(D["REG_ECC_INJECT"])
+        if seen != setting:
+            env.error(f"rewrite {offset} link cycles after the first word: ECC_INJECT reads "
+                      f"{seen:#010x}, written {setting:#010x}")
+
+        # Let the first packet out, corrupted under the old setting or not
+        await wait_for(env, lambda: column in first.delivered, 2000,
+                       f"packet {first.ident} at output {column}")
+        env.stats.ecc_event(column, "data_corr", first.sent_cycle,
+                            first.delivered.get(column, env.cycle) + SETTLE, certain=False)
+        seen = await env.read_reg(D["REG_ECC_INJECT"])
+        if not seen & ARM:
+            env.error(f"rewrite {offset} link cycles after the first word: arm bit cleared "
+                      f"before any write into crosspoint ({new_row}, {new_column})")
+
+        # Expect the new setting to corrupt exactly one later word
+        packet = await send_through(env, new_row, new_column)
+        report(env, packet, new_column, "data_corr")
+        await expect_disarmed(env, f"rewrite at offset {offset}")
+        await send_through(env, new_row, new_column)
+        env.log.info("ECC: rewrite %d link cycles after the first word into (%d, %d), new "
+                     "setting (%d, %d) corrupted packet %d", offset, row, column, new_row,
+                     new_column, packet.ident)
+        await expect_cause(env, D["INT_CORRECTED"], "CORRECTED")
+    await env.drain(limit=4000)
+    env.finish()
+
+
+@cocotb.test()
+async def test_counter_writes_ignored(dut):
+    env = FabricEnv(dut, seed=2208, credit_delay=8, cycle_limit=30000)
+    await env.start()
+    ports = env.num_ports
+    row, column = pick_pair(env)
+
+    # Make the counters of one row and column nonzero
+    await arm(env, row, column, D["INJECT_DATA"], 2)
+    packet = await send_through(env, row, column)
+    report(env, packet, column, "data_corr")
+    for src in range(ports):
+        env.offer(env.new_packet(src, 1 << column, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+    await env.drain(limit=4000)
+
+    # Leave a residence on the column since MAX_RES was last read
+    late = env.new_packet(row, 1 << column, 0, MAX_BYTES)
+    env.offer(late)
+    await wait_for(env, lambda: column in late.delivered, 2000, f"packet {late.ident}")
+
+    # Write every counter of the pair, the switch-wide counters and read-only registers
+    counters = set(env.stats.all_addresses(row, D["CLASSES"]))
+    counters |= set(env.stats.all_addresses(column, D["CLASSES"]))
+    counters |= {address + 4 for address in list(counters) if address in {
+        env.stats_address(port, name, cls) for port in (row, column)
+        for cls in range(D["CLASSES"]) for name in ("IN_BYTES_LO", "OUT_BYTES_LO")}}
+    counters |= {env.stats_address(column, "MAX_RES"), D["REG_ECC_CORR"], D["REG_ECC_UNCORR"],
+                 D["REG_CREDIT_VIOL"], D["REG_PROTO_ERRORS"]}
+    for address in sorted(counters):
+        await env.apb.write(address, 0)
+    fixed = {D["REG_ID"]: D["ID_VALUE"], D["REG_PARAM"]: ports | (XP_DEPTH << 8),
+             D["REG_ROW_PENDING"]: 0, D["REG_DRAIN_STATUS"]: 0, D["REG_GLOBAL_PENDING"]: 0}
+    for address in fixed:
+        await env.apb.write(address, 0xFFFFFFFF)
+    env.log.info("counters: wrote zero to %d counters and ones to %d read-only registers, no "
+                 "PSLVERR", len(counters), len(fixed))
+
+    # Expect the read-only registers unchanged and the counters as the model has them
+    for address, want in fixed.items():
+        seen = await env.read_reg(address)
+        if seen != want:
+            env.error(f"register {address:#05x} reads {seen:#010x} after a write, expected "
+                      f"{want:#010x}")
     await env.drain(limit=4000)
     env.finish()
