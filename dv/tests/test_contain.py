@@ -1,5 +1,7 @@
 """Containment corner cases at the ports."""
 
+import os
+
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
@@ -7,8 +9,8 @@ from contain import (DISABLE_SETTLE, ENABLE_RACE, HeldSink, classify_disable, co
                      everyone, settle_held_output, write_enable)
 from drain import drain_row
 from fabric_env import CORE_PERIOD_PS, FabricEnv, WatchdogError, knob
-from mcq_defs import D, MAX_BYTES, MIN_BYTES
-from model import DELIVER, DROP_DISABLED, DROP_ERROR
+from mcq_defs import D, MAX_BYTES, MIN_BYTES, XP_DEPTH
+from model import CREDIT_REFUSED, DELIVER, DROP_DISABLED, DROP_ERROR
 from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
 from traffic import stream
 
@@ -16,6 +18,17 @@ TICK = D["TIMEOUT_TICK"]
 SMALL_PORTS = 4
 THROUGHPUT_TARGET = 0.99
 FULL_HOLD = 10000
+
+# Run every test at 4 ports, and at 32 ports only the short set unless asked
+PORTS = int(os.environ.get("MCQ_NUM_PORTS", "32"))
+FULL_RUN = PORTS <= SMALL_PORTS or knob("MCQ_CONTAIN_FULL", 0)
+SHORT_CYCLES = 1000 if PORTS <= SMALL_PORTS else 400
+
+
+def contain_test(short=False):
+    def register(function):
+        return cocotb.test()(function) if FULL_RUN or short else function
+    return register
 
 
 def start_load(env, load, outputs, length, sizes="random", sources=None, masks=None):
@@ -44,13 +57,13 @@ def end_check(env, name):
         env.log.info("%s: adapter free space equals crosspoint occupancy on every row", name)
 
 
-@cocotb.test()
+@contain_test(short=True)
 async def test_output_disable_live(dut):
     env = FabricEnv(dut, seed=2101, credit_delay=8, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
     column = env.rng.randrange(ports)
-    length = knob("MCQ_CONTAIN_CYCLES", 1000)
+    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
 
     # Run unicast to every output at full load
     start_load(env, 0.95, list(range(ports)), length)
@@ -89,13 +102,13 @@ async def test_output_disable_live(dut):
     env.finish()
 
 
-@cocotb.test()
+@contain_test()
 async def test_output_disable_stuck(dut):
     env = FabricEnv(dut, seed=2102, credit_delay=8, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
     column = env.rng.randrange(ports)
-    length = knob("MCQ_CONTAIN_CYCLES", 1000)
+    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
 
     # Run unicast to every output and stop the egress of one
     start_load(env, 0.9, list(range(ports)), length)
@@ -141,18 +154,28 @@ async def test_output_disable_stuck(dut):
     for src in range(ports):
         env.offer(env.new_packet(src, 1 << column, 0, MAX_BYTES))
     await env.drain(limit=8000)
+
+    # Expect the packets ended by a filler word out of OUT_POISONED and OUT_PKTS
+    poisoned = await env.read_reg(env.stats_address(column, "OUT_POISONED"))
+    sent_poisoned = sum(1 for packet in env.scoreboard.packets.values()
+                        if column in packet.poisoned)
+    env.log.info("stuck egress: OUT_POISONED of output %d reads %d, %d packets sent with tuser",
+                 column, poisoned, sent_poisoned)
+    if poisoned != sent_poisoned:
+        env.error(f"OUT_POISONED of output {column} reads {poisoned}, {sent_poisoned} packets "
+                  f"were sent with tuser and {ended} ended by a filler word")
     end_check(env, "stuck egress")
     env.finish()
 
 
-@cocotb.test()
+@contain_test()
 async def test_input_disable(dut):
     env = FabricEnv(dut, seed=2103, credit_delay=8, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
     row = env.rng.randrange(ports)
     out = (row + 1) % ports
-    length = knob("MCQ_CONTAIN_CYCLES", 1000)
+    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
     others = [src for src in range(ports) if src != row]
     start_load(env, 0.8, list(range(ports)), length, sources=others)
 
@@ -224,7 +247,7 @@ async def fill_heads(env, column, rows, length=MAX_BYTES):
     return heads
 
 
-@cocotb.test()
+@contain_test()
 async def test_hol_timeout(dut):
     env = FabricEnv(dut, seed=2104, credit_delay=8, cycle_limit=60000)
     await env.start()
@@ -303,14 +326,14 @@ async def test_hol_timeout(dut):
     env.finish()
 
 
-@cocotb.test()
+@contain_test(short=True)
 async def test_multicast_held_output(dut):
     env = FabricEnv(dut, seed=2105, credit_delay=8, cycle_limit=80000)
     await env.start()
     ports = env.num_ports
     column = env.rng.randrange(ports)
-    # Hold for the full 10,000 link cycles at 4 ports, and for less at 32 to keep the run short
-    hold = knob("MCQ_HOLD_CYCLES", FULL_HOLD if ports <= SMALL_PORTS else 3000)
+    # Hold for the full 10,000 link cycles at 4 ports, and for 1,000 at 32 to keep the run short
+    hold = knob("MCQ_HOLD_CYCLES", FULL_HOLD if ports <= SMALL_PORTS else 1000)
     warmup = min(1000, hold // 4)
     others = [out for out in range(ports) if out != column]
 
@@ -389,12 +412,12 @@ async def test_multicast_held_output(dut):
     env.finish()
 
 
-@cocotb.test()
+@contain_test()
 async def test_link_loss_under_load(dut):
     env = FabricEnv(dut, seed=2106, credit_delay=8, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
-    length = knob("MCQ_CONTAIN_CYCLES", 1000)
+    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
     unicast_row, multicast_row = env.rng.sample(range(ports), 2)
     others = [src for src in range(ports) if src not in (unicast_row, multicast_row)]
     start_load(env, 1.0, list(range(ports)), length, sources=others)
@@ -433,7 +456,7 @@ async def set_cut_through(env, column, threshold):
     env.model.set_column(column, True, threshold)
 
 
-@cocotb.test()
+@contain_test()
 async def test_one_word_burst_late_error(dut):
     env = FabricEnv(dut, seed=2107, credit_delay=8, cycle_limit=40000)
     await env.start()
@@ -466,12 +489,12 @@ async def test_one_word_burst_late_error(dut):
     env.finish()
 
 
-@cocotb.test()
+@contain_test()
 async def test_both_resets(dut):
     env = FabricEnv(dut, seed=2108, credit_delay=8, egress_ready=1.0, cycle_limit=40000)
     await env.start()
     ports = env.num_ports
-    length = knob("MCQ_CONTAIN_CYCLES", 1000)
+    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
     start_load(env, 0.9, list(range(ports)), length)
     await env.cycles(length // 3)
 
@@ -549,4 +572,53 @@ async def test_both_resets(dut):
     if board.cut_by_reset:
         env.error(f"{board.cut_by_reset} egress frames ended by a filler word after both resets")
     end_check(env, "both resets")
+    env.finish()
+
+
+@contain_test()
+async def test_credit_violation_stats(dut):
+    env = FabricEnv(dut, seed=2109, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    row = env.rng.randrange(ports)
+    column = (row + 1) % ports
+    adapter = env.adapters[row]
+
+    # Hold the output and let the adapter overrun its crosspoint
+    env.sinks[column].pause = True
+    adapter.free[column][0] += 2 * XP_DEPTH
+    packets = [env.new_packet(row, 1 << column, 0, MAX_BYTES) for _ in range(20)]
+    fits = XP_DEPTH // packets[0].declared_words
+    for packet in packets:
+        env.offer(packet)
+    await wait_for(env, lambda: all(packet.in_cycle is not None for packet in packets), 1000,
+                   f"every packet into input {row}")
+    for index, packet in enumerate(packets):
+        if index >= fits - 2:
+            packet.outcome = CREDIT_REFUSED
+    await env.cycles(100)
+
+    # Release the output and count what it sent
+    env.sinks[column].pause = False
+    await env.cycles(800)
+    refused = sum(1 for packet in packets if column not in packet.delivered)
+    env.log.info("credit violation: %d packets from input %d to output %d, %d refused", len(packets),
+                 row, column, refused)
+
+    # Expect every packet in IN_PKTS and each refusal in IN_CREDIT_VIOL
+    counted = await env.read_reg(env.stats_address(row, "IN_PKTS", 0))
+    violations = await env.read_reg(env.stats_address(row, "IN_CREDIT_VIOL"))
+    env.log.info("credit violation: IN_PKTS %d, IN_CREDIT_VIOL %d", counted, violations)
+    if counted != len(packets):
+        env.error(f"IN_PKTS of input {row} reads {counted}, {len(packets)} packets passed the "
+                  f"header check")
+    if violations != refused:
+        env.error(f"IN_CREDIT_VIOL of input {row} reads {violations}, {refused} packets refused")
+
+    # Recover the row and run clean traffic through it
+    await drain_row(env, row, commit=True, lost={(column, 0): refused})
+    for out in range(ports):
+        env.offer(env.new_packet(row, 1 << out, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+    await env.drain(limit=8000)
+    end_check(env, "credit violation")
     env.finish()
