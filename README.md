@@ -136,13 +136,19 @@ test that fails, or a weakness found by a test, a model or by reading.
 - The expected failure `test_uniform_four_classes` waits for row commits to
   apply without a row drain, which the specification does not allow, so the
   test itself must drain each row.
-- At 32 ports `test_multicast_held_output` holds its output for 3,000 link
-  cycles and `test_hol_timeout` uses one tick, which has no floor to test, to
-  keep the run short. The 4-port run holds for the full 10,000 link cycles and
-  uses two ticks, and `MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2` gives the
-  same at 32 ports. The 99% target for the other outputs is checked only over
-  a full hold, because over 3,000 link cycles one packet at the edge of the
-  window moves the figure by about 1% (0.989 was seen at 32 ports).
+- At 32 ports `test_contain` runs only `test_output_disable_live` (400 link
+  cycles of load) and `test_multicast_held_output` (a hold of 1,000 link
+  cycles), and `test_resets` runs the core and link resets with 600 link
+  cycles of traffic and leaves out the register sweep of
+  `test_core_reset_forwarded_access`. The other containment tests (stuck
+  egress, input disable, head-of-line timeout, link loss, one-word burst,
+  both resets and the credit-violation counters) and the 99% target of the
+  held multicast run complete at 4 ports only. `MCQ_CONTAIN_FULL=1
+  MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2` and
+  `MCQ_RESET_FULL=1 MCQ_RESET_CYCLES=1500` give the full runs at 32 ports.
+  The 99% target for the other outputs is checked only over a full hold,
+  because over a short hold one packet at the edge of the window moves the
+  figure by about 1%.
 - At 32 ports the statistics check reads every counter that the model
   expects to be nonzero, the switch-wide counters and one whole port in turn,
   so a counter that moves where the model expects zero is caught only through
@@ -153,9 +159,6 @@ test that fails, or a weakness found by a test, a model or by reading.
   one-class mode only.
 - The cut-through latency is measured at 4 ports only, for one input to each
   output, not for every input-output pair at 32 ports.
-- The crosspoint pushes one discard mark for a header mark and for an
-  errored packet, so the column reports errored discards as marked until the
-  crosspoint exports a separate errored flag.
 - `bash .ci/run` on a clean clone took 36 minutes on an 8-core machine
   against the aim of ten: about 22 for `make lint test elab`, mostly the
   32-port throughput tests, which simulate at about 80 link cycles per
