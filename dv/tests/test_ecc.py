@@ -248,11 +248,14 @@ async def test_ecc_inject_rewrite(dut):
     ports = env.num_ports
 
     # Rewrite ECC_INJECT at a sweep of offsets around the corruption of the armed setting
+    outcomes = {}
     for trial, offset in enumerate(range(0, 16, 2)):
         row, column = pick_pair(env)
         new_row = (row + 1) % ports
         new_column = column if trial % 2 else (column + 1) % ports
         await arm(env, row, column, D["INJECT_DATA"], 0)
+        corrected = env.stats_address(column, "ECC_DATA_CORR")
+        before = await env.read_reg(corrected)
         first = env.new_packet(row, 1 << column, 0, MAX_BYTES)
         env.offer(first)
         await wait_for(env, lambda: env.in_words[row] or first.in_cycle is not None, 500,
@@ -270,6 +273,9 @@ async def test_ecc_inject_rewrite(dut):
                        f"packet {first.ident} at output {column}")
         env.stats.ecc_event(column, "data_corr", first.sent_cycle,
                             first.delivered.get(column, env.cycle) + SETTLE, certain=False)
+        await env.cycles(SETTLE)
+        old_setting = (await env.read_reg(corrected) - before) % (1 << 32)
+        outcomes[old_setting] = outcomes.get(old_setting, 0) + 1
         seen = await env.read_reg(D["REG_ECC_INJECT"])
         if not seen & ARM:
             env.error(f"rewrite {offset} link cycles after the first word: arm bit cleared "
@@ -280,10 +286,14 @@ async def test_ecc_inject_rewrite(dut):
         report(env, packet, new_column, "data_corr")
         await expect_disarmed(env, f"rewrite at offset {offset}")
         await send_through(env, new_row, new_column)
-        env.log.info("ECC: rewrite %d link cycles after the first word into (%d, %d), new "
-                     "setting (%d, %d) corrupted packet %d", offset, row, column, new_row,
-                     new_column, packet.ident)
+        env.log.info("ECC: rewrite %d link cycles after the first word into (%d, %d), %d "
+                     "word corrupted under the old setting, new setting (%d, %d) corrupted "
+                     "packet %d", offset, row, column, old_setting, new_row, new_column,
+                     packet.ident)
         await expect_cause(env, D["INT_CORRECTED"], "CORRECTED")
+    env.log.info("ECC: corrections under the old setting by count %s", outcomes)
+    if set(outcomes) - {0, 1}:
+        env.error(f"more than one word corrupted under one arming: {outcomes}")
     await env.drain(limit=4000)
     env.finish()
 
