@@ -146,6 +146,9 @@ test that fails, or a weakness found by a test, a model or by reading.
   held multicast run complete at 4 ports only. `MCQ_CONTAIN_FULL=1
   MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2` and
   `MCQ_RESET_FULL=1 MCQ_RESET_CYCLES=1500` give the full runs at 32 ports.
+  The short runs took 138 s (`test_contain`) and 105 s (`test_resets`) on a
+  loaded 8-core machine, against about 13 minutes for the full containment
+  run.
   The 99% target for the other outputs is checked only over a full hold,
   because over a short hold one packet at the edge of the window moves the
   figure by about 1%.
