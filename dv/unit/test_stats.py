@@ -733,3 +733,30 @@ async def test_filler_not_poisoned(dut):
         await bench.check_counter(stat(port, D["REG_STAT_OUT_POISONED"]), exact=True)
     bench.log.info("OUT_POISONED counts packets only on %d outputs", ports)
     bench.finish()
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every counter, maximum and cause reads zero after a reset with no events."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 11, 8000)
+    await bench.start()
+    await bench.reset()
+    await bench.quiet()
+
+    # Read every counter against the model, which has seen no event
+    addresses = bench.model.all_counters()
+    for address in addresses:
+        await bench.check_counter(address, exact=True)
+
+    # Read every maximum residence, which no residence has set
+    for port in range(bench.ports):
+        value, _ = await bench.read(stat(port, D["REG_STAT_MAX_RES"]))
+        if value != 0:
+            bench.error(f"MAX_RES port {port} reads {value:#x} after reset, expected 0")
+
+    # Check the causes and the interrupt line
+    status, _ = await bench.read(D["REG_INT_STATUS"])
+    if status != 0 or get(dut.irq) != 0:
+        bench.error(f"INT_STATUS {status:#04x} and irq {get(dut.irq)} after reset")
+    bench.log.info("reset values: %d counters and %d maxima read zero", len(addresses), bench.ports)
+    bench.finish()
