@@ -5,36 +5,61 @@ BUILD_DIR ?= $(abspath ../build/dv)
 SEED ?= 1
 JOBS ?= 4
 PARALLEL ?= 4
+LOGS ?= run
 
-# Throughput window in link cycles after warm-up
-WINDOW ?= 20000
-WARMUP ?= 2000
+# Short windows for regression. make measure sets the full windows behind the
+# figures in the README, in link cycles unless named otherwise.
+WINDOW ?= 3000
+WARMUP ?= 1000
+LOSS_CYCLES ?= 3000
+SHARE_CYCLES ?= 6000
+PROBES ?= 300
+LATENCY_ROUNDS ?= 8
+SWITCH_CYCLES ?= 2000
+CLASS_CYCLES ?= 2000
 export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
+export MCQ_LOSS_CYCLES = $(LOSS_CYCLES)
+export MCQ_SHARE_CYCLES = $(SHARE_CYCLES)
+export MCQ_PROBES = $(PROBES)
+export MCQ_LATENCY_ROUNDS = $(LATENCY_ROUNDS)
+export MCQ_SWITCH_CYCLES = $(SWITCH_CYCLES)
+export MCQ_CLASS_CYCLES = $(CLASS_CYCLES)
 
-# Top-level test modules, at 32 ports unless a size follows the name. The
-# reset tests also run at 4 ports, where a directed case is easier to follow.
-# The review and cut-through tests are directed cases on a few ports, so they
-# run at 4 ports only to keep the suite short. The drain tests run at 32 ports,
-# because the repartition of one row is measured against 31 loaded rows.
+# Top-level test modules, at 32 ports unless a size follows the name, the
+# longest first. The reset tests also run at 4 ports, where a directed case is
+# easier to follow. The review and cut-through tests are directed cases on a
+# few ports, so they run at 4 ports only to keep the suite short. The drain
+# tests run at 32 ports, because the repartition of one row is measured
+# against 31 loaded rows.
 TOP_TESTS ?= \
+	test_classes \
 	test_uniform \
 	test_permutation \
 	test_credit \
+	test_latency \
+	test_drain \
 	test_traffic_set \
 	test_multicast \
 	test_resets \
 	test_back_to_back \
 	test_errors \
 	test_smoke \
-	test_drain \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \
 	test_review:4 \
 	test_cut_through:4
 
-.PHONY: test unit top mutants
+# Modules whose figures are in the README
+MEASURE_TESTS ?= \
+	test_classes \
+	test_uniform \
+	test_permutation \
+	test_credit \
+	test_latency
+
+.PHONY: test unit top measure mutants
 
 test: unit top
 
@@ -44,7 +69,13 @@ unit:
 
 top:
 	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) \
-	  --parallel $(PARALLEL) $(TOP_TESTS)
+	  --parallel $(PARALLEL) --logs $(LOGS) $(TOP_TESTS)
+
+# Run the measured figures on full windows, outside CI
+measure:
+	$(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=measure WINDOW=20000 WARMUP=2000 \
+	  LOSS_CYCLES=20000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
+	  SWITCH_CYCLES=10000 CLASS_CYCLES=10000
 
 mutants:
 	$(MAKE) -C mutants run

@@ -96,9 +96,9 @@ def results(path):
     return passed, failed, xfail
 
 
-def run_one(module, ports, build_dir, seed):
+def run_one(module, ports, build_dir, seed, logs):
     """Run one test module in this process and leave its results file."""
-    test_dir = os.path.join(build_dir, "run", module)
+    test_dir = os.path.join(build_dir, logs, module)
     sim = cocotb_runner.get_runner("verilator")
     sim.test(
         test_module=module,
@@ -121,6 +121,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs")
     parser.add_argument("--parallel", type=int, default=1, help="test modules run at once")
+    parser.add_argument("--logs", default="run", help="folder of the logs in each build")
     parser.add_argument("--one", action="store_true", help=argparse.SUPPRESS)
     args = parser.parse_args()
     args.build_root = os.path.abspath(args.build_root)
@@ -136,7 +137,7 @@ def main():
 
     if args.one:
         module, ports = plan[0]
-        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed)
+        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed, args.logs)
         return 0
 
     from expected_failures import EXPECTED_FAILURES
@@ -148,13 +149,14 @@ def main():
             builds[ports] = build(ports, args.build_root, args.jobs)
 
     # Start the modules, each in its own process with its own log
+    began = time.time()
     pending = list(plan)
     running = []
     finished = []
     while pending or running:
         while pending and len(running) < args.parallel:
             module, ports = pending.pop(0)
-            test_dir = os.path.join(builds[ports], "run", module)
+            test_dir = os.path.join(builds[ports], args.logs, module)
             os.makedirs(test_dir, exist_ok=True)
             xml = os.path.join(test_dir, "results.xml")
             if os.path.exists(xml):
@@ -162,7 +164,8 @@ def main():
             log_path = os.path.join(test_dir, "log.txt")
             log = open(log_path, "w")
             command = [sys.executable, os.path.abspath(__file__), "--one", "--build-root",
-                       args.build_root, "--seed", str(args.seed), f"{module}:{ports}"]
+                       args.build_root, "--seed", str(args.seed), "--logs", args.logs,
+                       f"{module}:{ports}"]
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
             print(f"run: {module} at {ports} ports, seed {args.seed}, log in "
                   f"{os.path.relpath(log_path, ROOT)}", flush=True)
@@ -197,6 +200,7 @@ def main():
         print(f"run: FAIL  {name}")
     print(f"run: {len(xfail)} expected failures, listed in the known issues")
     print(f"run: {len(passed)} passed, {len(failed)} failed")
+    print(f"run: the modules took {time.time() - began:.0f} s with {args.parallel} at once")
     return 1 if failed else 0
 
 

@@ -1,24 +1,29 @@
 """Throughput measurement against the ideal output-queued reference."""
 
 from fabric_env import FabricEnv, knob
+from mcq_defs import MODE_ONE
+from model import class_count
 from traffic import stream
 
 TARGET = 0.99
 CREDIT_DELAY = 72
 
 
-async def measure(dut, seed, name, destinations_of, sizes, load):
+async def measure(dut, seed, name, destinations_of, sizes, load, mode=MODE_ONE, regions=None):
     window = knob("MCQ_WINDOW", 20000)
     warmup = knob("MCQ_WARMUP", 2000)
     end = warmup + window
-    env = FabricEnv(dut, seed=seed, credit_delay=CREDIT_DELAY, cycle_limit=end + 20000)
+    env = FabricEnv(dut, seed=seed, mode=mode, region_sizes=regions, credit_delay=CREDIT_DELAY,
+                    cycle_limit=end + 30000)
     await env.start()
+    classes = class_count(mode)
     start = env.cycle
     env.window = (start + warmup, start + end)
     for src in range(env.num_ports):
         env.attach(src, stream(env, env.rng, src, destinations_of(src, env.num_ports), sizes, load=load,
-                               start=start, stop=start + end))
-    env.log.info("%s: %d link cycles of warm-up, window of %d link cycles", name, warmup, window)
+                               start=start, stop=start + end, classes=classes))
+    env.log.info("%s: %d classes, %d link cycles of warm-up, window of %d link cycles", name,
+                 classes, warmup, window)
     while env.cycle < start + end:
         await env.cycles(1000)
         env.log.info("%s: link cycle %d of %d", name, env.cycle - start, end)

@@ -21,8 +21,10 @@ def stream(env, rng, src, destinations, sizes, load=1.0, count=None, start=0, st
     """Packets for one input with arrivals that fill `load` of the word slots.
 
     `destinations` is a list of outputs drawn uniformly per packet; `masks`, when
-    given, replaces it with a list of multicast masks.
+    given, replaces it with a list of multicast masks. `classes` is a class count
+    or a list of the classes to draw from.
     """
+    choices = list(range(classes)) if isinstance(classes, int) else list(classes)
     time = float(start)
     made = 0
     while count is None or made < count:
@@ -31,7 +33,7 @@ def stream(env, rng, src, destinations, sizes, load=1.0, count=None, start=0, st
             mask = rng.choice(masks)
         else:
             mask = 1 << rng.choice(destinations)
-        cls = rng.randrange(classes)
+        cls = rng.choice(choices)
         arrival = int(time)
         if stop is not None and arrival >= stop:
             return

@@ -1,0 +1,140 @@
+"""Cut-through latency and column mode changes at the top level."""
+
+import random
+
+import cocotb
+
+from fabric_env import LINK_PERIOD_PS, FabricEnv, knob
+from latency import LatencyMonitor, set_column, set_columns, summary
+from mcq_defs import D, MAX_BYTES
+from traffic import stream
+
+CUT_THROUGH_LIMIT = 30
+LARGEST_THRESHOLD = (1 << D["COL_MODE_THR_W"]) - 1
+
+
+def shifts(ports, rounds):
+    """Output offsets of the permutation rounds, spread evenly when fewer than all."""
+    rounds = max(1, min(rounds, ports))
+    return [(index * ports) // rounds for index in range(rounds)]
+
+
+async def permutation_rounds(env, monitor, rounds):
+    """One 10-word packet from every input per round, each round a permutation."""
+    ports = env.num_ports
+    samples = []
+    for shift in shifts(ports, rounds):
+        packets = []
+        for src in range(ports):
+            packet = env.new_packet(src, 1 << ((src + shift) % ports), 0, MAX_BYTES)
+            env.offer(packet)
+            packets.append(packet)
+        await env.drain(limit=2000)
+
+        # Time every pair of the round
+        for packet in packets:
+            out = packet.outputs(ports)[0]
+            delay = monitor.core_cycles(packet, out)
+            if delay is None:
+                env.error(f"input {packet.src} to output {out}: first word not seen on both sides")
+            else:
+                samples.append((delay, packet.src, out))
+    return samples
+
+
+@cocotb.test()
+async def test_cut_through_pairs(dut):
+    env = FabricEnv(dut, seed=601, credit_delay=8, cycle_limit=60000)
+    await env.start()
+    monitor = LatencyMonitor(env)
+    rounds = knob("MCQ_LATENCY_ROUNDS", 32)
+    settings = [("threshold 1", 1), (f"threshold {LARGEST_THRESHOLD}", LARGEST_THRESHOLD),
+                ("store-and-forward", None)]
+    worst = {}
+
+    for name, threshold in settings:
+        await set_columns(env, threshold)
+        env.log.info("latency: %s, %d permutation rounds of 10-word packets", name,
+                     len(shifts(env.num_ports, rounds)))
+        samples = await permutation_rounds(env, monitor, rounds)
+        delays = [delay for delay, _, _ in samples]
+        env.log.info("latency: %s, %s", name, summary(delays))
+        if samples:
+            delay, src, out = max(samples)
+            worst[name] = delay
+            env.log.info("latency: %s, worst pair input %d to output %d, %.1f core cycles",
+                         name, src, out, delay)
+
+    # Compare the cut-through figure with its target
+    env.log.info("latency: worst first word in to first word out, %s (target %d at threshold 1)",
+                 ", ".join(f"{name} {delay:.1f}" for name, delay in worst.items()),
+                 CUT_THROUGH_LIMIT)
+    if worst.get("threshold 1", 0) > CUT_THROUGH_LIMIT:
+        env.error(f"cut-through latency {worst['threshold 1']:.1f} core cycles, "
+                  f"target {CUT_THROUGH_LIMIT}")
+    monitor.stop()
+    env.finish()
+
+
+async def flip_columns(env, rng, stop, period):
+    """Commit a random mode on a random column every few hundred link cycles."""
+    commits = 0
+    while env.cycle < stop:
+        await env.cycles(rng.randrange(period // 2, period + 1))
+        column = rng.randrange(env.num_ports)
+        threshold = rng.choice([None, None, 0, 1, 2, 5, 10, LARGEST_THRESHOLD])
+        await set_column(env, column, threshold)
+        commits += 1
+    return commits
+
+
+@cocotb.test()
+async def test_mode_switch_under_load(dut):
+    env = FabricEnv(dut, seed=602, credit_delay=24, cycle_limit=200000)
+    await env.start()
+    ports = env.num_ports
+    length = knob("MCQ_SWITCH_CYCLES", 3000)
+    rng = random.Random(602)
+
+    # Start with a mix of cut-through and store-and-forward columns
+    for column in range(ports):
+        await set_column(env, column, rng.choice([None, 1, 4]))
+
+    # Run random unicast and multicast while columns change mode
+    start = env.cycle
+    everyone = list(range(ports))
+    masks = [1 << port for port in everyone] * 4 + [rng.randrange(1, 1 << ports) for _ in range(8)]
+    for src in everyone:
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.85, masks=masks,
+                               start=start, stop=start + length))
+    env.log.info("mode switch: %d link cycles of traffic, columns change mode every "
+                 "100 to 200 link cycles", length)
+    commits = await flip_columns(env, rng, start + length, 200)
+    await env.drain(limit=20000)
+    env.log.info("mode switch: %d column commits, %d packets sent, %d copies delivered, "
+                 "%d egress gaps", commits, env.scoreboard.sent, env.scoreboard.delivered,
+                 env.egress_gaps)
+    env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(seed=[611, 612, 613, 614])
+async def test_start_phase(dut, seed):
+    env = FabricEnv(dut, seed=seed, credit_delay=8, cycle_limit=40000)
+    phase = random.Random(seed).randrange(1, LINK_PERIOD_PS)
+    await env.start()
+    ports = env.num_ports
+    await set_columns(env, 1)
+
+    # Cut through from the first packet after reset
+    length = knob("MCQ_PHASE_CYCLES", 600)
+    start = env.cycle
+    everyone = list(range(ports))
+    for src in everyone:
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.9,
+                               start=start, stop=start + length))
+    env.log.info("start phase: link clock started %d ps after the core clock, %d link cycles "
+                 "of cut-through traffic", phase, length)
+    await env.drain(limit=10000)
+    env.log.info("start phase: %d packets, %d egress gaps", env.scoreboard.sent, env.egress_gaps)
+    env.finish()
