@@ -20,8 +20,9 @@ async def measure(dut, seed, name, destinations_of, sizes, load, mode=MODE_ONE, 
     start = env.cycle
     env.window = (start + warmup, start + end)
     for src in range(env.num_ports):
-        env.attach(src, stream(env, env.rng, src, destinations_of(src, env.num_ports), sizes, load=load,
-                               start=start, stop=start + end, classes=classes))
+        destinations = destinations_of(src, env.num_ports)
+        env.attach(src, stream(env, env.rng, src, destinations, sizes, load=load, start=start,
+                               stop=start + end, classes=classes))
     env.log.info("%s: %d classes, %d link cycles of warm-up, window of %d link cycles", name,
                  classes, warmup, window)
     while env.cycle < start + end:

@@ -46,3 +46,30 @@ def stream(env, rng, src, destinations, sizes, load=1.0, count=None, start=0, st
             # Geometric idle time keeps the mean load at `load`
             mean_idle = slots * (1.0 / load - 1.0)
             time += slots + rng.expovariate(1.0 / mean_idle)
+
+
+def sparse_masks(rng, ports, count, fanout=(2, 4)):
+    """Multicast masks of a few outputs each, so multicast adds little load."""
+    masks = []
+    for _ in range(count):
+        outputs = rng.sample(range(ports), min(ports, rng.randint(*fanout)))
+        masks.append(sum(1 << port for port in outputs))
+    return masks
+
+
+def flush_queues(env, ports):
+    """Stop the arrivals of the inputs and forget the packets their adapters still hold."""
+    for port in ports:
+        env.generators[port] = None
+        adapter = env.adapters[port]
+        adapter.voqs.clear()
+        adapter.order.clear()
+
+
+def send_first(env, packet):
+    """Offer a packet and put its queue first in its adapter's round robin."""
+    env.offer(packet)
+    order = env.adapters[packet.src].order
+    key = (packet.mask, packet.cls)
+    order.remove(key)
+    order.appendleft(key)

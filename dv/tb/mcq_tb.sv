@@ -141,6 +141,43 @@ module mcq_tb (
       .irq            (irq)
   );
 
+  // Egress packet framing at the ports
+  logic [NUM_PORTS-1:0] egress_open;
+  logic [NUM_PORTS-1:0] egress_stalled;
+  logic                 ports_in_reset;
+
+  assign ports_in_reset = !core_rst_n || !link_rst_n;
+
+  always_ff @(posedge link_clk) begin
+    if (ports_in_reset) begin
+      egress_open    <= '0;
+      egress_stalled <= '0;
+    end else begin
+      egress_open    <= (egress_open | (m_axis_tvalid & m_axis_tready))
+                        & ~(m_axis_tvalid & m_axis_tready & m_axis_tlast);
+      egress_stalled <= m_axis_tvalid & ~m_axis_tready;
+    end
+  end
+
+  // Check the no-gap rule and the hold of a stalled word at every egress port
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress_check
+    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+        egress_open[port] |-> m_axis_tvalid[port])
+    else $error("egress port %0d: tvalid low inside a packet", port);
+
+    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+        egress_stalled[port] |-> m_axis_tvalid[port])
+    else $error("egress port %0d: tvalid dropped before the word moved", port);
+
+    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+        egress_stalled[port] |-> $stable(m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]))
+    else $error("egress port %0d: stalled word changed before it moved", port);
+
+    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+        m_axis_tvalid[port] && m_axis_tuser[port] |-> m_axis_tlast[port])
+    else $error("egress port %0d: tuser high on a word that is not last", port);
+  end
+
 endmodule
 
 `undef MCQ_TB_PORT

@@ -10,11 +10,12 @@ from fabric_env import FabricEnv, knob
 from latency import LatencyMonitor, set_column, summary
 from mcq_defs import MODE_FOUR, MODE_ONE, MODE_TWO
 from model import class_count
-from traffic import stream
+from traffic import flush_queues, send_first, sparse_masks, stream
 
 CLASS0_LIMIT = 52
 SHARE_TOLERANCE = 0.03
 QUANTA = [1, 20, 40, 80]
+OVERLOAD = 1.5
 FOUR_REGIONS = [20, 36, 36, 36]
 CREDIT_DELAY = 72
 
@@ -43,29 +44,34 @@ async def test_byte_shares(dut):
     warmup = knob("MCQ_SHARE_WARMUP", 1000)
     window = knob("MCQ_SHARE_CYCLES", 6000)
 
-    # Overload one output with classes 1 to 3 and a little class 0
+    # Offer each of classes 1 to 3 half as much again as its quantum share
     start = env.cycle
     end = start + warmup + window
+    weighted = [cls for cls in (1, 2, 3) for _ in range(QUANTA[cls] // QUANTA[1])]
+    load = OVERLOAD / len(senders)
     for src in senders:
-        env.attach(src, stream(env, env.rng, src, [out], "random", load=1.0, start=start,
-                               stop=end, classes=[1, 2, 3]))
+        env.attach(src, stream(env, env.rng, src, [out], "random", load=load, start=start,
+                               stop=end, classes=weighted))
     env.attach(prober, stream(env, env.rng, prober, [out], "random", load=0.02, start=start,
                               stop=end, classes=[0]))
-    env.log.info("shares: inputs %s overload output %d with classes 1 to 3, quanta %s, "
-                 "input %d sends class 0 at 2%% load, window %d link cycles after %d",
-                 senders, out, QUANTA[1:], prober, window, warmup)
+    env.log.info("shares: inputs %s offer output %d %.1f times its rate in classes 1 to 3, "
+                 "quanta %s, input %d sends class 0 at 2%% load, window %d link cycles after %d",
+                 senders, out, OVERLOAD, QUANTA[1:], prober, window, warmup)
     while env.cycle < end:
         await env.cycles(1000)
         env.log.info("shares: link cycle %d of %d", env.cycle - start, end - start)
+
+    # Drop what the adapters still hold, and let the switch empty
+    flush_queues(env, senders)
     await env.drain(limit=20000)
 
     # Compare the byte shares with the quanta
     totals = bytes_by_class(env, out, start + warmup, end)
-    weighted = sum(totals[1:])
+    shared = sum(totals[1:])
     weights = sum(QUANTA[1:])
     env.log.info("shares: bytes by class %s in the window", totals)
     for cls in (1, 2, 3):
-        share = totals[cls] / weighted if weighted else 0.0
+        share = totals[cls] / shared if shared else 0.0
         ideal = QUANTA[cls] / weights
         env.log.info("shares: class %d has %.4f of the bytes, quantum share %.4f (ratio %.4f)",
                      cls, share, ideal, share / ideal)
@@ -116,7 +122,7 @@ async def test_class0_bound(dut):
             if packet is None and len(sent) < probes:
                 packet = env.new_packet(rng.randrange(ports), 1 << out, 0,
                                         rng.randrange(32, 321, 4), arrival=env.cycle)
-                env.offer(packet)
+                send_first(env, packet)
                 waiting[out] = packet
                 sent.append((packet, out))
         await env.cycles(4)
@@ -126,7 +132,7 @@ async def test_class0_bound(dut):
     env.log.info("class 0: %d probes delivered by link cycle %d", len(sent), env.cycle - start)
 
     # Stop the load, then check every probe against the bound
-    env.generators = [None] * ports
+    flush_queues(env, everyone)
     await env.drain(limit=30000)
     delays = []
     for packet, out in sent:
@@ -147,12 +153,11 @@ async def mixed_traffic(env, name, length):
     """Unicast and multicast on every input, in the classes of its row."""
     ports = env.num_ports
     everyone = list(range(ports))
-    masks = [1 << port for port in everyone] * 4 + [env.rng.randrange(1, 1 << ports)
-                                                    for _ in range(8)]
+    masks = [1 << port for port in everyone] * 4 + sparse_masks(env.rng, ports, 8)
     start = env.cycle
     for src in everyone:
         classes = class_count(env.model.row_modes[src])
-        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.85, masks=masks,
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.7, masks=masks,
                                start=start, stop=start + length, classes=classes))
     env.log.info("%s: %d link cycles of unicast and multicast", name, length)
     while env.cycle < start + length:

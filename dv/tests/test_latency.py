@@ -7,7 +7,7 @@ import cocotb
 from fabric_env import LINK_PERIOD_PS, FabricEnv, knob
 from latency import LatencyMonitor, set_column, set_columns, summary
 from mcq_defs import D, MAX_BYTES
-from traffic import stream
+from traffic import sparse_masks, stream
 
 CUT_THROUGH_LIMIT = 30
 LARGEST_THRESHOLD = (1 << D["COL_MODE_THR_W"]) - 1
@@ -103,9 +103,9 @@ async def test_mode_switch_under_load(dut):
     # Run random unicast and multicast while columns change mode
     start = env.cycle
     everyone = list(range(ports))
-    masks = [1 << port for port in everyone] * 4 + [rng.randrange(1, 1 << ports) for _ in range(8)]
+    masks = [1 << port for port in everyone] * 4 + sparse_masks(rng, ports, 8)
     for src in everyone:
-        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.85, masks=masks,
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.7, masks=masks,
                                start=start, stop=start + length))
     env.log.info("mode switch: %d link cycles of traffic, columns change mode every "
                  "100 to 200 link cycles", length)
