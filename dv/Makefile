@@ -49,6 +49,7 @@ TOP_TESTS ?= \
 	test_errors:4 \
 	test_resets:4 \
 	test_review:4 \
+	test_drain_cases:4 \
 	test_cut_through:4
 
 # Modules whose figures are in the README
