@@ -77,7 +77,7 @@ async def test_cut_through_pairs(dut):
 
 
 async def flip_columns(env, rng, stop, period):
-    """Commit a random mode on a random column every few hundred link cycles."""
+    """Commit a random mode on a random column every `period` link cycles or less."""
     commits = 0
     while env.cycle < stop:
         await env.cycles(rng.randrange(period // 2, period + 1))
@@ -107,9 +107,9 @@ async def test_mode_switch_under_load(dut):
     for src in everyone:
         env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.7, masks=masks,
                                start=start, stop=start + length))
-    env.log.info("mode switch: %d link cycles of traffic, columns change mode every "
-                 "100 to 200 link cycles", length)
-    commits = await flip_columns(env, rng, start + length, 200)
+    env.log.info("mode switch: %d link cycles of traffic, a column changes mode every "
+                 "40 to 80 link cycles", length)
+    commits = await flip_columns(env, rng, start + length, 80)
     await env.drain(limit=20000)
     env.log.info("mode switch: %d column commits, %d packets sent, %d copies delivered, "
                  "%d egress gaps", commits, env.scoreboard.sent, env.scoreboard.delivered,
