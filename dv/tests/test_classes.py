@@ -1,6 +1,7 @@
 """Classes at the top level: byte-deficit shares, the class 0 bound and row modes."""
 
 import random
+from bisect import bisect_left, bisect_right
 
 import cocotb
 
@@ -28,6 +29,21 @@ def bytes_by_class(env, port, first, last):
         if when is not None and first <= when < last:
             totals[packet.cls] += packet.length
     return totals
+
+
+def overtaken(env, monitor, out):
+    """Most packets of classes 1 to 3 that started at `out` while a class 0 packet waited."""
+    starts = sorted(when for (ident, port), when in monitor.first_out.items() if port == out
+                    and env.scoreboard.packets[ident].cls != 0)
+    worst = 0
+    for packet in env.scoreboard.packets.values():
+        if packet.cls != 0 or (packet.ident, out) not in monitor.first_out:
+            continue
+        begin = monitor.first_in.get(packet.ident)
+        end = monitor.first_out[(packet.ident, out)]
+        if begin is not None:
+            worst = max(worst, bisect_left(starts, end) - bisect_right(starts, begin))
+    return worst
 
 
 @cocotb.test(expect_fail=True)
@@ -84,6 +100,9 @@ async def test_byte_shares(dut):
               if packet.cls == 0 and out in packet.delivered]
     delays = [delay for delay in delays if delay is not None]
     env.log.info("shares: class 0 first word in to first word out, %s", summary(delays))
+    env.log.info("shares: at most %d packets of other classes started at output %d between "
+                 "a class 0 packet's first word in and its first word out",
+                 overtaken(env, monitor, out), out)
     if not delays:
         env.error("no class 0 packet reached the output")
     elif max(delays) > CLASS0_LIMIT:
