@@ -27,13 +27,13 @@ export MCQ_SWITCH_CYCLES = $(SWITCH_CYCLES)
 export MCQ_CLASS_CYCLES = $(CLASS_CYCLES)
 
 # Top-level test modules, at 32 ports unless a size follows the name, the
-# longest first. The reset tests also run at 4 ports, where a directed case is
+# longest first. The class tests run at 4 ports here and at 32 ports under
+# make measure. The reset tests also run at 4 ports, where a directed case is
 # easier to follow. The review and cut-through tests are directed cases on a
 # few ports, so they run at 4 ports only to keep the suite short. The drain
 # tests run at 32 ports, because the repartition of one row is measured
 # against 31 loaded rows.
 TOP_TESTS ?= \
-	test_classes \
 	test_uniform \
 	test_permutation \
 	test_credit \
@@ -45,6 +45,7 @@ TOP_TESTS ?= \
 	test_back_to_back \
 	test_errors \
 	test_smoke \
+	test_classes:4 \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \
@@ -75,8 +76,7 @@ top:
 # Run the measured figures on full windows, outside CI
 measure:
 	$(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=measure WINDOW=20000 WARMUP=2000 \
-	  LOSS_CYCLES=20000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
-	  SWITCH_CYCLES=10000 CLASS_CYCLES=10000
+	  LOSS_CYCLES=20000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32
 
 mutants:
 	$(MAKE) -C mutants run
