@@ -9,7 +9,6 @@ EXPECTED_FAILURES = {
     "test_credit_loss_two_classes": "two-class rows need the row drain, which is not in the RTL yet",
     "test_credit_loss_four_classes": "four-class rows need the row drain, which is not in the RTL yet",
     "test_stuck_output_drain": "the column drain of an output disable and the row drain are not in the RTL yet",
-    "test_repartition_drain": "the row drain and repartition are not in the RTL yet",
     "test_repartition_load": "the row drain and repartition are not in the RTL yet",
     "test_drain_discard_load": "the row drain is not in the RTL yet",
     "test_drain_idle": "the row drain is not in the RTL yet",

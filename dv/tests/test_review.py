@@ -481,6 +481,6 @@ async def test_stuck_output_drain(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_repartition_drain(dut):
     await repartition_under_load(dut, 1604)
