@@ -1,13 +1,7 @@
 """Tests that need a feature the RTL does not have yet, with the reason."""
 
 EXPECTED_FAILURES = {
-    "test_uniform_four_classes": "four-class rows need the row drain, which is not in the RTL yet",
-    "test_byte_shares": "four-class rows need the row drain, which is not in the RTL yet",
-    "test_class0_bound": "four-class rows need the row drain, which is not in the RTL yet",
-    "test_two_class_rows": "two-class rows need the row drain, which is not in the RTL yet",
-    "test_mixed_row_modes": "rows of other modes need the row drain, which is not in the RTL yet",
-    "test_credit_loss_two_classes": "two-class rows need the row drain, which is not in the RTL yet",
-    "test_credit_loss_four_classes": "four-class rows need the row drain, which is not in the RTL yet",
+    "test_byte_shares": "with quanta below the packet size, class 1 gets about 1.36 times its byte share",
     "test_stuck_output_drain": "the column drain of an output disable and the row drain are not in the RTL yet",
     "test_repartition_load": "the row drain and repartition are not in the RTL yet",
     "test_drain_discard_load": "the row drain is not in the RTL yet",

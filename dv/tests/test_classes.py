@@ -16,6 +16,7 @@ from traffic import flush_queues, send_first, sparse_masks, stream
 CLASS0_LIMIT = 52
 SHARE_TOLERANCE = 0.03
 QUANTA = [1, 20, 40, 80]
+LARGE_QUANTA = [1, 60, 120, 240]
 OVERLOAD = 1.5
 FOUR_REGIONS = [20, 36, 36, 36]
 CREDIT_DELAY = 72
@@ -46,9 +47,9 @@ def overtaken(env, monitor, out):
     return worst
 
 
-@cocotb.test(expect_fail=True)
-async def test_byte_shares(dut):
-    env = FabricEnv(dut, seed=701, mode=MODE_FOUR, region_sizes=FOUR_REGIONS,
+async def byte_shares(dut, seed, quanta):
+    """Overload one output with classes 1 to 3 and compare their bytes with the quanta."""
+    env = FabricEnv(dut, seed=seed, mode=MODE_FOUR, region_sizes=FOUR_REGIONS,
                     credit_delay=CREDIT_DELAY, cycle_limit=100000)
     await env.start()
     monitor = LatencyMonitor(env)
@@ -56,14 +57,14 @@ async def test_byte_shares(dut):
     out = 0
     senders = list(range(1, min(ports, 7)))
     prober = 0
-    await set_column(env, out, 1, QUANTA)
+    await set_column(env, out, 1, quanta)
     warmup = knob("MCQ_SHARE_WARMUP", 1000)
     window = knob("MCQ_SHARE_CYCLES", 6000)
 
     # Offer each of classes 1 to 3 half as much again as its quantum share
     start = env.cycle
     end = start + warmup + window
-    weighted = [cls for cls in (1, 2, 3) for _ in range(QUANTA[cls] // QUANTA[1])]
+    weighted = [cls for cls in (1, 2, 3) for _ in range(quanta[cls] // quanta[1])]
     load = OVERLOAD / len(senders)
     for src in senders:
         env.attach(src, stream(env, env.rng, src, [out], "random", load=load, start=start,
@@ -72,7 +73,7 @@ async def test_byte_shares(dut):
                               stop=end, classes=[0]))
     env.log.info("shares: inputs %s offer output %d %.1f times its rate in classes 1 to 3, "
                  "quanta %s, input %d sends class 0 at 2%% load, window %d link cycles after %d",
-                 senders, out, OVERLOAD, QUANTA[1:], prober, window, warmup)
+                 senders, out, OVERLOAD, quanta[1:], prober, window, warmup)
     while env.cycle < end:
         await env.cycles(1000)
         env.log.info("shares: link cycle %d of %d", env.cycle - start, end - start)
@@ -84,11 +85,11 @@ async def test_byte_shares(dut):
     # Compare the byte shares with the quanta
     totals = bytes_by_class(env, out, start + warmup, end)
     shared = sum(totals[1:])
-    weights = sum(QUANTA[1:])
+    weights = sum(quanta[1:])
     env.log.info("shares: bytes by class %s in the window", totals)
     for cls in (1, 2, 3):
         share = totals[cls] / shared if shared else 0.0
-        ideal = QUANTA[cls] / weights
+        ideal = quanta[cls] / weights
         env.log.info("shares: class %d has %.4f of the bytes, quantum share %.4f (ratio %.4f)",
                      cls, share, ideal, share / ideal)
         if abs(share / ideal - 1.0) > SHARE_TOLERANCE:
@@ -112,6 +113,16 @@ async def test_byte_shares(dut):
 
 
 @cocotb.test(expect_fail=True)
+async def test_byte_shares(dut):
+    await byte_shares(dut, 701, QUANTA)
+
+
+@cocotb.test()
+async def test_byte_shares_large(dut):
+    await byte_shares(dut, 707, LARGE_QUANTA)
+
+
+@cocotb.test()
 async def test_class0_bound(dut):
     env = FabricEnv(dut, seed=702, mode=MODE_FOUR, region_sizes=FOUR_REGIONS,
                     credit_delay=CREDIT_DELAY, cycle_limit=200000)
@@ -188,7 +199,7 @@ async def mixed_traffic(env, name, length):
                  env.scoreboard.sent, env.scoreboard.delivered, env.egress_gaps)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_two_class_rows(dut):
     env = FabricEnv(dut, seed=703, mode=MODE_TWO, credit_delay=CREDIT_DELAY, cycle_limit=100000)
     await env.start()
@@ -198,7 +209,7 @@ async def test_two_class_rows(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_mixed_row_modes(dut):
     env = FabricEnv(dut, seed=704, credit_delay=CREDIT_DELAY, cycle_limit=100000)
     await env.start()
@@ -217,11 +228,11 @@ async def test_mixed_row_modes(dut):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_credit_loss_two_classes(dut):
     await run_loss(dut, 705, MODE_TWO, "credit loss, two classes")
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_credit_loss_four_classes(dut):
     await run_loss(dut, 706, MODE_FOUR, "credit loss, four classes")

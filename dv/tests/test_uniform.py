@@ -15,7 +15,7 @@ async def test_uniform(dut):
     await measure(dut, 403, "uniform 95%", everyone, "random", 0.95)
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_uniform_four_classes(dut):
     await measure(dut, 404, "uniform 95%, four classes", everyone, "random", 0.95,
                   mode=MODE_FOUR)

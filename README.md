@@ -77,11 +77,17 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, and again with the bound checkers |
 | `make test` | Unit tests of `mcq_xpoint` and `mcq_osched`, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
+| `make measure` | The top-level tests behind the measured results, at 32 ports on full windows (outside CI) |
 | `make model` | The two Murphi models of the credit protocol (outside CI) |
 | `make mutants` | The mutant table applied to copies of the RTL, each run against its test |
 
-`make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports, and
-`WINDOW` sets the throughput window (20,000 link cycles by default).
+`make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports. `make
+test` runs the 32-port throughput and credit-loss tests on windows of 3,000
+link cycles and the class tests at 4 ports, to keep CI short. `make measure`
+runs them at 32 ports on windows of 20,000 link cycles, with all 1,024
+input-output pairs for the cut-through latency and 1,000 class 0 probes.
+`dv/Makefile` sets every window, and you can override any of them on the
+command line (`WINDOW=20000`, for example).
 
 ## Measured results
 
@@ -149,12 +155,17 @@ test that fails, or a weakness found by a test, a model or by reading.
   that the pipeline model found (a request crossing a chosen packet of the
   same class and tag) is specified and has no directed test yet.
 - The statistics counters are not built and read zero.
-- Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
-  cycles are tested only in the scheduler's unit test. The class 0 latency
-  target is not measured, and the uniform throughput target is measured in
-  one-class mode only.
-- The cut-through latency is measured at 4 ports only, for one input to each
-  output, not for every input-output pair at 32 ports.
+- The class tests of `test_classes` (byte-deficit shares, the class 0 bound
+  of 52 core cycles, two-class rows, rows of different modes feeding one
+  column, and credit loss in two- and four-class rows) and
+  `test_uniform_four_classes` put their rows into class mode through the row
+  drain, so they are expected failures until the row drain is built. Until
+  then the class 0 bound, the byte shares and the four-class uniform target
+  are not measured at the top level.
+- In four-class mode a count whose healing word is lost as well can take up
+  to 128 link cycles to arrive, the known limit of the specification (Credit
+  sideband). The credit-loss tests hold such double losses to that limit and
+  every single loss to 64 link cycles.
 - The crosspoint pushes one discard mark for a header mark and for an
   errored packet, so the column reports errored discards as marked until the
   crosspoint exports a separate errored flag.
