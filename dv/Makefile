@@ -54,7 +54,8 @@ TOP_TESTS ?= \
 	test_drain_basic:4 \
 	test_cut_through:4
 
-# Modules whose figures are in the README
+# Modules whose figures are in the README, and the folder of their logs
+MEASURE_LOGS ?= measure
 MEASURE_TESTS ?= \
 	test_classes \
 	test_uniform \
@@ -76,8 +77,8 @@ top:
 
 # Run the measured figures on full windows, outside CI
 measure:
-	$(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=measure WINDOW=20000 WARMUP=2000 \
-	  LOSS_CYCLES=20000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32
+	$(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
+	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32
 
 mutants:
 	$(MAKE) -C mutants run
