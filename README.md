@@ -91,20 +91,33 @@ command line (`WINDOW=20000`, for example).
 
 ## Measured results
 
-Figures below come from `make test` with seed 1, at 32 ports unless the row
-says otherwise (the throughput window is 20,000 link cycles after 2,000 of
-warm-up).
+Figures below are at 32 ports with seed 1 unless the row says otherwise, and
+the last column names the make target that measured each one. `make measure`
+uses a throughput and byte-share window of 20,000 link cycles after 2,000 of
+warm-up, 6,000 link cycles of credit loss, all 1,024 input-output pairs for
+the latency, and 1,000 class 0 probes. Rows marked as earlier `make test`
+were measured before the CI windows were shortened, with the windows that
+`make measure` now uses, and have not been rerun since the row drain was
+merged.
 
-| Figure | Target | Measured | Test |
-|---|---|---|---|
-| Permutation, 10-word packets, one class | at least 99% of line rate | 100.0% on every output (20,000 of 20,000 words) | `test_permutation_max` |
-| Permutation, random sizes, one class | at least 99% of line rate | 100.0% on every output | `test_permutation_random` |
-| Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.92% (19,087 of 19,102 words), mean 100.0% | `test_uniform` |
-| Lost credit word healed, one word in 500 dropped or corrupted | within 64 link cycles | worst 14 link cycles, no bad count accepted | `test_credit_loss` |
-| Switch share of the credit loop | at most 24 link cycles | 22.5 to 23.5 link cycles | `test_credit_loop` |
-| One-word packets from all 32 inputs to one output | no idle egress cycle while packets wait | 0 idle cycles | `test_one_word_burst` |
-| One crosspoint streaming one-word packets | back-to-back egress | 0 idle cycles | `test_one_xp_stream` |
-| Unloaded cut-through latency, first word in to first word out, 10-word packet, threshold 1 | at most 30 core cycles | 22 link cycles (25.3 core cycles), at 4 ports, one input to each output | `test_ct_random` (`test_cut_through:4`) |
+| Figure | Target | Measured | Test | Make |
+|---|---|---|---|---|
+| Unloaded cut-through latency, first word in to first word out, every one of the 1,024 pairs, 10-word packets, threshold 1 | at most 30 core cycles | worst 26.5 core cycles (23 link cycles), mean 26.0 | `test_cut_through_pairs` | `make measure` |
+| The same at threshold 15, where the packet is complete first | none | worst 36.9, mean 36.0 core cycles | `test_cut_through_pairs` | `make measure` |
+| The same in store-and-forward | none | worst 35.7, mean 35.7 core cycles | `test_cut_through_pairs` | `make measure` |
+| Class 0, first word in to first word out, classes 1 to 3 at full load from every input to every output, egress ready | at most 52 core cycles | worst 49.5 core cycles over 1,000 probes, mean 37.6 | `test_class0_bound` | `make measure` |
+| Byte shares of classes 1 to 3 overloading one output, quanta 20, 40 and 80 (80 to 320 bytes), random sizes | each within 3% of 1:2:4 | 1.51, 0.91 and 0.92 times the quantum share (missed) | `test_byte_shares` | `make measure` |
+| Byte shares, quanta 60, 120 and 240, at 4 ports over 6,000 link cycles | each within 3% of 1:2:4 | 1.011, 0.997 and 0.999 times the quantum share | `test_byte_shares_large` | `make test` |
+| Uniform random unicast at 95% load, four classes, 96-link-cycle round trip, worst output | at least 99% of offered load | 99.89% (19,162 of 19,184 words), mean 99.99% | `test_uniform_four_classes` | `make measure` |
+| Lost credit word healed, one word in 500 dropped or corrupted, two-class rows | within 64 link cycles | worst 25 link cycles (408 words lost), 37 for a count lost twice | `test_credit_loss_two_classes` | `make measure` |
+| The same, four-class rows | within 64 link cycles, 128 for a count lost twice | worst 45 link cycles (422 words lost), 43 for a count lost twice | `test_credit_loss_four_classes` | `make measure` |
+| Permutation, 10-word packets, one class | at least 99% of line rate | 100.0% on every output (20,000 of 20,000 words) | `test_permutation_max` | earlier `make test` |
+| Permutation, random sizes, one class | at least 99% of line rate | 100.0% on every output | `test_permutation_random` | earlier `make test` |
+| Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.92% (19,087 of 19,102 words), mean 100.0% | `test_uniform` | earlier `make test` |
+| Lost credit word healed, one word in 500 dropped or corrupted, one class | within 64 link cycles | worst 14 link cycles, no bad count accepted | `test_credit_loss` | earlier `make test` |
+| Switch share of the credit loop | at most 24 link cycles | 22.5 to 23.5 link cycles | `test_credit_loop` | earlier `make test` |
+| One-word packets from all 32 inputs to one output | no idle egress cycle while packets wait | 0 idle cycles | `test_one_word_burst` | `make test` |
+| One crosspoint streaming one-word packets | back-to-back egress | 0 idle cycles | `test_one_xp_stream` | `make test` |
 
 `make mutants` applies the 30 rows of `dv/mutants/mutants.tsv`, deliberate
 test bugs, each to a copy of the RTL and runs its test: 26 are killed, 3 are
@@ -112,9 +125,6 @@ proved equivalent by eqy (m14, m17, m24, configs in `dv/mutants/eqy/`; m17
 at 4 ports, m24 only on the row-bus fields qualified by their valid bit) and 1 is waived
 (m23, a credit-return width that could only matter if the link clock were
 faster than the core clock, with its reason in `dv/mutants/waivers.tsv`).
-
-The uniform target is stated for four classes. Four-class mode needs the row
-drain to be applied, so the figure above is for one class.
 
 ## Credit-protocol models
 
@@ -155,13 +165,17 @@ test that fails, or a weakness found by a test, a model or by reading.
   that the pipeline model found (a request crossing a chosen packet of the
   same class and tag) is specified and has no directed test yet.
 - The statistics counters are not built and read zero.
-- The class tests of `test_classes` (byte-deficit shares, the class 0 bound
-  of 52 core cycles, two-class rows, rows of different modes feeding one
-  column, and credit loss in two- and four-class rows) and
-  `test_uniform_four_classes` put their rows into class mode through the row
-  drain, so they are expected failures until the row drain is built. Until
-  then the class 0 bound, the byte shares and the four-class uniform target
-  are not measured at the top level.
+- Classes 1 to 3 do not share bytes in proportion to their quanta when the
+  quanta are smaller than the packets. With quanta of 20, 40 and 80 (80 to
+  320 bytes) and random sizes, class 1 takes 1.51 times its share at 32
+  ports, and the expected failure `test_byte_shares` shows it. With quanta of
+  60, 120 and 240 every share is within 1%.
+- After the first reset from random initial state, several egress ports send
+  one zero word with `tlast` and `tuser` although no packet was open (outputs
+  0, 1, 5, 9, 10, 11, 21, 22 and 25 at 32 ports, 0 and 1 at 4 ports). The
+  specification (Resets) allows a filler word only on a port whose packet a
+  core reset cut, so the first test of every top-level module fails its
+  scoreboard. It came with the row drain RTL.
 - In four-class mode a count whose healing word is lost as well can take up
   to 128 link cycles to arrive, the known limit of the specification (Credit
   sideband). The credit-loss tests hold such double losses to that limit and
