@@ -143,6 +143,7 @@ async def test_class0_bound(dut):
     # Probe each output with one class 0 packet at a time from a random input
     waiting = {}
     sent = []
+    reported = 0
     while len(sent) < probes or waiting:
         for out in everyone:
             packet = waiting.get(out)
@@ -156,6 +157,9 @@ async def test_class0_bound(dut):
                 waiting[out] = packet
                 sent.append((packet, out))
         await env.cycles(4)
+        if len(sent) >= reported + 100:
+            reported = len(sent) - len(sent) % 100
+            env.log.info("class 0: %d probes sent by link cycle %d", len(sent), env.cycle - start)
         if env.cycle - start > 100000:
             env.error(f"{len(waiting)} class 0 probes still waiting")
             break
