@@ -189,10 +189,13 @@ test that fails, or a weakness found by a test, a model or by reading.
   hierarchical simulation blocks. The descriptor error is tested in the
   crosspoint unit test. No test injects a side parity error.
 - `bash .ci/run` on a clean clone took 36 minutes on an 8-core machine
-  against the aim of ten: about 22 for `make lint test elab`, mostly the
-  32-port throughput tests, which simulate at about 80 link cycles per
-  second, and 12 for `make mutants`. A 2-core machine will take about twice
-  as long.
+  against the aim of ten, before `make test` moved to short windows: about
+  22 for `make lint test elab`, mostly the 32-port throughput tests, and 12
+  for `make mutants`. With the short windows, the unit tests took about 4
+  minutes and the top-level tests 19 minutes with two modules at once
+  (`PARALLEL=2`), on the same machine while other builds kept it at a load
+  of about 10, where a 32-port model ran at 20 to 30 link cycles per second.
+  The whole `.ci/run` has not been timed again.
 - The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level
   parameter, because Verilator 5.052 cannot compile a parameterized module
   as a hierarchical block, and the 32-port model does not build in useful
