@@ -51,7 +51,7 @@ includes `sw/mcq_regs.h`.
 | Unicast and multicast in one-class mode, store-and-forward | Built and tested at 32 ports |
 | Shadow registers with row, column and global commit | Built (row settings wait for the drain) |
 | Core and link resets, each alone, in mid-traffic | Built and tested |
-| Classes 2 and 4 per row, byte-deficit round robin, cut-through | RTL present, not tested at top level (see known issues) |
+| Classes 2 and 4 per row, byte-deficit round robin, cut-through | Built and tested at 32 ports, byte shares off with small quanta (see known issues) |
 | Column drain of a disabled output with the stuck-egress rule, row-drain and timeout discards in the column | Built, tested in the scheduler's unit test |
 | Row drain, repartition, input disable, head-of-line timeout | Not built |
 | Statistics counters | Not built, registers read zero |
@@ -95,10 +95,9 @@ Figures below are at 32 ports with seed 1 unless the row says otherwise, and
 the last column names the make target that measured each one. `make measure`
 uses a throughput and byte-share window of 20,000 link cycles after 2,000 of
 warm-up, 6,000 link cycles of credit loss, all 1,024 input-output pairs for
-the latency, and 1,000 class 0 probes. Rows marked as earlier `make test`
-were measured before the CI windows were shortened, with the windows that
-`make measure` now uses, and have not been rerun since the row drain was
-merged.
+the latency, and 1,000 class 0 probes. The first test of each module fails
+its scoreboard on the filler words sent at power-up (see known issues), and
+its figure is unaffected.
 
 | Figure | Target | Measured | Test | Make |
 |---|---|---|---|---|
@@ -111,11 +110,11 @@ merged.
 | Uniform random unicast at 95% load, four classes, 96-link-cycle round trip, worst output | at least 99% of offered load | 99.89% (19,162 of 19,184 words), mean 99.99% | `test_uniform_four_classes` | `make measure` |
 | Lost credit word healed, one word in 500 dropped or corrupted, two-class rows | within 64 link cycles | worst 25 link cycles (408 words lost), 37 for a count lost twice | `test_credit_loss_two_classes` | `make measure` |
 | The same, four-class rows | within 64 link cycles, 128 for a count lost twice | worst 45 link cycles (422 words lost), 43 for a count lost twice | `test_credit_loss_four_classes` | `make measure` |
-| Permutation, 10-word packets, one class | at least 99% of line rate | 100.0% on every output (20,000 of 20,000 words) | `test_permutation_max` | earlier `make test` |
-| Permutation, random sizes, one class | at least 99% of line rate | 100.0% on every output | `test_permutation_random` | earlier `make test` |
-| Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.92% (19,087 of 19,102 words), mean 100.0% | `test_uniform` | earlier `make test` |
-| Lost credit word healed, one word in 500 dropped or corrupted, one class | within 64 link cycles | worst 14 link cycles, no bad count accepted | `test_credit_loss` | earlier `make test` |
-| Switch share of the credit loop | at most 24 link cycles | 22.5 to 23.5 link cycles | `test_credit_loop` | earlier `make test` |
+| Permutation, 10-word packets, one class | at least 99% of line rate | 100.0% on every output (20,000 of 20,000 words) | `test_permutation_max` | `make measure` |
+| Permutation, random sizes, one class | at least 99% of line rate | 99.99% or more on every output (worst 19,999 of 20,000 words) | `test_permutation_random` | `make measure` |
+| Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.93% (19,088 of 19,102 words), mean 100.0% | `test_uniform` | `make measure` |
+| Lost credit word healed, one word in 500 dropped or corrupted, one class | within 64 link cycles | worst 13 link cycles (382 words lost), 12 for a count lost twice, no bad count accepted | `test_credit_loss` | `make measure` |
+| Switch share of the credit loop | at most 24 link cycles | 22.5 to 23.5 link cycles | `test_credit_loop` | `make measure` |
 | One-word packets from all 32 inputs to one output | no idle egress cycle while packets wait | 0 idle cycles | `test_one_word_burst` | `make test` |
 | One crosspoint streaming one-word packets | back-to-back egress | 0 idle cycles | `test_one_xp_stream` | `make test` |
 
