@@ -51,7 +51,7 @@ includes `sw/mcq_regs.h`.
 | Unicast and multicast in one-class mode, store-and-forward | Built and tested at 32 ports |
 | Shadow registers with row, column and global commit | Built |
 | Core and link resets, each alone, in mid-traffic | Built and tested |
-| Classes 2 and 4 per row, byte-deficit round robin, cut-through | RTL present, not tested at top level (see known issues) |
+| Classes 2 and 4 per row, byte-deficit round robin, cut-through | Built and tested at 32 ports, byte shares off with small quanta (see known issues) |
 | Column drain of a disabled output with the stuck-egress rule, row-drain and timeout discards in the column | Built, tested in the scheduler's unit test |
 | Row drain, repartition with mode and epoch change, input disable | Built, tested at 4 ports |
 | Head-of-line timeout | Built, one directed test at 4 ports |
@@ -78,28 +78,46 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, and again with the bound checkers |
 | `make test` | Unit tests of `mcq_xpoint` and `mcq_osched`, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
+| `make measure` | The top-level tests behind the measured results, at 32 ports on full windows (outside CI) |
 | `make model` | The two Murphi models of the credit protocol (outside CI) |
 | `make mutants` | The mutant table applied to copies of the RTL, each run against its test |
 
-`make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports, and
-`WINDOW` sets the throughput window (20,000 link cycles by default).
+`make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports. `make
+test` runs the 32-port throughput and credit-loss tests on windows of 3,000
+link cycles and the class tests at 4 ports, to keep CI short. `make measure`
+runs them at 32 ports on windows of 20,000 link cycles, with all 1,024
+input-output pairs for the cut-through latency and 1,000 class 0 probes.
+`dv/Makefile` sets every window, and you can override any of them on the
+command line (`WINDOW=20000`, for example).
 
 ## Measured results
 
-Figures below come from `make test` with seed 1, at 32 ports unless the row
-says otherwise (the throughput window is 20,000 link cycles after 2,000 of
-warm-up).
+Figures below are at 32 ports with seed 1 unless the row says otherwise, and
+the last column names the make target that measured each one. `make measure`
+uses a throughput and byte-share window of 20,000 link cycles after 2,000 of
+warm-up, 6,000 link cycles of credit loss, all 1,024 input-output pairs for
+the latency, and 1,000 class 0 probes. The first test of each module fails
+its scoreboard on the filler words sent at power-up (see known issues), and
+its figure is unaffected.
 
-| Figure | Target | Measured | Test |
-|---|---|---|---|
-| Permutation, 10-word packets, one class | at least 99% of line rate | 100.0% on every output (20,000 of 20,000 words) | `test_permutation_max` |
-| Permutation, random sizes, one class | at least 99% of line rate | 100.0% on every output | `test_permutation_random` |
-| Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.92% (19,087 of 19,102 words), mean 100.0% | `test_uniform` |
-| Lost credit word healed, one word in 500 dropped or corrupted | within 64 link cycles | worst 14 link cycles, no bad count accepted | `test_credit_loss` |
-| Switch share of the credit loop | at most 24 link cycles | 22.5 to 23.5 link cycles | `test_credit_loop` |
-| One-word packets from all 32 inputs to one output | no idle egress cycle while packets wait | 0 idle cycles | `test_one_word_burst` |
-| One crosspoint streaming one-word packets | back-to-back egress | 0 idle cycles | `test_one_xp_stream` |
-| Unloaded cut-through latency, first word in to first word out, 10-word packet, threshold 1 | at most 30 core cycles | 22 link cycles (25.3 core cycles), at 4 ports, one input to each output | `test_ct_random` (`test_cut_through:4`) |
+| Figure | Target | Measured | Test | Make |
+|---|---|---|---|---|
+| Unloaded cut-through latency, first word in to first word out, every one of the 1,024 pairs, 10-word packets, threshold 1 | at most 30 core cycles | worst 26.5 core cycles (23 link cycles), mean 26.0 | `test_cut_through_pairs` | `make measure` |
+| The same at threshold 15, where the packet is complete first | none | worst 36.9, mean 36.0 core cycles | `test_cut_through_pairs` | `make measure` |
+| The same in store-and-forward | none | worst 35.7, mean 35.7 core cycles | `test_cut_through_pairs` | `make measure` |
+| Class 0, first word in to first word out, classes 1 to 3 at full load from every input to every output, egress ready | at most 52 core cycles | worst 49.5 core cycles over 1,000 probes, mean 37.6 | `test_class0_bound` | `make measure` |
+| Byte shares of classes 1 to 3 overloading one output, quanta 20, 40 and 80 (80 to 320 bytes), random sizes | each within 3% of 1:2:4 | 1.51, 0.91 and 0.92 times the quantum share (missed) | `test_byte_shares` | `make measure` |
+| Byte shares, quanta 60, 120 and 240, at 4 ports over 6,000 link cycles | each within 3% of 1:2:4 | 1.011, 0.997 and 0.999 times the quantum share | `test_byte_shares_large` | `make test` |
+| Uniform random unicast at 95% load, four classes, 96-link-cycle round trip, worst output | at least 99% of offered load | 99.89% (19,162 of 19,184 words), mean 99.99% | `test_uniform_four_classes` | `make measure` |
+| Lost credit word healed, one word in 500 dropped or corrupted, two-class rows | within 64 link cycles | worst 25 link cycles (408 words lost), 37 for a count lost twice | `test_credit_loss_two_classes` | `make measure` |
+| The same, four-class rows | within 64 link cycles, 128 for a count lost twice | worst 45 link cycles (422 words lost), 43 for a count lost twice | `test_credit_loss_four_classes` | `make measure` |
+| Permutation, 10-word packets, one class | at least 99% of line rate | 100.0% on every output (20,000 of 20,000 words) | `test_permutation_max` | `make measure` |
+| Permutation, random sizes, one class | at least 99% of line rate | 99.99% or more on every output (worst 19,999 of 20,000 words) | `test_permutation_random` | `make measure` |
+| Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.93% (19,088 of 19,102 words), mean 100.0% | `test_uniform` | `make measure` |
+| Lost credit word healed, one word in 500 dropped or corrupted, one class | within 64 link cycles | worst 13 link cycles (382 words lost), 12 for a count lost twice, no bad count accepted | `test_credit_loss` | `make measure` |
+| Switch share of the credit loop | at most 24 link cycles | 22.5 to 23.5 link cycles | `test_credit_loop` | `make measure` |
+| One-word packets from all 32 inputs to one output | no idle egress cycle while packets wait | 0 idle cycles | `test_one_word_burst` | `make test` |
+| One crosspoint streaming one-word packets | back-to-back egress | 0 idle cycles | `test_one_xp_stream` | `make test` |
 
 `make mutants` applies the 30 rows of `dv/mutants/mutants.tsv`, deliberate
 test bugs, each to a copy of the RTL and runs its test: 26 are killed, 3 are
@@ -107,9 +125,6 @@ proved equivalent by eqy (m14, m17, m24, configs in `dv/mutants/eqy/`; m17
 at 4 ports, m24 only on the row-bus fields qualified by their valid bit) and 1 is waived
 (m23, a credit-return width that could only matter if the link clock were
 faster than the core clock, with its reason in `dv/mutants/waivers.tsv`).
-
-The uniform target is stated for four classes. Four-class mode needs the row
-drain to be applied, so the figure above is for one class.
 
 ## Credit-protocol models
 
@@ -133,9 +148,6 @@ within five minutes).
 Each line is a feature not built yet, a target not met or not measured, a
 test that fails, or a weakness found by a test, a model or by reading.
 
-- The expected failure `test_uniform_four_classes` waits for row commits to
-  apply without a row drain, which the specification does not allow, so the
-  test itself must drain each row.
 - At 32 ports `test_contain` runs only `test_output_disable_live` (400 link
   cycles of load) and `test_multicast_held_output` (a hold of 1,000 link
   cycles), and `test_resets` runs the core and link resets with 600 link
@@ -156,17 +168,23 @@ test that fails, or a weakness found by a test, a model or by reading.
   expects to be nonzero, the switch-wide counters and one whole port in turn,
   so a counter that moves where the model expects zero is caught only through
   the switch-wide counters or when its port is read whole.
-- Classes 1 to 3, byte-deficit round robin and the class 0 bound of 52 core
-  cycles are tested only in the scheduler's unit test. The class 0 latency
-  target is not measured, and the uniform throughput target is measured in
-  one-class mode only.
-- The cut-through latency is measured at 4 ports only, for one input to each
-  output, not for every input-output pair at 32 ports.
+- Classes 1 to 3 do not share bytes in proportion to their quanta when the
+  quanta are smaller than the packets. With quanta of 20, 40 and 80 (80 to
+  320 bytes) and random sizes, class 1 takes 1.51 times its share at 32
+  ports, and the expected failure `test_byte_shares` shows it. With quanta of
+  60, 120 and 240 every share is within 1%.
+- In four-class mode a count whose healing word is lost as well can take up
+  to 128 link cycles to arrive, the known limit of the specification (Credit
+  sideband). The credit-loss tests hold such double losses to that limit and
+  every single loss to 64 link cycles.
 - `bash .ci/run` on a clean clone took 36 minutes on an 8-core machine
-  against the aim of ten: about 22 for `make lint test elab`, mostly the
-  32-port throughput tests, which simulate at about 80 link cycles per
-  second, and 12 for `make mutants`. A 2-core machine will take about twice
-  as long.
+  against the aim of ten, before `make test` moved to short windows: about
+  22 for `make lint test elab`, mostly the 32-port throughput tests, and 12
+  for `make mutants`. With the short windows, the unit tests took about 4
+  minutes and the top-level tests 19 minutes with two modules at once
+  (`PARALLEL=2`), on the same machine while other builds kept it at a load
+  of about 10, where a 32-port model ran at 20 to 30 link cycles per second.
+  The whole `.ci/run` has not been timed again.
 - The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level
   parameter, because Verilator 5.052 cannot compile a parameterized module
   as a hierarchical block, and the 32-port model does not build in useful
