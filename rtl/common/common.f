@@ -6,3 +6,4 @@ rtl/common/mcq_secded_enc.v
 rtl/common/mcq_secded_dec.v
 rtl/common/mcq_crc16.v
 rtl/common/mcq_rr_arbiter.v
+rtl/common/fakeregfile_128x64.v

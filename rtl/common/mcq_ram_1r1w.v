@@ -2,7 +2,10 @@
 
 module mcq_ram_1r1w #(
     parameter WIDTH  = 64,
+    // The macros fix the depth at 128 rows and leave DEPTH unused
+    /* verilator lint_off UNUSEDPARAM */
     parameter DEPTH  = 128,
+    /* verilator lint_on UNUSEDPARAM */
     parameter ADDR_W = 7
 ) (
     input  wire              clk,
@@ -14,9 +17,54 @@ module mcq_ram_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
-  // The array is left for memory inference so that synthesis can map it to
-  // the PDK register-file macros. A read of a row written in the same cycle
-  // returns the old contents, the rule the macros are used under.
+`ifdef MCQ_RAM_MACROS
+
+  // Slices of ASAP7 128 x 64 register files
+  // Synthesis defines MCQ_RAM_MACROS and then every instance must be 128
+  // rows deep. The last slice is padded, and its spare bits are written with
+  // zeros and never read.
+  localparam SLICE_W = 64;
+  localparam SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+  localparam PADDED_W = SLICES * SLICE_W;
+
+  wire [PADDED_W-1:0] wr_data_padded;
+  wire [PADDED_W-1:0] rd_data_padded;
+
+  assign wr_data_padded[WIDTH-1:0] = wr_data;
+
+  genvar slice;
+  generate
+
+    // Pad the last slice
+    if (PADDED_W > WIDTH) begin : g_pad
+      wire [PADDED_W-WIDTH-1:0] unused_rd_data;
+
+      assign wr_data_padded[PADDED_W-1:WIDTH] = {(PADDED_W - WIDTH) {1'b0}};
+      assign unused_rd_data = rd_data_padded[PADDED_W-1:WIDTH];
+    end
+
+    // Instantiate the macros
+    for (slice = 0; slice < SLICES; slice = slice + 1) begin : g_slice
+      fakeregfile_128x64 u_macro (
+          .rclk     (clk),
+          .ren_in   (rd_en),
+          .raddr_in (rd_addr),
+          .rdata_out(rd_data_padded[slice*SLICE_W+:SLICE_W]),
+          .wclk     (clk),
+          .wen_in   (wr_en),
+          .waddr_in (wr_addr),
+          .wdata_in (wr_data_padded[slice*SLICE_W+:SLICE_W]),
+          .wmask_in ({SLICE_W{1'b1}})
+      );
+    end
+  endgenerate
+
+  assign rd_data = rd_data_padded[WIDTH-1:0];
+
+`else
+
+  // The array is left for memory inference. A read of a row written in the
+  // same cycle returns the old contents, the rule the macros are used under.
   reg [WIDTH-1:0] mem         [0:DEPTH-1];
   reg [WIDTH-1:0] rd_data_reg;
 
@@ -35,5 +83,7 @@ module mcq_ram_1r1w #(
   end
 
   assign rd_data = rd_data_reg;
+
+`endif
 
 endmodule
