@@ -21,6 +21,10 @@ test:
 model:
 	$(MAKE) -C model
 
+# Synthesize the full-size design with the RAM macros and time every unit
+synth:
+	$(MAKE) -C syn synth
+
 # Apply the mutant table to copies and run each against its test
 mutants:
 	$(MAKE) -C dv mutants

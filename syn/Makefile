@@ -1,4 +1,4 @@
-# Lint and elaboration of the Memmingen-CICQ RTL
+# Lint, elaboration and synthesis of the Memmingen-CICQ RTL
 
 ROOT := $(abspath ..)
 BUILD := $(ROOT)/build/syn
@@ -40,6 +40,8 @@ lint: | $(BUILD)
 	$(VERILATOR_LINT) --assert +define+MCQ_NUM_PORTS=$(CHECK_SIZE) -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
 	echo "lint: slang with checkers, NUM_PORTS=$(CHECK_SIZE)"; \
 	$(SLANG_LINT) -D MCQ_NUM_PORTS=$(CHECK_SIZE) -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
+	echo "lint: slang with the RAM macros, NUM_PORTS=$(FULL_SIZE)"; \
+	$(SLANG_LINT) -D MCQ_NUM_PORTS=$(FULL_SIZE) -D MCQ_RAM_MACROS -f $(DESIGN_FILES) || status=1; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; else echo "lint: passed"; fi; \
 	exit $$status
 
@@ -68,3 +70,67 @@ elab: | $(BUILD)
 
 $(BUILD):
 	mkdir -p $@
+
+# Synthesis and timing of the full-size design with the ASAP7 flow. Every
+# unit is synthesized once with the other units as black boxes, and then
+# timed alone and inside its parents.
+FLOW_HOME ?= /opt/orfs/flow
+STA ?= sta
+SYNTH_SIZE ?= $(FULL_SIZE)
+SYNTH_BUILD := $(BUILD)/synth
+SYNTH_RESULTS = $(SYNTH_BUILD)/results/asap7/mcq_$(SYNTH_SIZE)
+SYNTH_REPORTS = $(SYNTH_BUILD)/timing/mcq_$(SYNTH_SIZE)
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	WORK_HOME=$(SYNTH_BUILD) MCQ_NUM_PORTS=$(SYNTH_SIZE)
+
+# Units present in the RTL, with the units each one contains
+UNIT_NAMES := mcq_xpoint mcq_osched mcq_colread mcq_ingress mcq_credit mcq_cfg \
+	mcq_contain mcq_stats mcq_column mcq_port mcq_top
+UNITS := $(foreach unit,$(UNIT_NAMES),$(if $(wildcard $(ROOT)/rtl/*/$(unit).v),$(unit)))
+CHILDREN_mcq_column := mcq_xpoint mcq_osched mcq_colread
+CHILDREN_mcq_port := mcq_ingress mcq_credit
+CHILDREN_mcq_top := mcq_column mcq_port mcq_cfg mcq_contain mcq_stats
+
+# Units timed, the top last because it is the largest
+TIMED_UNITS ?= $(UNITS)
+
+# A unit is timed with its own netlist and the netlists of the units below it,
+# except that the column and the port are too large to be read 32 times and
+# are timed inside the top with the timing models they wrote.
+MODELLED_UNITS := mcq_column mcq_port
+subtree = $(1) $(foreach child,$(filter-out $(MODELLED_UNITS),$(filter $(UNITS),$(CHILDREN_$(1)))),$(call subtree,$(child)))
+models = $(filter $(MODELLED_UNITS),$(filter $(UNITS),$(CHILDREN_$(1))))
+
+.PHONY: synth synth_netlists
+synth: $(foreach unit,$(TIMED_UNITS),$(SYNTH_REPORTS)/$(unit).summary)
+	@$(PYTHON) $(ROOT)/syn/summary.py $(SYNTH_RESULTS) $(SYNTH_REPORTS) $(TIMED_UNITS)
+
+synth_netlists: $(foreach unit,$(UNITS),$(SYNTH_RESULTS)/$(unit)/1_2_yosys.v)
+
+# Synthesize one unit
+$(SYNTH_RESULTS)/%/1_2_yosys.v: $(wildcard $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.f $(ROOT)/rtl/include/*.vh) config.mk
+	@mkdir -p $(SYNTH_BUILD)
+	@echo "synth: $*, NUM_PORTS=$(SYNTH_SIZE), log in $(SYNTH_BUILD)/logs/asap7/mcq_$(SYNTH_SIZE)/$*"
+	@$(ORFS) DESIGN_NAME=$* $@ > $(SYNTH_BUILD)/$*.orfs.log 2>&1 || \
+	  { echo "synth: $* FAILED"; tail -20 $(SYNTH_BUILD)/$*.orfs.log; exit 1; }
+
+# Drop the parameters of the unit instances
+# Yosys writes the parameters of every black box it keeps, and the OpenSTA
+# Verilog reader does not accept them.
+$(SYNTH_RESULTS)/%/sta.v: $(SYNTH_RESULTS)/%/1_2_yosys.v
+	@awk '/^ *mcq_[a-z_0-9]+ #\($$/ {name = $$1; skip = 1; next} \
+	  skip && /^ *\) / {sub(/^ *\) /, "  " name " "); skip = 0} !skip' $< > $@
+
+# Time one unit with its own netlist and those of the units below it
+.SECONDEXPANSION:
+$(SYNTH_REPORTS)/%.summary: $$(foreach unit,$$(call subtree,$$*),$(SYNTH_RESULTS)/$$(unit)/sta.v) \
+	  $$(foreach unit,$$(call models,$$*),$(SYNTH_REPORTS)/$$(unit).summary) sta.tcl constraint.sdc
+	@mkdir -p $(SYNTH_REPORTS)
+	@echo "sta: $* at the slow and fast corners, log in $(SYNTH_REPORTS)/$*.log"
+	@UNIT=$* NETLISTS="$(filter %.v,$^)" MODELS="$(foreach unit,$(call models,$*),$(SYNTH_REPORTS)/$(unit))" \
+	  WRITE_MODEL=$(if $(filter $*,$(MODELLED_UNITS)),1,0) SDC_FILE=$(ROOT)/syn/constraint.sdc \
+	  REPORT_DIR=$(SYNTH_REPORTS) \
+	  SLOW_LIBS="$$($(ORFS) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  FAST_LIBS="$$($(ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  $(STA) -no_init -exit sta.tcl > $(SYNTH_REPORTS)/$*.log 2>&1 || \
+	  { echo "sta: $* FAILED"; tail -20 $(SYNTH_REPORTS)/$*.log; exit 1; }

@@ -1,0 +1,81 @@
+# Timing of one synthesized unit at the slow and fast corners
+
+set unit $::env(UNIT)
+set report_dir $::env(REPORT_DIR)
+
+# Read the corners
+define_corners slow fast
+foreach lib $::env(SLOW_LIBS) {
+  read_liberty -corner slow $lib
+}
+foreach lib $::env(FAST_LIBS) {
+  read_liberty -corner fast $lib
+}
+
+# Read the timing models of the large units below this one
+foreach model $::env(MODELS) {
+  read_liberty -corner slow $model/slow.lib
+  read_liberty -corner fast $model/fast.lib
+}
+
+# Read the unit and the units below it
+foreach netlist $::env(NETLISTS) {
+  read_verilog $netlist
+}
+link_design $unit
+read_sdc $::env(SDC_FILE)
+
+# Leave out the reset nets
+# Before placement the resets are single unbuffered nets that reach every
+# flop, so their paths are not timed until placement has buffered them.
+set reset_ports [get_ports -quiet {rst core_rst link_rst link_core_rst core_rst_n link_rst_n}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+set reset_nets [get_nets -quiet {core_rst link_rst link_core_rst}]
+if {[llength $reset_nets] > 0} {
+  set_false_path -through $reset_nets
+}
+
+# Report the worst slack per corner and clock
+set summary_lines {}
+foreach corner {slow fast} {
+  foreach clock [get_clocks *] {
+    set name [get_name $clock]
+    foreach check {max min} {
+      set worst ""
+      foreach path [find_timing_paths -path_group $name -scenes $corner \
+        -path_delay $check -group_path_count 1] {
+        set worst [get_property $path slack]
+      }
+      set failing [llength [find_timing_paths -path_group $name -scenes $corner \
+        -path_delay $check -group_path_count 1000000 -slack_max 0]]
+      if {$worst == ""} {
+        set worst "none"
+      }
+      puts "$unit $corner $name [expr {$check == "max" ? "setup" : "hold"}]: worst slack $worst ps, $failing failing endpoints"
+      lappend summary_lines "$unit $corner $name $check $worst $failing"
+    }
+  }
+}
+
+# Report the worst setup paths at the slow corner
+foreach clock [get_clocks *] {
+  report_checks -path_group [get_name $clock] -scenes slow -path_delay max \
+    -group_path_count 5 -format full_clock_expanded -fields {fanout cap slew}
+}
+
+# Write the timing models of this unit for its parents
+if {$::env(WRITE_MODEL)} {
+  puts "$unit: writing timing models"
+  file mkdir $report_dir/$unit
+  foreach corner {slow fast} {
+    write_timing_model -scene $corner -library_name ${unit}_$corner \
+      -cell_name $unit $report_dir/$unit/$corner.lib
+  }
+}
+
+# Write the summary last, so that it stands for a complete run
+set summary [open $report_dir/$unit.summary w]
+puts $summary [join $summary_lines "\n"]
+close $summary
