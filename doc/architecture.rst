@@ -456,10 +456,108 @@ descriptor ECC, the read tree and egress timing, truncation inside a packet
 of more than two words, and two rows with two classes each. The last two did
 not finish within five minutes.
 
-Area
-----
+Synthesis and timing
+--------------------
 
-At 32 ports the array holds 5,120 data macros and 1,024 descriptor macros,
-and windows and FIFOs stay in flops (about 1.1 million). The 4-port build for
-place and route has 16 crosspoints and 96 macros. The RAM wrapper maps arrays
-to the macros in synthesis and uses a behavioral model in simulation.
+``make synth`` synthesizes the 32-port design with the Yosys of the OpenROAD
+flow scripts (``read_slang`` front end, ASAP7 RVT cells) and times it with
+OpenSTA at the slow and fast corners. It runs outside CI. The flow
+configuration is ``syn/config.mk`` and the constraints are
+``syn/constraint.sdc``, and place and route is meant to use the same two
+files. The measured figures are in the README.
+
+Every unit below is synthesized once, with all other units as black boxes,
+and the netlists are linked by instance name:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Unit
+     - Instances
+     - Contains
+   * - ``mcq_top``
+     - 1
+     - ``mcq_column``, ``mcq_port``, ``mcq_cfg`` and the reset logic
+   * - ``mcq_column``
+     - 32
+     - ``mcq_xpoint``, ``mcq_osched``, ``mcq_colread``
+   * - ``mcq_port``
+     - 32
+     - ``mcq_ingress``, ``mcq_credit``
+   * - ``mcq_xpoint``
+     - 1,024
+     - Its two RAMs as macros
+   * - ``mcq_osched``, ``mcq_colread``, ``mcq_ingress``, ``mcq_credit``
+     - 32 each
+     - No other unit
+   * - ``mcq_cfg``
+     - 1
+     - No other unit
+
+``mcq_contain`` and ``mcq_stats`` join the list when their RTL exists.
+
+Each unit is timed alone, with the netlists of the units it contains. The
+column and the port also write a timing model of their ports at each corner,
+and the top is timed with these models. A column netlist takes about 1 GB in
+OpenSTA, so the top would not fit in memory with 32 of them.
+
+RAM macros
+~~~~~~~~~~
+
+The flow defines ``MCQ_RAM_MACROS``. The RAM wrapper then builds each
+crosspoint RAM from ASAP7 ``fakeregfile_128x64`` macros (1R1W, separate read
+and write clocks, bit write mask): five for the data RAM and one for the
+descriptor RAM. The descriptor RAM (2,688 bits) is below the flow's limit of
+4,096 bits for flop arrays, but as flops the 1,024 of them would take
+2.75 Mbit. Both macro clocks take the core clock, the write mask is tied
+high, and the spare bits of the last slice are written with zeros.
+
+Simulation leaves the define unset and uses the behavioral array, which the
+RAM checker reads. ``rtl/common/fakeregfile_128x64.v`` is a model of the
+macro with the name and pins of the PDK cell, so that a netlist simulates
+against it. The platform's own Verilog model has other pins than its Liberty
+view and cannot be used. The model writes the masked bits and holds its
+output between reads. Its result for a read of the row being written in the
+same cycle (the old contents) is not stated by the Liberty view, and the
+crosspoint never makes such an access. The 4-port build for place and route
+has 16 crosspoints and 96 macros.
+
+Constraints
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Item
+     - Value
+   * - Core clock (``core_clk``, or ``clk`` on units with one clock)
+     - 450 MHz (2,222.2 ps)
+   * - Link clock (``link_clk``)
+     - 390.625 MHz (2,560 ps)
+   * - Ports on the link clock
+     - ``s_axis_*``, ``m_axis_*``, ``m_credit_*``, ``link_rst``,
+       ``link_rst_n``
+   * - Maximum input and output delay
+     - 20% of the period of the port's clock
+   * - Minimum input and output delay
+     - 5% of the period of the port's clock
+   * - Paths between the two clocks
+     - At most 2,222.2 ps of data path, no hold check
+   * - Slow corner
+     - SS, 0.63 V, 100 C
+   * - Fast corner
+     - FF, 0.77 V, 25 C
+
+Every path between the clocks ends in a two-flop synchronizer, or is async
+FIFO data that is held until its Gray pointer has been synchronized. The
+constraints therefore replace the cycle checks on these paths with one core
+period of data path delay, which keeps the skew between the bits of a pointer
+below one destination cycle.
+
+Before placement the clocks are ideal, wires have no load and the reset nets
+are left out of timing, because each reset is a single unbuffered net to
+thousands of flops. The slack figures are therefore optimistic and show the
+margin that placement can use. The macro Liberty file has a single typical
+corner, and it is used at both corners.

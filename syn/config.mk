@@ -23,7 +23,9 @@ export SYNTH_ARGS = -noabc
 MCQ_UNITS = mcq_top mcq_column mcq_port mcq_xpoint mcq_osched mcq_colread \
 	mcq_ingress mcq_credit mcq_cfg mcq_contain mcq_stats
 export SYNTH_BLACKBOXES = $(filter-out $(DESIGN_NAME),$(MCQ_UNITS))
-export VERILOG_TOP_PARAMS = $(if $(filter mcq_osched mcq_colread mcq_cfg,$(DESIGN_NAME)),NUM_PORTS $(MCQ_NUM_PORTS))
+export VERILOG_TOP_PARAMS = $(if $(shell grep -l 'parameter NUM_PORTS' $(MCQ_ROOT)/rtl/*/$(DESIGN_NAME).v),NUM_PORTS $(MCQ_NUM_PORTS))
+
+# Map every unit for the core clock, the faster of the two
 export ABC_CLOCK_PERIOD_IN_PS = 2222
 export ADDER_MAP_FILE =
 

@@ -37,18 +37,27 @@ if {[llength $reset_nets] > 0} {
   set_false_path -through $reset_nets
 }
 
-# Report the worst slack per corner and clock
+# Report the worst slack per corner and path group
+# Paths between the clocks fall in the group of the maximum delay exception,
+# which is named crossing in the summary.
+set groups {}
+foreach clock [get_clocks *] {
+  lappend groups [get_name $clock] [get_name $clock]
+}
+if {[llength [get_clocks *]] > 1} {
+  lappend groups [list "path delay"] crossing
+}
+
 set summary_lines {}
 foreach corner {slow fast} {
-  foreach clock [get_clocks *] {
-    set name [get_name $clock]
+  foreach {group name} $groups {
     foreach check {max min} {
       set worst ""
-      foreach path [find_timing_paths -path_group $name -scenes $corner \
+      foreach path [find_timing_paths -path_group $group -scenes $corner \
         -path_delay $check -group_path_count 1] {
         set worst [get_property $path slack]
       }
-      set failing [llength [find_timing_paths -path_group $name -scenes $corner \
+      set failing [llength [find_timing_paths -path_group $group -scenes $corner \
         -path_delay $check -group_path_count 1000000 -slack_max 0]]
       if {$worst == ""} {
         set worst "none"
@@ -60,8 +69,8 @@ foreach corner {slow fast} {
 }
 
 # Report the worst setup paths at the slow corner
-foreach clock [get_clocks *] {
-  report_checks -path_group [get_name $clock] -scenes slow -path_delay max \
+foreach {group name} $groups {
+  report_checks -path_group $group -scenes slow -path_delay max \
     -group_path_count 5 -format full_clock_expanded -fields {fanout cap slew}
 }
 

@@ -8,6 +8,7 @@ from pathlib import Path
 CORNER_CLOCKS = (
     ("slow", "core_clk", "max"),
     ("slow", "link_clk", "max"),
+    ("slow", "crossing", "max"),
     ("fast", "core_clk", "min"),
     ("fast", "link_clk", "min"),
 )
@@ -30,6 +31,8 @@ def read_stat(path):
 def read_slacks(path):
     """Return worst slack and failing endpoints by corner, clock and check."""
     slacks = {}
+    if not path.exists():
+        return slacks
     for line in path.read_text().splitlines():
         _, corner, clock, check, worst, failing = line.split()
         value = None if worst == "none" else float(worst)
@@ -74,7 +77,8 @@ def main():
             if child in instances:
                 place(child, count * number)
 
-    place("mcq_top", 1)
+    if "mcq_top" in instances:
+        place("mcq_top", 1)
 
     # Build the table
     header = (
@@ -86,6 +90,7 @@ def main():
         "Area (um2)",
         "Setup, core (ps)",
         "Setup, link (ps)",
+        "Crossing (ps)",
         "Hold, core (ps)",
         "Hold, link (ps)",
     )

@@ -61,7 +61,9 @@ The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 ## Running
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, rumur
-and Python 3 with cocotb 2.1, cocotbext-axi and cocotbext-apb. `.ci/run`
+and Python 3 with cocotb 2.1, cocotbext-axi and cocotbext-apb. `make synth`
+also needs the OpenROAD flow scripts with the ASAP7 platform (found through
+`FLOW_HOME`) and OpenSTA. `.ci/run`
 installs the Debian and Python packages into `build/`, checks the EDA tools
 on the path, runs the test command below and then `make mutants`.
 
@@ -73,11 +75,12 @@ make lint test elab
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, and again with the bound checkers |
+| `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, again with the bound checkers, and slang on the 32-port build with the RAM macros |
 | `make test` | Unit tests of `mcq_xpoint` and `mcq_osched`, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
 | `make model` | The two Murphi models of the credit protocol (outside CI) |
 | `make mutants` | The mutant table applied to copies of the RTL, each run against its test |
+| `make synth` | Synthesis of the 32-port design with the crosspoint RAMs as ASAP7 macros, and OpenSTA at the slow and fast corners for every unit (outside CI) |
 
 `make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports, and
 `WINDOW` sets the throughput window (20,000 link cycles by default).
@@ -108,6 +111,46 @@ faster than the core clock, with its reason in `dv/mutants/waivers.tsv`).
 
 The uniform target is stated for four classes. Four-class mode needs the row
 drain to be applied, so the figure above is for one class.
+
+## Synthesis and timing
+
+`make synth` synthesizes the 32-port design on ASAP7 (RVT cells) with the
+crosspoint RAMs as `fakeregfile_128x64` macros, and times every unit with
+OpenSTA at the slow corner (SS, 0.63 V, 100 C) and the fast corner (FF,
+0.77 V, 25 C), with a 450 MHz core clock and a 390.625 MHz link clock.
+Each unit is synthesized once and timed alone with the units it contains.
+The top is timed with timing models of the column and the port.
+`doc/architecture.rst` (Synthesis and timing) gives the method and the
+constraints. A run takes about an hour on three cores, most of it in the
+scheduler's synthesis and the column's timing. The figures below are for the
+RTL before `mcq_contain` and `mcq_stats` were added.
+
+The table lists the cells, flops and macros of each unit without the units
+it contains, and the worst slack of each unit with the units it contains.
+Setup slack is at the slow corner and hold slack at the fast corner.
+Crossing is the worst slack of the paths between the two clocks, which are
+bounded at one core period. The timing is taken before placement, with ideal
+clocks, no wire load and no reset paths, so every slack is an upper bound.
+
+| Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
+|---|---|---|---|---|---|---|---|---|---|---|
+| mcq_top | 1 | 249 | 11 | 0 | 28 | 1167 | 1554 | - | 37 | 37 |
+| mcq_column | 32 | 38 | 5 | 0 | 5 | 917 | 1646 | 1503 | 19 | 49 |
+| mcq_port | 32 | 0 | 0 | 0 | 0 | 1050 | 1602 | 1122 | 37 | 49 |
+| mcq_xpoint | 1024 | 4876 | 343 | 6 | 2236 | 921 | - | - | 19 | - |
+| mcq_osched | 32 | 104181 | 16246 | 0 | 13597 | 917 | - | - | 49 | - |
+| mcq_colread | 32 | 27166 | 8094 | 0 | 4794 | 1486 | 1646 | 1503 | 37 | 49 |
+| mcq_ingress | 32 | 22815 | 6303 | 0 | 3848 | 1050 | 1602 | 1122 | 37 | 49 |
+| mcq_credit | 32 | 11190 | 2023 | 0 | 1634 | 1353 | 1702 | 1422 | 37 | 49 |
+| mcq_cfg | 1 | 24922 | 3705 | 0 | 3322 | 1167 | - | - | 48 | - |
+
+No path fails at either corner. The whole design has 10.3 million cells,
+1.40 million flops and 6,144 macros, in 3.06 mm2 of cell and macro area.
+
+The descriptor windows of the output scheduler (8 entries per crosspoint and
+class, 128 windows per column) hold 15,104 flops per column. That is 93% of
+the scheduler's flops and 43% of the column's 35,321, but only about
+5,500 um2 (6%) of the column's area, most of which is the crosspoint macros.
 
 ## Credit-protocol models
 
@@ -171,9 +214,12 @@ test that fails, or a weakness found by a test, a model or by reading.
   time without hierarchical blocks.
 - The 32-port elaboration is split at the column, so loops that cross
   columns are checked in the 4-port elaboration only.
-- Coverage, formal proofs (SymbiYosys), `make synth` and `make pnr` are not
-  built. The RAM wrapper is a behavioral array and is not mapped to the ASAP7
-  register-file macros. No timing run has been made.
+- Coverage, formal proofs (SymbiYosys) and `make pnr` are not built.
+  `make synth` times the design before placement only, and the top is timed
+  through timing models of the column and the port, because the 32-port
+  netlist does not fit in memory in one OpenSTA run.
+- The simulation builds use the behavioral RAM array, so the RAM macro model
+  and the wrapper's macro path are not run by `make test`.
 - The protocol models leave out two rows with two classes each and truncation
   inside a packet of more than two words (each ran past five minutes), and
   the epoch rule for back-to-back drains has no directed test.
