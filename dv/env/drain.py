@@ -130,6 +130,8 @@ class RowDrain:
         self.old_saved = None
         self.old_sizes = None
         self.started = None
+        self.before = None
+        self.epoch = None
 
     # Keep the epoch rule before a drain starts
     async def check_epoch(self):
@@ -179,6 +181,7 @@ class RowDrain:
         self.old_mode = self.adapter.mode
         self.old_saved = [list(counts) for counts in self.adapter.saved]
         self.old_sizes = [[len(queue) for queue in sizes] for sizes in self.adapter.sizes]
+        self.before = await read_bit(env, D["REG_ROW_EPOCH"], self.row)
         bits = [D["DRAIN_DISCARD"]] if self.discard else []
         await env.write_reg(D["REG_DRAIN_CTRL"], command(self.row, *bits))
         self.started = env.cycle
@@ -187,16 +190,25 @@ class RowDrain:
         env = self.env
         self.cycles = await wait_register(env, D["REG_DRAIN_STATUS"], self.row, 1, self.limit,
                                           f"row {self.row}: DRAIN_STATUS after the drain command")
-        env.log.info("drain: row %d drained and held after %d link cycles", self.row, self.cycles)
         if self.commit and await read_bit(env, D["REG_ROW_PENDING"], self.row):
             env.error(f"row {self.row}: ROW_PENDING still set with the row drained")
+        await self.read_epoch()
+        env.log.info("drain: row %d drained and held after %d link cycles, epoch %d", self.row,
+                     self.cycles, self.epoch)
+        if self.before is not None and self.epoch != self.before ^ 1:
+            env.error(f"row {self.row}: ROW_EPOCH bit {self.epoch} after the drain, "
+                      f"expected {self.before ^ 1}")
 
-    # Reset the adapter with the new mode, regions and epoch
+    # Read the epoch that software gives the adapter
+    async def read_epoch(self):
+        self.epoch = await read_bit(self.env, D["REG_ROW_EPOCH"], self.row)
+        return self.epoch
+
+    # Reset the adapter with the new mode, regions and the epoch read
     def reset_adapter(self):
         env = self.env
-        epoch = self.adapter.epoch ^ 1 if self.commit else self.adapter.epoch
         env.model.set_row_mode(self.row, self.mode)
-        self.adapter.reconfigure(self.mode, self.regions, epoch)
+        self.adapter.reconfigure(self.mode, self.regions, self.epoch)
 
     async def wait_base(self):
         await wait_until(self.env, self.adapter.based, BASE_LIMIT,
@@ -234,9 +246,9 @@ async def drain_row(env, row, mode=None, regions=None, discard=False, commit=Tru
                     limit=DRAIN_LIMIT, wait_link=True, resume=True, in_step=True, lost=None):
     """Run the row drain procedure and return the finished RowDrain.
 
-    Without a commit the epoch stays, so the adapter keeps its accounting rather than
-    taking a base from words that may predate the drain. With `in_step`, a drain that
-    keeps the mode checks that every charged packet returned its count, less `lost`.
+    The adapter is reset after every drain, with or without a commit, because the
+    epoch toggles at each drain end. With `in_step`, a drain that keeps the mode
+    checks that every charged packet returned its count, less `lost`.
     """
     drain = RowDrain(env, row, mode, regions, discard, commit, limit)
     env.log.info("drain: row %d to mode %s, regions %s, discard %d, commit %d", row,
@@ -246,11 +258,10 @@ async def drain_row(env, row, mode=None, regions=None, discard=False, commit=Tru
     await drain.write_commit()
     await drain.start()
     await drain.wait()
-    if drain.commit:
-        drain.reset_adapter()
-        await drain.wait_base()
-        if in_step:
-            drain.check_counts(lost)
+    drain.reset_adapter()
+    await drain.wait_base()
+    if in_step:
+        drain.check_counts(lost)
     if resume:
         await drain.resume()
     return drain
@@ -271,8 +282,7 @@ async def set_row_modes(env, rows, mode, regions=None, limit=DRAIN_LIMIT):
     for drain in drains:
         await drain.wait()
     for drain in drains:
-        if drain.commit:
-            drain.reset_adapter()
+        drain.reset_adapter()
     for drain in drains:
         await drain.wait_base()
     for drain in drains:

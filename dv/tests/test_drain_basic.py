@@ -7,7 +7,8 @@ from cocotbext.axi import AxiStreamFrame
 from adapter import Adapter, decode_credit, group_count, group_slots
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
-from model import DROP_ERROR, DROP_PROTOCOL, FabricModel
+from model import DROP_DISABLED, DROP_ERROR, FabricModel
+from stats_model import TIMEOUT
 from traffic import stream
 
 DRAIN_LIMIT = 2000
@@ -320,7 +321,7 @@ async def test_drain_light_traffic(dut):
 
 def send_uncharged(env, packet):
     """Put a packet on the link that the adapter never charged and the switch must drop."""
-    packet.outcome = DROP_PROTOCOL
+    packet.outcome = env.model.predict(packet)
     packet.sent_cycle = env.cycle
     env.scoreboard.expect(packet)
     env.inflight[packet.src].append(packet)
@@ -361,6 +362,7 @@ async def test_input_disable(dut):
         await RisingEdge(dut.link_clk)
     await settle(env, 3)
     await env.write_reg(D["REG_IN_ENABLE"], everyone & ~(1 << row))
+    env.model.in_enable = everyone & ~(1 << row)
     await wait_accepted(env, [victim])
     await settle(env, 100)
     status = await env.read_reg(D["REG_INT_STATUS"])
@@ -374,6 +376,9 @@ async def test_input_disable(dut):
                env.new_packet(row, 1 << out, 0, 96, crc_ok=False)]
     for packet in dropped:
         send_uncharged(env, packet)
+        if packet.outcome != DROP_DISABLED:
+            env.error(f"model gives packet {packet.ident} of disabled input {row} "
+                      f"outcome {packet.outcome}, expected header rule 1")
     await wait_accepted(env, dropped)
     await settle(env, 200)
     status = await env.read_reg(D["REG_INT_STATUS"])
@@ -386,6 +391,7 @@ async def test_input_disable(dut):
     # Re-enable through a drain and resume
     env.log.info("disable: re-enabling input %d through a row drain", row)
     await env.write_reg(D["REG_IN_ENABLE"], everyone)
+    env.model.in_enable = everyone
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     await wait_status(env, row, 1)
     await rebase(env, row)
@@ -502,7 +508,7 @@ async def test_hol_timeout_stalled_egress(dut):
         await settle(env, 200)
     late = packets[2:]
     for packet in late:
-        packet.outcome = DROP_ERROR
+        packet.discard[out] = (TIMEOUT, True)
     env.log.info("timeout: output %d held with four packets, waiting for the last two to expire", out)
 
     # Expect the last two discarded and their counts home while the output is held

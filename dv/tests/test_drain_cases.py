@@ -82,6 +82,11 @@ async def test_drain_idle(dut):
     if status != 1 << row:
         env.error(f"idle drain: DRAIN_STATUS {status:#x}, expected only row {row}")
 
+    # Restart the adapter in the toggled epoch
+    drain.reset_adapter()
+    await drain.wait_base()
+    drain.check_counts()
+
     # Offer a packet while held and expect it to wait for resume
     held = env.new_packet(row, 1 << ((row + 1) % ports), 0, MAX_BYTES)
     env.offer(held)
@@ -101,12 +106,12 @@ async def test_drain_idle(dut):
     await drain.resume()
     await wait_until(env, lambda: held.in_cycle is not None, 200, "the held packet after resume")
 
-    # Drain again with a commit of the same mode and expect the epoch to toggle
+    # Drain again with a commit of the same mode and expect the epoch to toggle back
     await env.drain(limit=4000)
     await drain_row(env, row, MODE_ONE, RESET_REGIONS)
     burst(env, row)
     await env.drain(limit=6000)
-    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], "idle drain")
+    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1), (MODE_ONE, 0)], "idle drain")
     for port in range(ports):
         if port != row:
             watch.expect(port, [(MODE_ONE, 0)], "idle drain")
@@ -128,22 +133,28 @@ async def test_drain_go_twice(dut):
     await drain.start()
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     await drain.wait()
+    drain.reset_adapter()
+    await drain.wait_base()
+    drain.check_counts()
 
-    # Write go a third time while held and expect nothing to change
+    # Write go a third time while held and expect the drain to run again
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     await env.cycles(200)
     if not await read_bit(env, D["REG_DRAIN_STATUS"], row):
-        env.error(f"go twice: DRAIN_STATUS bit {row} cleared by a go while held")
+        env.error(f"go twice: DRAIN_STATUS bit {row} not set again after a go while held")
     if ingress_ready(env, row):
         env.error(f"go twice: input {row} ready after a go while held")
+    if await drain.read_epoch() != drain.before:
+        env.error(f"go twice: ROW_EPOCH bit {row} is {drain.epoch} after the second drain end, "
+                  f"expected {drain.before}")
 
-    # Resume and run on
+    # Restart the adapter in that epoch, resume and run on
     drain.reset_adapter()
     await drain.wait_base()
     drain.check_counts()
     await drain.resume()
     await env.drain(limit=10000)
-    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], "go twice")
+    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1), (MODE_ONE, 0)], "go twice")
     env.finish()
 
 
@@ -224,11 +235,11 @@ async def refused_commits(dut, seed, cases, label):
         if await env.read_reg(D["REG_COMMIT_ERROR"]):
             env.error(f"{label}: COMMIT_ERROR not cleared by writing 1")
 
-    # Drain without a commit and expect the row unchanged
+    # Drain without a commit and expect the mode unchanged and the epoch toggled
     await drain_row(env, row, commit=False)
     burst(env, row)
     await env.drain(limit=6000)
-    watch.expect(row, [(MODE_ONE, 0)], label)
+    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], label)
     env.finish()
 
 
@@ -359,7 +370,8 @@ async def test_epoch_back_to_back(dut):
                      env.adapters[row].epoch)
     burst(env, row)
     await env.drain(limit=20000)
-    watch.expect(row, [(MODE_ONE, 0), (MODE_TWO, 1), (MODE_ONE, 0), (MODE_ONE, 1)], "epoch")
+    watch.expect(row, [(MODE_ONE, 0), (MODE_TWO, 1), (MODE_ONE, 0), (MODE_ONE, 1),
+                       (MODE_ONE, 0)], "epoch")
     for port in others:
         watch.expect(port, [(MODE_ONE, 0)], "epoch")
     env.finish()
@@ -401,6 +413,7 @@ async def test_drain_link_reset(dut):
     for port in range(ports):
         if env.in_packet[port] and env.inflight[port]:
             packet = env.inflight[port].popleft()
+            packet.link_lost = True
             if packet.outcome == DELIVER:
                 packet.outcome = DROP_ERROR
             cut_inputs.append(port)
@@ -489,13 +502,14 @@ async def test_drain_core_reset(dut):
     read = await release(env, dut.core_rst_n, D["REG_DRAIN_STATUS"], "drain core reset")
     await read
     values = {"DRAIN_STATUS": read.result()}
-    for name in ("ROW_PENDING", "COMMIT_ERROR"):
+    for name in ("ROW_PENDING", "COMMIT_ERROR", "ROW_EPOCH"):
         values[name] = await env.read_reg(D[f"REG_{name}"])
     values["ROW_MODE"] = await env.read_reg(row_register(row, D["REG_ROW_MODE"]))
     values["ROW_REGION"] = await env.read_reg(row_register(row, D["REG_ROW_REGION"]))
     env.log.info("drain core reset: after the release %s",
                  ", ".join(f"{name} {value:#x}" for name, value in values.items()))
-    want = {"DRAIN_STATUS": 0, "ROW_PENDING": 0, "COMMIT_ERROR": 0, "ROW_MODE": MODE_ONE,
+    want = {"DRAIN_STATUS": 0, "ROW_PENDING": 0, "COMMIT_ERROR": 0, "ROW_EPOCH": 0,
+            "ROW_MODE": MODE_ONE,
             "ROW_REGION": pack_regions(RESET_REGIONS)}
     for name, value in want.items():
         if values[name] != value:
@@ -580,3 +594,4 @@ async def test_global_commit(dut):
     start_traffic(env, 800)
     await env.drain(limit=6000)
     env.finish()
+
