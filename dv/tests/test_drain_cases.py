@@ -15,6 +15,7 @@ from traffic import random_length, stream
 ALL_CAUSES = (1 << D["INT_W"]) - 1
 PROTOCOL = 1 << D["INT_PROTOCOL"]
 CREDIT_VIOL = 1 << D["INT_CREDIT_VIOL"]
+DRAIN_DONE = 1 << D["INT_DRAIN_DONE"]
 RESET_REGIONS = [XP_DEPTH]
 
 
@@ -595,3 +596,132 @@ async def test_global_commit(dut):
     await env.drain(limit=6000)
     env.finish()
 
+
+async def no_commit_drains(dut, seed, delay):
+    env, watch = await new_env(dut, seed, credit_delay=delay)
+    ports = env.num_ports
+    row = 3 % ports
+    others = [port for port in range(ports) if port != row]
+    adapter = env.adapters[row]
+    refused = await env.read_reg(D["REG_CREDIT_VIOL"])
+    start_traffic(env, 8000, rows=others, load=0.5)
+    epochs = [(MODE_ONE, 0)]
+
+    # Drain twice without a commit, the sideband held off from the last packets on
+    # The first restart waits for every base before the resume. The second resumes
+    # at once, so the adapter holds each packet until its crosspoints have a base.
+    for round_index, base_first in enumerate((True, False)):
+        start_traffic(env, 400, rows=[row], load=0.9)
+        await env.cycles(300)
+        drain = RowDrain(env, row, commit=False)
+        await drain.check_epoch()
+        env.credit_sinks[row].pause = True
+        await env.cycles(100)
+        env.generators[row] = None
+        await drain.stop()
+        await drain.start()
+        await drain.wait()
+        drain.reset_adapter()
+        epochs.append((MODE_ONE, drain.epoch))
+        env.log.info("no commit: drain %d of row %d ended in epoch %d with the sideband held, "
+                     "credit delay %d", round_index, row, drain.epoch, delay)
+
+        # Restart the adapter and release the sideband
+        burst(env, row)
+        if base_first:
+            env.credit_sinks[row].pause = False
+            await drain.wait_base()
+            drain.check_counts()
+            await drain.resume()
+        else:
+            await drain.resume()
+            await env.cycles(60)
+            sent = [packet for packet in env.scoreboard.packets.values()
+                    if packet.src == row and packet.sent_cycle is not None
+                    and packet.sent_cycle >= drain.started]
+            if sent:
+                env.error(f"no commit: adapter {row} sent {len(sent)} packets before any base")
+            env.credit_sinks[row].pause = False
+            await drain.wait_base()
+        env.log.info("no commit: row %d based and resumed, %d packets queued", row,
+                     adapter.pending())
+        await env.cycles(300)
+
+    # Expect no leak and no refusal
+    await env.drain(limit=20000)
+    counted = (await env.read_reg(D["REG_CREDIT_VIOL"]) - refused) % (1 << 32)
+    if counted:
+        env.error(f"no commit: {counted} packets refused for lack of room after the drains")
+    watch.expect(row, epochs, "no commit")
+    env.finish()
+
+
+@cocotb.test()
+async def test_no_commit_long_delay(dut):
+    await no_commit_drains(dut, 1814, 72)
+
+
+@cocotb.test()
+async def test_no_commit_short_delay(dut):
+    await no_commit_drains(dut, 1815, 0)
+
+
+async def wait_core(env, cycles):
+    for _ in range(cycles):
+        await RisingEdge(env.dut.core_clk)
+
+
+@cocotb.test()
+async def test_resume_meets_drain_end(dut):
+    env, watch = await new_env(dut, 1816, credit_delay=72)
+    ports = env.num_ports
+    row = 1 % ports
+    adapter = env.adapters[row]
+    epochs = [(MODE_ONE, 0)]
+    outcomes = {"cancelled": 0, "ended": 0}
+
+    # Write resume at a spread of delays after the go
+    # Software tells the two outcomes apart by ROW_EPOCH alone, so a resume that
+    # cancels the drain but toggles the epoch, or the reverse, puts the adapter out
+    # of step and shows as a leak or a refusal.
+    for attempt in range(12):
+        burst(env, row, 1)
+        await env.cycles(60)
+        drain = RowDrain(env, row, commit=False)
+        await drain.check_epoch()
+        await drain.stop()
+        await env.write_reg(D["REG_INT_STATUS"], DRAIN_DONE)
+        await drain.start()
+        await wait_core(env, env.rng.randrange(0, 120))
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        status = await read_bit(env, D["REG_DRAIN_STATUS"], row)
+        epoch = await drain.read_epoch()
+        done = await env.read_reg(D["REG_INT_STATUS"]) & DRAIN_DONE
+        await env.write_reg(D["REG_INT_STATUS"], DRAIN_DONE)
+        if status:
+            env.error(f"resume race: DRAIN_STATUS bit {row} set after the resume")
+        if bool(done) != (epoch != drain.before):
+            env.error(f"resume race: DRAIN_DONE cause {int(bool(done))} with ROW_EPOCH moved "
+                      f"from {drain.before} to {epoch}")
+        if epoch == drain.before:
+            outcomes["cancelled"] += 1
+        else:
+            outcomes["ended"] += 1
+            epochs.append((MODE_ONE, epoch))
+            drain.reset_adapter()
+            await drain.wait_base()
+            drain.check_counts()
+        adapter.stopped = False
+        adapter.blocked = False
+        env.log.info("resume race: attempt %d, epoch %d, %s", attempt, epoch,
+                     "cancelled" if epoch == drain.before else "ended")
+    env.log.info("resume race: %d drains cancelled, %d ended before the resume",
+                 outcomes["cancelled"], outcomes["ended"])
+
+    # Expect no leak and both outcomes seen
+    burst(env, row)
+    await env.drain(limit=20000)
+    if not all(outcomes.values()):
+        env.error(f"resume race: outcomes {outcomes}, expected both")
+    watch.expect(row, epochs, "resume race")
+    env.finish()
