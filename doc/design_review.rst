@@ -5,8 +5,9 @@ The architecture plan was reviewed by working concrete cases through it:
 operations that meet on the same state, full queues, and errors and resets in
 mid-operation. Every fault below was shown with its failing case. Rows 1 to 15
 changed the plan before the RTL was written. Rows 16 to 21 came from a second
-reading of the plan and the requirements, and all six cases held. A fix marked
-not built yet is specified in ``interface.rst`` and waits for its unit.
+reading of the plan and the requirements, and all six cases held. Rows 26 to
+34 came from a review of the containment and statistics additions, and each
+fix is now in the specification and the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -70,9 +71,8 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Loss, corruption
      - The request carries the head's tag and is honoured only for a
        matching head that is not chosen. An open packet is never discarded.
-       The timeout is not built yet.
      - Pipeline model (``make model``), ``test_hol_timeout`` (heads released
-       around their timeout), an expected failure until the timeout is built
+       around their timeout)
    * - 8
      - With several descriptors in one RAM row, a read of that row during a
        write to another descriptor gives an undefined result.
@@ -137,10 +137,9 @@ not built yet is specified in ``interface.rst`` and waits for its unit.
      - Credit leak, refused packets
      - A header CRC is checked before the row broadcast. A failed check drops
        the packet unwritten as a protocol error and raises the interrupt.
-       Recovery is a row drain (not built yet) and an adapter reset.
+       Recovery is a row drain and an adapter reset.
      - ``test_header_checks``, ``test_header_crc_corruption``,
-       ``test_recover_protocol`` (recovery, an expected failure until the
-       drain is built)
+       ``test_recover_protocol`` (recovery)
    * - 17
      - An output is disabled while its egress is stuck. The packet in
        progress never finishes, packets behind it never free, and a drain
@@ -211,9 +210,8 @@ crosspoint and scheduler RTL was final.
      - Loss
      - A request is honoured only when no packet of that crosspoint and
        class is in a next register, the current packet or the previous
-       command. The timeout is not built yet.
-     - Pipeline model (``make model``), ``test_hol_timeout``, an expected
-       failure until the timeout is built
+       command.
+     - Pipeline model (``make model``), ``test_hol_timeout``
    * - 23
      - The done tag resets to 0, so the first packet after a reset, pushed
        early in cut-through, is taken as complete with no words.
@@ -235,9 +233,127 @@ crosspoint and scheduler RTL was final.
        and is taken as the adapter's base.
      - Credit error
      - The next drain of a row starts only after the adapter has accepted a
-       word of the current epoch. The drain is not built yet.
-     - Credit model (``make model``), ``test_epoch_back_to_back``, an
-       expected failure until the drain is built
+       word of the current epoch.
+     - Credit model (``make model``), ``test_epoch_back_to_back``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - Row 3 is recovered from a credit violation without a commit, so its
+       epoch does not toggle. A credit word built before the last departure
+       still waits in the credit FIFO or in the adapter's 72-cycle delay when
+       the adapter is reset, so the adapter takes a stale count as its base
+       and later overfills crosspoint (3,7). With a short delay, a packet
+       sent before any word of its group arrives is folded into the base and
+       its words never return.
+     - Corruption, credit leak
+     - The epoch toggles at the end of every drain, with or without a
+       commit, and ``ROW_EPOCH`` shows it. You give the adapter the epoch
+       read there, and the adapter sends to a crosspoint only after it has
+       taken a base for that crosspoint's group in the new epoch.
+     - ``test_drain_no_commit`` (credit backpressure),
+       ``test_no_commit_long_delay`` and ``test_no_commit_short_delay``
+       (sideband held off, credit delays of 72 and 0),
+       ``test_epoch_back_to_back``
+   * - 27
+     - The row apply pulsed one cycle before ``DRAIN_STATUS`` rose. A
+       ``ROW_COMMIT`` written in that cycle stayed pending although the
+       status showed the row drained, and a resume written in it met a row
+       already counted as held, so the commit was applied and the epoch
+       toggled. Software then gives the adapter the wrong epoch.
+     - Hang (row without credit)
+     - The apply, the epoch toggle and the status bit are one registered
+       step in ``mcq_cfg`` that also sees the APB writes of that cycle. A
+       commit written in the last cycle before the status shows is merged
+       into the drain end, and a resume or go written in it cancels that end.
+     - ``test_drain_end_race`` (each write swept across the end, one core
+       cycle at a time), ``test_resume_meets_drain_end`` (adapter kept in
+       step by ``ROW_EPOCH`` alone)
+   * - 28
+     - Output 9 is held with a packet waiting for egress credit. The class 1
+       head of crosspoint (0,9) sits in a next register and requests a
+       timeout, but a request was honoured only against the window head, so
+       the packet was never discarded and the one behind it never aged. A
+       chosen class 0 packet of (0,9) hid the heads of classes 1 to 3 the
+       same way.
+     - Hang, target miss against the T x 1,024 bound
+     - A packet counts as chosen only while its first word is read or while
+       it is the next to start with no packet of its output in progress. A
+       matching request is honoured against a next register that does not
+       hold the chosen candidate, and the crosspoint exports one request per
+       class.
+     - ``test_hol_timeout_stalled_egress``, ``os_timeout_stalled_egress``,
+       ``os_timeout_chosen_class0``
+   * - 29
+     - Column 3 is committed with ``COL_QUANTA`` of 0x2800_2828. Class 2 at
+       output 3 never gains deficit, so its packets never leave.
+     - Hang
+     - A column commit with a quantum of 0 for class 1, 2 or 3 is refused
+       with ``s_apb_pslverr``, and the column keeps its settings.
+     - ``test_column_commit_checks``
+   * - 30
+     - ``ECC_INJECT`` is armed for (2,5), and that crosspoint corrupts a word
+       in cycle t. A new arm written in t+1 is cleared by the done pulse of
+       the old one, so it reads 0 and corrupts nothing. If the new arm keeps
+       column 5, the arm never falls and the test waits forever.
+     - Unverifiable
+     - Each arming write carries a generation bit that travels with the
+       column arm and returns with done. The arm clears only on a done of
+       the current generation, and a crosspoint re-arms when the generation
+       changes.
+     - ``test_ecc_inject_rewrite``, ``xp_inject_rearm``,
+       ``test_inject_rearm``
+   * - 31
+     - Column 4 runs cut-through at threshold 1, and a double-bit descriptor
+       error is injected for (1,4) while a packet is open. The flipped
+       descriptor is never read, because a descriptor is read only to push a
+       complete packet, so no count, cause or stop follows.
+     - Unverifiable
+     - The specification states that a descriptor error is found only when
+       the descriptor is read for a push.
+     - ``xp_inject_desc_cut_through``
+   * - 32
+     - Egress port 3 has sent 4 words of a 10-word packet when both resets
+       are asserted in the same cycle. The core reset rule ends the packet
+       with a filler word, which the restarted receiver outside takes as a
+       stray one-word errored packet.
+     - Unverifiable
+     - No egress port sends a filler word when ``link_rst_n`` is asserted
+       during the core reset. Either reset clears the egress framing, and
+       no port moves a word until both are released.
+     - ``test_both_resets``, with each release order
+   * - 33
+     - A unicast packet passes the header checks and is refused by its
+       crosspoint, but ``IN_PKTS`` was defined by the crosspoint write while
+       its event comes from the ingress. A packet ended by the stuck-egress
+       filler leaves with ``m_axis_tuser`` and had no event for
+       ``OUT_POISONED``.
+     - Unverifiable
+     - ``IN_PKTS`` counts the packets that pass header rules 3 and 4.
+       Packets ended by a filler word are not counted in ``OUT_POISONED``.
+     - ``test_credit_violation_stats``, ``test_stuck_output_drain``,
+       ``test_filler_not_poisoned``
+   * - 34
+     - No outcome was given for a write to a read-only address, a go in
+       ``DRAIN_CTRL`` for a row of ``NUM_PORTS`` or more, a refusal at a
+       drain end that meets a clear of the same ``COMMIT_ERROR`` bit,
+       ``HOL_TIMEOUT`` committed to 0 while a request stands, or a forwarded
+       access in its wait states at a core reset.
+     - Unverifiable
+     - *Requests that meet* gives each outcome. The write is ignored with no
+       side effect, the go gets ``s_apb_pslverr``, the ``COMMIT_ERROR`` bit
+       stays set, no discard is issued after the cycle that follows the
+       commit, and the access is lost and completes after the reset.
+     - ``test_read_only_writes``, ``test_counter_writes_ignored``,
+       ``test_drain_idle_commit``, ``test_drain_end_race``,
+       ``xp_timeout_turned_off``, ``test_core_reset_forwarded_access``
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound
