@@ -272,7 +272,8 @@ crosspoint and scheduler RTL was final.
      - The apply, the epoch toggle and the status bit are one registered
        step in ``mcq_cfg`` that also sees the APB writes of that cycle. A
        commit written in the last cycle before the status shows is merged
-       into the drain end, and a resume or go written in it cancels that end.
+       into the drain end. A resume written in that cycle cancels the drain,
+       and a go restarts the confirm window.
      - ``test_drain_end_race`` (each write swept across the end, one core
        cycle at a time), ``test_resume_meets_drain_end`` (adapter kept in
        step by ``ROW_EPOCH`` alone)
@@ -284,8 +285,8 @@ crosspoint and scheduler RTL was final.
        chosen class 0 packet of (0,9) hid the heads of classes 1 to 3 the
        same way.
      - Hang, target miss against the T x 1,024 bound
-     - A packet counts as chosen only while its first word is read or while
-       it is the next to start with no packet of its output in progress. A
+     - A packet counts as chosen once its first word is read, or while it is
+       the next to start with no packet of its output in progress. A
        matching request is honoured against a next register that does not
        hold the chosen candidate, and the crosspoint exports one request per
        class.
