@@ -15,6 +15,7 @@ from traffic import random_length, stream
 ALL_CAUSES = (1 << D["INT_W"]) - 1
 PROTOCOL = 1 << D["INT_PROTOCOL"]
 CREDIT_VIOL = 1 << D["INT_CREDIT_VIOL"]
+DRAIN_DONE = 1 << D["INT_DRAIN_DONE"]
 RESET_REGIONS = [XP_DEPTH]
 
 
@@ -82,6 +83,11 @@ async def test_drain_idle(dut):
     if status != 1 << row:
         env.error(f"idle drain: DRAIN_STATUS {status:#x}, expected only row {row}")
 
+    # Restart the adapter in the toggled epoch
+    drain.reset_adapter()
+    await drain.wait_base()
+    drain.check_counts()
+
     # Offer a packet while held and expect it to wait for resume
     held = env.new_packet(row, 1 << ((row + 1) % ports), 0, MAX_BYTES)
     env.offer(held)
@@ -101,12 +107,12 @@ async def test_drain_idle(dut):
     await drain.resume()
     await wait_until(env, lambda: held.in_cycle is not None, 200, "the held packet after resume")
 
-    # Drain again with a commit of the same mode and expect the epoch to toggle
+    # Drain again with a commit of the same mode and expect the epoch to toggle back
     await env.drain(limit=4000)
     await drain_row(env, row, MODE_ONE, RESET_REGIONS)
     burst(env, row)
     await env.drain(limit=6000)
-    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], "idle drain")
+    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1), (MODE_ONE, 0)], "idle drain")
     for port in range(ports):
         if port != row:
             watch.expect(port, [(MODE_ONE, 0)], "idle drain")
@@ -128,22 +134,28 @@ async def test_drain_go_twice(dut):
     await drain.start()
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     await drain.wait()
+    drain.reset_adapter()
+    await drain.wait_base()
+    drain.check_counts()
 
-    # Write go a third time while held and expect nothing to change
+    # Write go a third time while held and expect the drain to run again
     await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
     await env.cycles(200)
     if not await read_bit(env, D["REG_DRAIN_STATUS"], row):
-        env.error(f"go twice: DRAIN_STATUS bit {row} cleared by a go while held")
+        env.error(f"go twice: DRAIN_STATUS bit {row} not set again after a go while held")
     if ingress_ready(env, row):
         env.error(f"go twice: input {row} ready after a go while held")
+    if await drain.read_epoch() != drain.before:
+        env.error(f"go twice: ROW_EPOCH bit {row} is {drain.epoch} after the second drain end, "
+                  f"expected {drain.before}")
 
-    # Resume and run on
+    # Restart the adapter in that epoch, resume and run on
     drain.reset_adapter()
     await drain.wait_base()
     drain.check_counts()
     await drain.resume()
     await env.drain(limit=10000)
-    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], "go twice")
+    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1), (MODE_ONE, 0)], "go twice")
     env.finish()
 
 
@@ -224,11 +236,11 @@ async def refused_commits(dut, seed, cases, label):
         if await env.read_reg(D["REG_COMMIT_ERROR"]):
             env.error(f"{label}: COMMIT_ERROR not cleared by writing 1")
 
-    # Drain without a commit and expect the row unchanged
+    # Drain without a commit and expect the mode unchanged and the epoch toggled
     await drain_row(env, row, commit=False)
     burst(env, row)
     await env.drain(limit=6000)
-    watch.expect(row, [(MODE_ONE, 0)], label)
+    watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], label)
     env.finish()
 
 
@@ -359,7 +371,8 @@ async def test_epoch_back_to_back(dut):
                      env.adapters[row].epoch)
     burst(env, row)
     await env.drain(limit=20000)
-    watch.expect(row, [(MODE_ONE, 0), (MODE_TWO, 1), (MODE_ONE, 0), (MODE_ONE, 1)], "epoch")
+    watch.expect(row, [(MODE_ONE, 0), (MODE_TWO, 1), (MODE_ONE, 0), (MODE_ONE, 1),
+                       (MODE_ONE, 0)], "epoch")
     for port in others:
         watch.expect(port, [(MODE_ONE, 0)], "epoch")
     env.finish()
@@ -401,6 +414,7 @@ async def test_drain_link_reset(dut):
     for port in range(ports):
         if env.in_packet[port] and env.inflight[port]:
             packet = env.inflight[port].popleft()
+            packet.link_lost = True
             if packet.outcome == DELIVER:
                 packet.outcome = DROP_ERROR
             cut_inputs.append(port)
@@ -489,13 +503,14 @@ async def test_drain_core_reset(dut):
     read = await release(env, dut.core_rst_n, D["REG_DRAIN_STATUS"], "drain core reset")
     await read
     values = {"DRAIN_STATUS": read.result()}
-    for name in ("ROW_PENDING", "COMMIT_ERROR"):
+    for name in ("ROW_PENDING", "COMMIT_ERROR", "ROW_EPOCH"):
         values[name] = await env.read_reg(D[f"REG_{name}"])
     values["ROW_MODE"] = await env.read_reg(row_register(row, D["REG_ROW_MODE"]))
     values["ROW_REGION"] = await env.read_reg(row_register(row, D["REG_ROW_REGION"]))
     env.log.info("drain core reset: after the release %s",
                  ", ".join(f"{name} {value:#x}" for name, value in values.items()))
-    want = {"DRAIN_STATUS": 0, "ROW_PENDING": 0, "COMMIT_ERROR": 0, "ROW_MODE": MODE_ONE,
+    want = {"DRAIN_STATUS": 0, "ROW_PENDING": 0, "COMMIT_ERROR": 0, "ROW_EPOCH": 0,
+            "ROW_MODE": MODE_ONE,
             "ROW_REGION": pack_regions(RESET_REGIONS)}
     for name, value in want.items():
         if values[name] != value:
@@ -579,4 +594,134 @@ async def test_global_commit(dut):
     await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
     start_traffic(env, 800)
     await env.drain(limit=6000)
+    env.finish()
+
+
+async def no_commit_drains(dut, seed, delay):
+    env, watch = await new_env(dut, seed, credit_delay=delay)
+    ports = env.num_ports
+    row = 3 % ports
+    others = [port for port in range(ports) if port != row]
+    adapter = env.adapters[row]
+    refused = await env.read_reg(D["REG_CREDIT_VIOL"])
+    start_traffic(env, 8000, rows=others, load=0.5)
+    epochs = [(MODE_ONE, 0)]
+
+    # Drain twice without a commit, the sideband held off from the last packets on
+    # The first restart waits for every base before the resume. The second resumes
+    # at once, so the adapter holds each packet until its crosspoints have a base.
+    for round_index, base_first in enumerate((True, False)):
+        start_traffic(env, 400, rows=[row], load=0.9)
+        await env.cycles(300)
+        drain = RowDrain(env, row, commit=False)
+        await drain.check_epoch()
+        env.credit_sinks[row].pause = True
+        await env.cycles(100)
+        env.generators[row] = None
+        await drain.stop()
+        await drain.start()
+        await drain.wait()
+        drain.reset_adapter()
+        epochs.append((MODE_ONE, drain.epoch))
+        env.log.info("no commit: drain %d of row %d ended in epoch %d with the sideband held, "
+                     "credit delay %d", round_index, row, drain.epoch, delay)
+
+        # Restart the adapter and release the sideband
+        burst(env, row)
+        if base_first:
+            env.credit_sinks[row].pause = False
+            await drain.wait_base()
+            drain.check_counts()
+            await drain.resume()
+        else:
+            await drain.resume()
+            await env.cycles(60)
+            sent = [packet for packet in env.scoreboard.packets.values()
+                    if packet.src == row and packet.sent_cycle is not None
+                    and packet.sent_cycle >= drain.started]
+            if sent:
+                env.error(f"no commit: adapter {row} sent {len(sent)} packets before any base")
+            env.credit_sinks[row].pause = False
+            await drain.wait_base()
+        env.log.info("no commit: row %d based and resumed, %d packets queued", row,
+                     adapter.pending())
+        await env.cycles(300)
+
+    # Expect no leak and no refusal
+    await env.drain(limit=20000)
+    counted = (await env.read_reg(D["REG_CREDIT_VIOL"]) - refused) % (1 << 32)
+    if counted:
+        env.error(f"no commit: {counted} packets refused for lack of room after the drains")
+    watch.expect(row, epochs, "no commit")
+    env.finish()
+
+
+@cocotb.test()
+async def test_no_commit_long_delay(dut):
+    await no_commit_drains(dut, 1814, 72)
+
+
+@cocotb.test()
+async def test_no_commit_short_delay(dut):
+    await no_commit_drains(dut, 1815, 0)
+
+
+async def wait_core(env, cycles):
+    for _ in range(cycles):
+        await RisingEdge(env.dut.core_clk)
+
+
+@cocotb.test()
+async def test_resume_meets_drain_end(dut):
+    env, watch = await new_env(dut, 1816, credit_delay=72)
+    ports = env.num_ports
+    row = 1 % ports
+    adapter = env.adapters[row]
+    epochs = [(MODE_ONE, 0)]
+    outcomes = {"cancelled": 0, "ended": 0}
+
+    # Write resume at a spread of delays after the go
+    # Software tells the two outcomes apart by ROW_EPOCH alone, so a resume that
+    # cancels the drain but toggles the epoch, or the reverse, puts the adapter out
+    # of step and shows as a leak or a refusal.
+    for attempt in range(12):
+        burst(env, row, 1)
+        await env.cycles(60)
+        drain = RowDrain(env, row, commit=False)
+        await drain.check_epoch()
+        await drain.stop()
+        await env.write_reg(D["REG_INT_STATUS"], DRAIN_DONE)
+        await drain.start()
+        await wait_core(env, env.rng.randrange(0, 120))
+        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        status = await read_bit(env, D["REG_DRAIN_STATUS"], row)
+        epoch = await drain.read_epoch()
+        done = await env.read_reg(D["REG_INT_STATUS"]) & DRAIN_DONE
+        await env.write_reg(D["REG_INT_STATUS"], DRAIN_DONE)
+        if status:
+            env.error(f"resume race: DRAIN_STATUS bit {row} set after the resume")
+        if bool(done) != (epoch != drain.before):
+            env.error(f"resume race: DRAIN_DONE cause {int(bool(done))} with ROW_EPOCH moved "
+                      f"from {drain.before} to {epoch}")
+        if epoch == drain.before:
+            outcomes["cancelled"] += 1
+        else:
+            outcomes["ended"] += 1
+            epochs.append((MODE_ONE, epoch))
+            drain.reset_adapter()
+            await drain.wait_base()
+            drain.check_counts()
+        adapter.stopped = False
+        adapter.blocked = False
+        env.log.info("resume race: attempt %d, epoch %d, %s", attempt, epoch,
+                     "cancelled" if epoch == drain.before else "ended")
+    env.log.info("resume race: %d drains cancelled, %d ended before the resume",
+                 outcomes["cancelled"], outcomes["ended"])
+
+    # Expect no leak and both outcomes seen
+    burst(env, row)
+    await env.drain(limit=20000)
+    if not all(outcomes.values()):
+        env.error(f"resume race: outcomes {outcomes}, expected both")
+    watch.expect(row, epochs, "resume race")
     env.finish()
