@@ -17,6 +17,8 @@ PROBES ?= 300
 LATENCY_ROUNDS ?= 8
 SWITCH_CYCLES ?= 2000
 CLASS_CYCLES ?= 2000
+DRAIN_WINDOW ?= 1500
+DRAIN_WARMUP ?= 500
 export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
 export MCQ_LOSS_CYCLES = $(LOSS_CYCLES)
@@ -25,6 +27,8 @@ export MCQ_PROBES = $(PROBES)
 export MCQ_LATENCY_ROUNDS = $(LATENCY_ROUNDS)
 export MCQ_SWITCH_CYCLES = $(SWITCH_CYCLES)
 export MCQ_CLASS_CYCLES = $(CLASS_CYCLES)
+export MCQ_DRAIN_WINDOW = $(DRAIN_WINDOW)
+export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 
 # Top-level test modules, at 32 ports unless a size follows the name, the
 # longest first. The class tests run at 4 ports here and at 32 ports under
@@ -66,7 +70,8 @@ MEASURE_TESTS ?= \
 	test_uniform \
 	test_permutation \
 	test_credit \
-	test_latency
+	test_latency \
+	test_drain
 
 .PHONY: test unit top measure mutants
 
@@ -83,7 +88,8 @@ top:
 # Run the measured figures on full windows, outside CI
 measure:
 	$(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
-	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32
+	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
+	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000
 
 mutants:
 	$(MAKE) -C mutants run
