@@ -376,6 +376,20 @@ to 3 by byte-deficit round robin. The final choice is made in the cycle of
 the current packet's last word command, and the next packet's first command
 follows in the next cycle, so packets leave back to back.
 
+Each of classes 1 to 3 keeps a signed deficit in 4-byte units. A class keeps
+its turn while its deficit is positive, and each packet it sends is charged in
+full, so the deficit can fall below zero by up to one packet. The debt is
+carried into the next round. When no ready class has a positive deficit, a
+refill and the pick happen in the same cycle. The refill adds 1, 2, 4 and up
+to 128 rounds of quanta to every class that is not in credit, taking the
+fewest rounds that bring at least one ready class into credit, and the pick
+is the next such class after the one served last. Every class receives the
+same number of rounds, so the byte shares follow the quanta for any quantum
+from 1 to 255, and a quantum below the packet size costs no idle cycle. A
+class that is still in credit at a refill keeps its deficit while it has a
+packet in its next register, in its windows or being pushed, and loses it
+once it has emptied.
+
 A read command is issued only with an egress credit (16, one per egress FIFO
 entry) and, for an open packet, only when the progress export shows the word
 written, so a cut-through read never passes the write pointer. A marked

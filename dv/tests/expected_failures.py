@@ -2,5 +2,4 @@
 
 EXPECTED_FAILURES = {
     "test_uniform_four_classes": "the test waits for row commits to apply without a row drain, and a row commit applies only at the end of a drain",
-    "test_byte_shares": "with quanta below the packet size, class 1 gets about 1.36 times its byte share",
 }

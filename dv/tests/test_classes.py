@@ -112,7 +112,7 @@ async def byte_shares(dut, seed, quanta):
     env.finish()
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def test_byte_shares(dut):
     await byte_shares(dut, 701, QUANTA)
 

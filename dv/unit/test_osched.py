@@ -409,6 +409,29 @@ async def os_drr_rotation(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def os_drr_small_quanta(dut):
+    bench = await start_bench(dut, 24, 60000)
+    bench.feed = saturate_feed([1, 2, 3], (1, MAX_WORDS), depth=2)
+    for quanta in ([1, 20, 40, 80], [1, 1, 2, 3]):
+        bench.quanta = quanta
+        bench.configure()
+        bench.log.info("classes 1 to 3 backlogged with quanta %s, below the packet sizes", quanta[1:])
+        await bench.run(500)
+        before = list(bench.checker.units_served)
+        await bench.run(8000)
+        served = [after - start for after, start in zip(bench.checker.units_served, before)]
+        total = sum(served[1:])
+        share = [served[cls] / total for cls in (1, 2, 3)]
+        weight = [quanta[cls] / sum(quanta[1:]) for cls in (1, 2, 3)]
+        bench.log.info("unit shares %s, quanta shares %s", share, weight)
+        for cls, got, want in zip((1, 2, 3), share, weight):
+            if abs(got - want) > 0.03 * want:
+                bench.error(f"class {cls} got {got:.3f} of the units, quanta give {want:.3f}")
+    await bench.drain()
+    bench.finish()
+
+
 async def check_back_to_back(dut, seed, feed, source):
     """Run one-word packets from the given source and check the read rate."""
     bench = await start_bench(dut, seed, 20000)

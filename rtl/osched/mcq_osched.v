@@ -319,12 +319,22 @@ module mcq_osched #(
   wire               choice_valid;
   wire [CLASS_W-1:0] choice_class;
   wire               start;
+  wire [CLASSES-1:0] backlog;
+
+  // Count a class as backlogged while a push for it is on its way
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_backlog
+      assign backlog[class_index] = next_valid_reg[class_index] || pick_any[class_index] ||
+          window_push[class_index*N+:N] != {N{1'b0}};
+    end
+  endgenerate
 
   mcq_osched_class u_class (
       .clk           (clk),
       .rst           (rst),
       .cfg_quanta    (cfg_quanta),
       .s_ready       (next_ready),
+      .s_backlog     (backlog),
       .s_take        (start),
       .s_take_units  (next_units_reg[choice_class*UNITS_W+:UNITS_W]),
       .m_choice_valid(choice_valid),

@@ -7,6 +7,7 @@ module mcq_osched_class (
     input  wire                                   rst,
     input  wire [`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
     input  wire [               `MCQ_CLASSES-1:0] s_ready,
+    input  wire [               `MCQ_CLASSES-1:0] s_backlog,
     input  wire                                   s_take,
     input  wire [               `MCQ_UNITS_W-1:0] s_take_units,
     output wire                                   m_choice_valid,
@@ -22,15 +23,18 @@ module mcq_osched_class (
   localparam integer LAST_INDEX = CLASSES - 1;
   localparam [CLASS_W-1:0] LAST_SHARED = LAST_INDEX[CLASS_W-1:0];
 
-  // Deficits are signed and may run into debt by one packet. The floor
-  // keeps a class with a zero quantum from wrapping around.
-  localparam DEFICIT_W = 10;
-  localparam SUM_W = DEFICIT_W + 1;
-  localparam signed [SUM_W-1:0] DEFICIT_FLOOR = -(1 <<< (DEFICIT_W - 1));
+  // A refill adds 1, 2, 4 and up to 128 rounds of quanta at once. A class
+  // runs into debt by at most one packet (127 units), so 128 rounds of the
+  // smallest quantum always clear it.
+  localparam SHIFTS = 8;
+  localparam SHIFT_W = 3;
+  localparam REFILL_W = QUANTUM_W + SHIFTS - 1;
+  localparam DEFICIT_W = REFILL_W + 1;
 
   reg                               choice_valid_reg;
   reg        [         CLASS_W-1:0] choice_class_reg;
   reg                               choice_refill_reg;
+  reg        [         SHIFT_W-1:0] choice_shift_reg;
   reg        [         CLASS_W-1:0] pointer_reg;
   reg        [SHARED*DEFICIT_W-1:0] deficit_reg;
 
@@ -39,52 +43,95 @@ module mcq_osched_class (
   reg                               choice_valid_next;
   reg        [         CLASS_W-1:0] choice_class_next;
   reg                               choice_refill_next;
+  reg        [         SHIFT_W-1:0] choice_shift_next;
 
   reg        [         CLASSES-1:0] positive;
+  reg        [         CLASSES-1:0] fitting;
+  reg        [  CLASSES*SHIFTS-1:0] reach;
+  reg        [          SHIFTS-1:0] reach_any;
+  reg        [          SHIFTS-1:0] reach_first;
+  reg        [       DEFICIT_W-1:0] debt;
+  reg        [        REFILL_W-1:0] refill;
   reg        [         CLASS_W-1:0] candidate;
   reg                               found;
 
-  reg signed [           SUM_W-1:0] balance;
+  reg signed [       DEFICIT_W-1:0] balance;
   integer                           class_index;
   integer                           pick_index;
   integer                           pick_step;
+  integer                           shift_index;
 
   // Charge the taken packet against its class
-  // Class 0 is strict and keeps no deficit.
+  // Class 0 is strict and keeps no deficit. At a refill, a class that still
+  // holds credit keeps it while it has a packet waiting or arriving, and
+  // loses it once it has emptied.
   always @(*) begin
     class_index  = 0;
     pointer_next = pointer_reg;
     deficit_next = deficit_reg;
-    balance      = {SUM_W{1'b0}};
+    balance      = {DEFICIT_W{1'b0}};
+    refill       = {REFILL_W{1'b0}};
     if (s_take && choice_class_reg != {CLASS_W{1'b0}}) begin
       pointer_next = choice_class_reg;
       for (class_index = 1; class_index < CLASSES; class_index = class_index + 1) begin
-        balance = {
-          deficit_reg[(class_index-1)*DEFICIT_W+DEFICIT_W-1],
-          deficit_reg[(class_index-1)*DEFICIT_W+:DEFICIT_W]
-        };
+        balance = deficit_reg[(class_index-1)*DEFICIT_W+:DEFICIT_W];
+        refill = {{(REFILL_W - QUANTUM_W) {1'b0}}, cfg_quanta[class_index*QUANTUM_W+:QUANTUM_W]} <<
+            choice_shift_reg;
         if (choice_refill_reg) begin
-          if (balance > 0) begin
-            balance = {SUM_W{1'b0}};
+          if (balance <= 0) begin
+            balance = balance + $signed({1'b0, refill});
+          end else if (!s_backlog[class_index]) begin
+            balance = {DEFICIT_W{1'b0}};
           end
-          balance = balance +
-              $signed({{(SUM_W - QUANTUM_W) {1'b0}}, cfg_quanta[class_index*QUANTUM_W+:QUANTUM_W]});
         end
         if (choice_class_reg == class_index[CLASS_W-1:0]) begin
-          balance = balance - $signed({{(SUM_W - UNITS_W) {1'b0}}, s_take_units});
+          balance = balance - $signed({{(DEFICIT_W - UNITS_W) {1'b0}}, s_take_units});
         end
-        if (balance < DEFICIT_FLOOR) begin
-          balance = DEFICIT_FLOOR;
-        end
-        deficit_next[(class_index-1)*DEFICIT_W+:DEFICIT_W] = balance[DEFICIT_W-1:0];
+        deficit_next[(class_index-1)*DEFICIT_W+:DEFICIT_W] = balance;
+      end
+    end
+  end
+
+  // Find the fewest rounds that clear a ready class
+  // Only the refill branch below uses this, where no ready class holds
+  // credit, so the negated deficit of every ready class is its debt. The
+  // largest refill takes every ready class, so that a quantum lowered by a
+  // commit between the pick and the take can never leave the pick empty.
+  always @(*) begin
+    pick_index        = 0;
+    shift_index       = 0;
+    debt              = {DEFICIT_W{1'b0}};
+    reach             = {(CLASSES * SHIFTS) {1'b0}};
+    reach_any         = {SHIFTS{1'b0}};
+    fitting           = {CLASSES{1'b0}};
+    choice_shift_next = {SHIFT_W{1'b0}};
+    for (pick_index = 1; pick_index < CLASSES; pick_index = pick_index + 1) begin
+      debt = -deficit_next[(pick_index-1)*DEFICIT_W+:DEFICIT_W];
+      for (shift_index = 0; shift_index < SHIFTS - 1; shift_index = shift_index + 1) begin
+        reach[pick_index*SHIFTS+shift_index] = s_ready[pick_index] &&
+            {1'b0, {{(REFILL_W - QUANTUM_W) {1'b0}}, cfg_quanta[pick_index*QUANTUM_W+:QUANTUM_W]} <<
+            shift_index} > debt;
+      end
+      reach[pick_index*SHIFTS+SHIFTS-1] = s_ready[pick_index];
+      reach_any = reach_any | reach[pick_index*SHIFTS+:SHIFTS];
+    end
+
+    reach_first = reach_any & ~(reach_any << 1);
+    for (pick_index = 1; pick_index < CLASSES; pick_index = pick_index + 1) begin
+      fitting[pick_index] = (reach[pick_index*SHIFTS+:SHIFTS] & reach_first) != {SHIFTS{1'b0}};
+    end
+    for (shift_index = 0; shift_index < SHIFTS; shift_index = shift_index + 1) begin
+      if (reach_first[shift_index]) begin
+        choice_shift_next = shift_index[SHIFT_W-1:0];
       end
     end
   end
 
   // Pick the class for the next packet
   // A class keeps its turn while its deficit is positive. When no ready
-  // class has a positive deficit, the next ready class after the pointer is
-  // taken at once and every deficit is refilled, so no cycle is lost.
+  // class has a positive deficit, the refill and the pick happen together,
+  // so no cycle is lost. The pick is the next ready class after the pointer
+  // that the refill brings into credit.
   always @(*) begin
     pick_index         = 0;
     pick_step          = 0;
@@ -113,7 +160,7 @@ module mcq_osched_class (
     end else if (s_ready[CLASSES-1:1] != {(CLASSES - 1) {1'b0}}) begin
       for (pick_step = 0; pick_step < SHARED; pick_step = pick_step + 1) begin
         candidate = (candidate == LAST_SHARED) ? FIRST_SHARED : candidate + 1'b1;
-        if (!found && s_ready[candidate]) begin
+        if (!found && fitting[candidate]) begin
           found             = 1'b1;
           choice_class_next = candidate;
         end
@@ -128,12 +175,14 @@ module mcq_osched_class (
       choice_valid_reg  <= 1'b0;
       choice_class_reg  <= {CLASS_W{1'b0}};
       choice_refill_reg <= 1'b0;
+      choice_shift_reg  <= {SHIFT_W{1'b0}};
       pointer_reg       <= FIRST_SHARED;
       deficit_reg       <= {(SHARED * DEFICIT_W) {1'b0}};
     end else begin
       choice_valid_reg  <= choice_valid_next;
       choice_class_reg  <= choice_class_next;
       choice_refill_reg <= choice_refill_next;
+      choice_shift_reg  <= choice_shift_next;
       pointer_reg       <= pointer_next;
       deficit_reg       <= deficit_next;
     end
