@@ -3,8 +3,9 @@
 PYTHON ?= python3
 BUILD_DIR ?= $(abspath ../build/dv)
 SEED ?= 1
-JOBS ?= 4
-PARALLEL ?= 4
+CORES := $(shell nproc)
+JOBS ?= $(CORES)
+PARALLEL ?= $(CORES)
 LOGS ?= run
 
 # Short windows for regression. make measure sets the full windows behind the
@@ -79,7 +80,7 @@ test: unit top
 
 # Run the unit tests, which must exist
 unit:
-	$(MAKE) -C unit test
+	$(MAKE) -C unit -j $(CORES) test
 
 top:
 	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) \
