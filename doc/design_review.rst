@@ -305,10 +305,10 @@ crosspoint and scheduler RTL was final.
        the old one, so it reads 0 and corrupts nothing. If the new arm keeps
        column 5, the arm never falls and the test waits forever.
      - Unverifiable
-     - Each arming write carries a generation bit that travels with the
-       column arm and returns with done. The arm clears only on a done of
-       the current generation, and a crosspoint re-arms when the generation
-       changes.
+     - Each arming write toggles a generation bit that goes to the
+       crosspoints beside the arm, and a crosspoint re-arms when it changes.
+       The arm bit ignores a done pulse in the cycle after an arming write,
+       which can only come from the earlier setting.
      - ``test_ecc_inject_rewrite``, ``xp_inject_rearm``,
        ``test_inject_rearm``
    * - 31
@@ -351,7 +351,7 @@ crosspoint and scheduler RTL was final.
      - *Requests that meet* gives each outcome. The write is ignored with no
        side effect, the go gets ``s_apb_pslverr``, the ``COMMIT_ERROR`` bit
        stays set, no discard is issued after the cycle that follows the
-       commit, and the access is lost and completes after the reset.
+       commit, and the access is lost and completes with no error.
      - ``test_read_only_writes``, ``test_counter_writes_ignored``,
        ``test_drain_idle_commit``, ``test_drain_end_race``,
        ``xp_timeout_turned_off``, ``test_core_reset_forwarded_access``

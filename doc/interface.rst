@@ -1145,8 +1145,9 @@ Requests that meet
    * - Core reset and a forwarded access in its wait states (the interrupt
        registers, ``ECC_INJECT`` and 0x800 and up)
      - The access is lost. A write has no effect, and a read returns zero.
-       The access completes with no error in the first core cycle after the
-       reset
+       The access completes with no error a few core cycles after
+       ``core_rst_n`` falls, once the synchronized reset reaches the
+       register block, while the reset may still be asserted
    * - ``HOL_TIMEOUT`` committed to 0 while a timeout request stands
      - Requests stop in the core cycle after the ``GLOBAL_COMMIT`` write
        completes. A head-of-line discard decided in the cycle of the write
