@@ -503,8 +503,9 @@ pointer synchronizers, and eight leave margin.
 The counts are never cleared by a mode change. The unit registers the row's
 mode and epoch from ``mcq_cfg``, and both change together, so every word
 carries a matching pair. The epoch toggles at every drain end, so a word
-built before the end is never taken as a base after it. A pick made in the old layout that names a group
-past the last group of the new mode is not built.
+built before the end is never taken as a base after it. A pick made in the
+old layout that names a group past the last group of the new mode is
+dropped, and no word is built from it.
 
 Statistics and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~~~

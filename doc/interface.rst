@@ -925,10 +925,10 @@ Interrupt causes
      - A data word or descriptor is corrected
    * - 5
      - ``DRAIN_DONE``
-     - A row drain reports the row empty (not built yet)
+     - A row drain reports the row empty
    * - 6
      - ``TIMEOUT``
-     - A head packet is discarded on timeout (not built yet)
+     - A head packet is discarded on timeout
    * - 7
      - ``LINK_LOSS``
      - An ingress packet is closed by a filler word
