@@ -46,7 +46,7 @@ class StatsBench(Bench):
         self.crosspoints = None
 
     # Reset the unit and quiet every input
-    async def reset(self):
+    async def reset(self, stale_times=False):
         dut = self.dut
         dut.rst.value = 1
         dut.s_fwd_valid.value = 0
@@ -56,6 +56,11 @@ class StatsBench(Bench):
         dut.s_fwd_strb.value = 0
         dut.s_inject_done.value = 0
         self.drive(Events(self.ports))
+
+        # Hold nonzero residence times without valid, which must not count
+        if stale_times:
+            times = [self.rng.randrange(1, 1 << D["STAMP_W"]) for _ in range(self.ports)]
+            dut.s_evt_res_time.value = pack(times, D["STAMP_W"])
         for _ in range(6):
             await self.step()
         dut.rst.value = 0
@@ -740,7 +745,7 @@ async def test_reset_values(dut):
     """Every counter, maximum and cause reads zero after a reset with no events."""
     bench = StatsBench(dut, cocotb.RANDOM_SEED + 11, 8000)
     await bench.start()
-    await bench.reset()
+    await bench.reset(stale_times=True)
     await bench.quiet()
 
     # Read every counter against the model, which has seen no event
