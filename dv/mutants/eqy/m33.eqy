@@ -22,3 +22,8 @@ prep -top mcq_stats -flatten
 [strategy sat]
 use sat
 depth 2
+
+# Leave out the loop variables, which end at the group count
+[match mcq_stats]
+gold-nomatch u_uncorr.group
+gold-nomatch u_uncorr.total_group
