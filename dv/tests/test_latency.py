@@ -44,10 +44,12 @@ async def permutation_rounds(env, monitor, rounds):
 
 @cocotb.test()
 async def test_cut_through_pairs(dut):
-    env = FabricEnv(dut, seed=601, credit_delay=8, cycle_limit=60000)
+    # Size the watchdog by the rounds, each of which ends with a drain and a
+    # statistics read of about 700 link cycles
+    rounds = knob("MCQ_LATENCY_ROUNDS", 32)
+    env = FabricEnv(dut, seed=601, credit_delay=8, cycle_limit=20000 + 3000 * rounds)
     await env.start()
     monitor = LatencyMonitor(env)
-    rounds = knob("MCQ_LATENCY_ROUNDS", 32)
     settings = [("threshold 1", 1), (f"threshold {LARGEST_THRESHOLD}", LARGEST_THRESHOLD),
                 ("store-and-forward", None)]
     worst = {}
