@@ -18,8 +18,8 @@ PROBES ?= 300
 LATENCY_ROUNDS ?= 8
 SWITCH_CYCLES ?= 2000
 CLASS_CYCLES ?= 2000
-DRAIN_WINDOW ?= 1500
-DRAIN_WARMUP ?= 500
+DRAIN_WINDOW ?= 4000
+DRAIN_WARMUP ?= 1000
 export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
 export MCQ_LOSS_CYCLES = $(LOSS_CYCLES)
