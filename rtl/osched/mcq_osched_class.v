@@ -58,6 +58,7 @@ module mcq_osched_class (
   reg signed [       DEFICIT_W-1:0] balance;
   integer                           class_index;
   integer                           pick_index;
+  integer                           reach_index;
   integer                           pick_step;
   integer                           shift_index;
 
@@ -98,27 +99,27 @@ module mcq_osched_class (
   // largest refill takes every ready class, so that a quantum lowered by a
   // commit between the pick and the take can never leave the pick empty.
   always @(*) begin
-    pick_index        = 0;
+    reach_index       = 0;
     shift_index       = 0;
     debt              = {DEFICIT_W{1'b0}};
     reach             = {(CLASSES * SHIFTS) {1'b0}};
     reach_any         = {SHIFTS{1'b0}};
     fitting           = {CLASSES{1'b0}};
     choice_shift_next = {SHIFT_W{1'b0}};
-    for (pick_index = 1; pick_index < CLASSES; pick_index = pick_index + 1) begin
-      debt = -deficit_next[(pick_index-1)*DEFICIT_W+:DEFICIT_W];
+    for (reach_index = 1; reach_index < CLASSES; reach_index = reach_index + 1) begin
+      debt = -deficit_next[(reach_index-1)*DEFICIT_W+:DEFICIT_W];
       for (shift_index = 0; shift_index < SHIFTS - 1; shift_index = shift_index + 1) begin
-        reach[pick_index*SHIFTS+shift_index] = s_ready[pick_index] &&
-            {1'b0, {{(REFILL_W - QUANTUM_W) {1'b0}}, cfg_quanta[pick_index*QUANTUM_W+:QUANTUM_W]} <<
+        reach[reach_index*SHIFTS+shift_index] = s_ready[reach_index] &&
+            {1'b0, {{(REFILL_W - QUANTUM_W) {1'b0}}, cfg_quanta[reach_index*QUANTUM_W+:QUANTUM_W]} <<
             shift_index} > debt;
       end
-      reach[pick_index*SHIFTS+SHIFTS-1] = s_ready[pick_index];
-      reach_any = reach_any | reach[pick_index*SHIFTS+:SHIFTS];
+      reach[reach_index*SHIFTS+SHIFTS-1] = s_ready[reach_index];
+      reach_any = reach_any | reach[reach_index*SHIFTS+:SHIFTS];
     end
 
     reach_first = reach_any & ~(reach_any << 1);
-    for (pick_index = 1; pick_index < CLASSES; pick_index = pick_index + 1) begin
-      fitting[pick_index] = (reach[pick_index*SHIFTS+:SHIFTS] & reach_first) != {SHIFTS{1'b0}};
+    for (reach_index = 1; reach_index < CLASSES; reach_index = reach_index + 1) begin
+      fitting[reach_index] = (reach[reach_index*SHIFTS+:SHIFTS] & reach_first) != {SHIFTS{1'b0}};
     end
     for (shift_index = 0; shift_index < SHIFTS; shift_index = shift_index + 1) begin
       if (reach_first[shift_index]) begin
