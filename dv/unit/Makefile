@@ -1,4 +1,4 @@
-# Unit testbenches of mcq_xpoint, mcq_osched and mcq_stats
+# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats and mcq_contain
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
@@ -7,11 +7,11 @@ SEED ?= 7
 
 ifeq ($(BENCH),)
 
-.PHONY: test xpoint osched stats stats4 clean
+.PHONY: test xpoint osched stats stats4 contain clean
 
-test: xpoint osched stats stats4
+test: xpoint osched stats stats4 contain
 
-xpoint osched stats stats4:
+xpoint osched stats stats4 contain:
 	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED)
 
 clean:
@@ -30,6 +30,9 @@ SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv
 SOURCES_stats := $(call flist,$(REPO)/rtl/stats/stats.f)
 CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv
+SOURCES_contain := $(call flist,$(REPO)/rtl/contain/contain.f)
+CHECKERS_contain := mcq_check_arm.sv mcq_contain_check.sv
+PORTS_contain := 4
 
 # The statistics bench runs at the full size and at the small one, where
 # the index refusals of ECC_INJECT can be reached
