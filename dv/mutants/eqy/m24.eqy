@@ -45,6 +45,8 @@ gold-nomatch u_core.start_kept
 gold-nomatch u_core.cont
 gold-nomatch u_core.emit
 gold-nomatch u_core.emit_last
+gold-nomatch u_core.close_disabled
+gold-nomatch u_core.start_disabled
 
 # Check the row outputs together with their valid
 [partition mcq_ingress_core_view]

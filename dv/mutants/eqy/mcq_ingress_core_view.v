@@ -9,6 +9,7 @@ module mcq_ingress_core_view #(
     input  wire                    core_rst,
     input  wire [ `MCQ_MODE_W-1:0] cfg_mode,
     input  wire [   NUM_PORTS-1:0] cfg_out_enable,
+    input  wire                    cfg_in_enable,
     output wire                    s_fifo_ready,
     input  wire                    s_fifo_empty,
     input  wire [ `MCQ_WORD_W-1:0] s_fifo_data,
@@ -30,7 +31,11 @@ module mcq_ingress_core_view #(
     output wire                    m_evt_marked,
     output wire                    m_evt_link_loss,
     output wire                    m_evt_length,
-    output wire                    m_evt_packet_in
+    output wire                    m_evt_packet_in,
+    output wire [`MCQ_CLASS_W-1:0] m_evt_in_class,
+    output wire [  `MCQ_LEN_W-1:0] m_evt_in_bytes,
+    output wire                    m_evt_disabled,
+    output wire                    m_idle
 );
 
   wire                    row_valid;
@@ -52,6 +57,7 @@ module mcq_ingress_core_view #(
       .core_rst       (core_rst),
       .cfg_mode       (cfg_mode),
       .cfg_out_enable (cfg_out_enable),
+      .cfg_in_enable  (cfg_in_enable),
       .s_fifo_ready   (s_fifo_ready),
       .s_fifo_empty   (s_fifo_empty),
       .s_fifo_data    (s_fifo_data),
@@ -73,7 +79,11 @@ module mcq_ingress_core_view #(
       .m_evt_marked   (m_evt_marked),
       .m_evt_link_loss(m_evt_link_loss),
       .m_evt_length   (m_evt_length),
-      .m_evt_packet_in(m_evt_packet_in)
+      .m_evt_packet_in(m_evt_packet_in),
+      .m_evt_in_class (m_evt_in_class),
+      .m_evt_in_bytes (m_evt_in_bytes),
+      .m_evt_disabled (m_evt_disabled),
+      .m_idle         (m_idle)
   );
 
   // Show row fields only with valid
