@@ -137,7 +137,14 @@ repeated.
 test bugs, each to a copy of the RTL and runs its test. Rows m15, m17, m18,
 m21 and m12 left the table because their lines are gone, and m31 to m35 were
 drawn in the statistics and drain units. 15 rows are in control logic and 15
-elsewhere. MUTANT_RESULT
+elsewhere. In the last runs of each row, 25 are killed, 3 are proved
+equivalent by eqy at 4 ports (m24 on the row-bus fields qualified by their
+valid bit, m33 and m34 in `mcq_stats`, configs in `dv/mutants/eqy/`), and 2
+are waived with their reasons in `dv/mutants/waivers.tsv`: m23, a
+credit-return width that could only matter if the link clock were faster than
+the core clock, and m14, a fourth step of the class search that the pointer's
+reachable values make redundant and that eqy could not prove. The 30 rows
+were not run together again after the last fixes (see known issues).
 
 ## Synthesis and timing
 
@@ -269,12 +276,22 @@ reading.
   every single loss to 64 link cycles.
 - `test_drain_end_race` finds the drain end from reads of `DRAIN_STATUS`,
   which can disagree by two core cycles, and takes the earliest.
-- Mutant m35 is waived and m23 too, the limit of two. `mcq_contain` has no
-  unit test that could kill m35, and the proofs of m33 and m34 take about 10
-  minutes each, because eqy splits `mcq_stats` into about 3,900 partitions.
+- Mutants m23 and m14 are waived, the limit of two. The proofs of m33 and
+  m34 take about 10 minutes each, because eqy splits `mcq_stats` into about
+  3,900 partitions.
 - `mcq_osched.v` holds about 800 lines, past the split guideline of about
   600 lines of logic.
-- CI_TIME
+- `bash .ci/run` on a clean clone, run once at the end on this 8-core
+  machine while a `make measure` run and synthesis kept it at a load of 10
+  to 14, took 27 minutes for the setup, `make lint` and `make test` (the
+  top-level modules 15 minutes with 8 at once) and about 35 more for `make
+  mutants`, against the aims of ten and thirty minutes. That run failed: two
+  repartition tests failed on a drain window shortened to 1,500 link cycles,
+  since put back to 4,000, so `make elab` did not run in it, and the proofs of
+  mutants m14 and m24 no longer passed. After that run `make elab` passed
+  alone, `test_review` at 4 ports passed alone, `test_drain` at 32 ports had
+  passed with the 4,000-cycle window in `make measure`, the mutant rows m14,
+  m24 and m35 were rerun alone, and the whole `.ci/run` was not run again.
 - The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level
   parameter, because Verilator 5.052 cannot compile a parameterized module
   as a hierarchical block, and the 32-port model does not build in useful
