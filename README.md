@@ -80,7 +80,7 @@ make lint test elab
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, again with the bound checkers, and slang on the 32-port build with the RAM macros |
-| `make test` | Unit tests of `mcq_xpoint`, `mcq_osched` and `mcq_stats`, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
+| `make test` | Unit tests of `mcq_xpoint`, `mcq_osched`, `mcq_stats` and `mcq_contain`, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
 | `make measure` | The top-level tests behind the measured results, at 32 ports on full windows (outside CI) |
 | `make synth` | Synthesis of every unit on ASAP7 and OpenSTA at the slow and fast corners (outside CI) |
