@@ -374,23 +374,28 @@ async def os_class0_priority(dut):
     bench.finish()
 
 
-@cocotb.test()
-async def os_drr_weights(dut):
-    quanta = [40, 40, 80, 120]
-    bench = await start_bench(dut, 15, 30000, quanta=quanta)
-    bench.feed = saturate_feed([1, 2, 3], (1, MAX_WORDS), depth=2)
-    bench.log.info("classes 1 to 3 backlogged with quanta %s", quanta[1:])
+async def check_shares(bench, quanta, window, tolerance):
+    """Compare the units served to classes 1 to 3 with their quanta after a warm-up."""
     await bench.run(500)
     before = list(bench.checker.units_served)
-    await bench.run(5000)
+    await bench.run(window)
     served = [after - start for after, start in zip(bench.checker.units_served, before)]
     total = sum(served[1:])
     share = [served[cls] / total for cls in (1, 2, 3)]
     weight = [quanta[cls] / sum(quanta[1:]) for cls in (1, 2, 3)]
     bench.log.info("unit shares %s, quanta shares %s", share, weight)
     for cls, got, want in zip((1, 2, 3), share, weight):
-        if abs(got - want) > 0.1 * want:
+        if abs(got - want) > tolerance * want:
             bench.error(f"class {cls} got {got:.3f} of the units, quanta give {want:.3f}")
+
+
+@cocotb.test()
+async def os_drr_weights(dut):
+    quanta = [40, 40, 80, 120]
+    bench = await start_bench(dut, 15, 30000, quanta=quanta)
+    bench.feed = saturate_feed([1, 2, 3], (1, MAX_WORDS), depth=2)
+    bench.log.info("classes 1 to 3 backlogged with quanta %s", quanta[1:])
+    await check_shares(bench, quanta, 5000, 0.1)
     await bench.drain()
     bench.finish()
 
@@ -417,17 +422,7 @@ async def os_drr_small_quanta(dut):
         bench.quanta = quanta
         bench.configure()
         bench.log.info("classes 1 to 3 backlogged with quanta %s, below the packet sizes", quanta[1:])
-        await bench.run(500)
-        before = list(bench.checker.units_served)
-        await bench.run(8000)
-        served = [after - start for after, start in zip(bench.checker.units_served, before)]
-        total = sum(served[1:])
-        share = [served[cls] / total for cls in (1, 2, 3)]
-        weight = [quanta[cls] / sum(quanta[1:]) for cls in (1, 2, 3)]
-        bench.log.info("unit shares %s, quanta shares %s", share, weight)
-        for cls, got, want in zip((1, 2, 3), share, weight):
-            if abs(got - want) > 0.03 * want:
-                bench.error(f"class {cls} got {got:.3f} of the units, quanta give {want:.3f}")
+        await check_shares(bench, quanta, 8000, 0.03)
     await bench.drain()
     bench.finish()
 
