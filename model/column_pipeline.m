@@ -10,7 +10,7 @@ const
   CT_THRESHOLD : 1;
   DONE_TAG_RESET : TAG_MOD - 1;
   PUSH_SNOOP : true;
-  HELD_TIMEOUT_CHECK : true;
+  IN_FLIGHT_CHECK : true;
   SECOND_ROW_LONG : true;
   SECOND_ROW_ACTIVE : false;
   FIRST_ROW_CLASS0 : true;
@@ -30,7 +30,7 @@ type
   -- Row bus word: idle, first word (class, declared words), next word, last word with error, early end
   row_input_t : enum { IN_IDLE, IN_FIRST_0_1, IN_FIRST_0_L, IN_FIRST_1_1, IN_FIRST_1_L,
                        IN_NEXT, IN_LAST_ERROR, IN_SHORT };
-  -- Timeout request raised at the clock edge
+  -- Head of a class of row 0 passes its timeout
   timeout_input_t : enum { TO_NONE, TO_ROW0_C0, TO_ROW0_C1 };
   -- Row 1 sends clean class 1 packets only
   second_input_t : enum { IN1_IDLE, IN1_FIRST_1, IN1_FIRST_L, IN1_NEXT };
@@ -73,7 +73,6 @@ type
 
   timeout_t : record
     valid : boolean;
-    class : class_t;
     tag : tag_t;
   end;
 
@@ -84,7 +83,7 @@ type
     next_tag : tag_t;
     push : push_t;
     export : export_t;
-    timeout : timeout_t;
+    timeout : array [class_t] of timeout_t;
   end;
 
   -- Scheduler entry
@@ -114,6 +113,12 @@ type
     read : words_t;
   end;
 
+  target_t : record
+    valid : boolean;
+    row : row_t;
+    class : class_t;
+  end;
+
   command_t : record
     valid : boolean;
     row : row_t;
@@ -133,7 +138,10 @@ var
   current : current_t;
   round_robin : array [class_t] of row_t;
   egress_used : egress_t;
+
+  -- Command decided last cycle, and where the one before it went
   command : command_t;
+  command_previous : target_t;
 
   -- Derived from the state above, so they add no states
   allowed_input : array [row_t] of array [row_input_t] of boolean;
@@ -192,11 +200,25 @@ begin
   undefine push.mark;
 end;
 
-procedure clear_timeout(var timeout : timeout_t);
+-- Register the timeout request of every class
+-- The request is taken from the state at the start of the cycle. The crosspoint
+-- here applies a command one cycle after it is decided, one cycle earlier than
+-- the design, so a request still names the old head for two cycles after the
+-- decision, as in the design.
+procedure crosspoint_timeout(var xp : crosspoint_t; var start : crosspoint_t);
 begin
-  timeout.valid := false;
-  undefine timeout.class;
-  undefine timeout.tag;
+  for c : class_t do
+    alias region : start.region[c] do
+      if region.pushed > 0 & region.packet[0].closed & region.packet[0].expired
+         & region.head_read = 0 then
+        xp.timeout[c].valid := true;
+        xp.timeout[c].tag := region.packet[0].tag;
+      else
+        xp.timeout[c].valid := false;
+        undefine xp.timeout[c].tag;
+      end;
+    end;
+  end;
 end;
 
 procedure clear_command(var cmd : command_t);
@@ -407,10 +429,11 @@ begin
   end;
 end;
 
--- Timeout request for a complete head that no command has reached
+-- Head can expire while it is complete and no command has reached it
 function timeout_allowed(var xp : crosspoint_t; c : class_t) : boolean;
 begin
-  return xp.region[c].length > 0 & xp.region[c].packet[0].closed & xp.region[c].head_read = 0;
+  return xp.region[c].length > 0 & xp.region[c].packet[0].closed & xp.region[c].head_read = 0
+         & !xp.region[c].packet[0].expired;
 end;
 
 procedure entry_from_push(var entry : entry_t; var push : push_t);
@@ -421,19 +444,65 @@ begin
   entry.mark := push.mark;
 end;
 
+-- Command of the last two cycles for this crosspoint and class
+function in_flight(x : row_t; c : class_t) : boolean;
+begin
+  return (command.valid & command.row = x & command.class = c)
+         | (command_previous.valid & command_previous.row = x & command_previous.class = c);
+end;
+
+-- Timeout request matches a complete entry
+function timed_out(var timeout : timeout_t; var entry : entry_t) : boolean;
+begin
+  return timeout.valid & timeout.tag = entry.tag & entry.complete;
+end;
+
+procedure discard_command(var cmd : command_t; x : row_t; c : class_t; var entry : entry_t);
+begin
+  cmd.valid := true;
+  cmd.row := x;
+  cmd.op := OP_DISCARD;
+  cmd.class := c;
+  cmd.first := true;
+  cmd.last := true;
+  cmd.words := entry.words;
+  cmd.tag := entry.tag;
+end;
+
+procedure read_command(var cmd : command_t; x : row_t; c : class_t; var entry : entry_t;
+                       index : words_t);
+begin
+  cmd.valid := true;
+  cmd.row := x;
+  cmd.op := OP_READ;
+  cmd.class := c;
+  cmd.first := index = 0;
+  cmd.last := entry.complete & index + 1 = entry.words;
+  cmd.words := 0;
+  cmd.tag := entry.tag;
+end;
+
+procedure clear_next(c : class_t);
+begin
+  undefine next_packet[c];
+  next_packet[c].valid := false;
+end;
+
 -- Scheduler cycle on the registered inputs of the column
 procedure scheduler_cycle(var push : array [row_t] of push_t; var export : array [row_t] of export_t;
-                          var timeout : array [row_t] of timeout_t; egress_return : boolean);
+                          var timeout : array [row_t] of array [class_t] of timeout_t; egress_return : boolean);
 var
   issued : command_t;
+  in_progress : boolean;
   current_ends : boolean;
+  candidate_valid : boolean;
+  candidate : class_t;
+  next_free : array [class_t] of boolean;
   known : words_t;
-  popped : array [row_t] of array [class_t] of boolean;
-  held : array [row_t] of array [class_t] of boolean;
+  wanted : boolean;
   chosen : boolean;
   r : row_t;
   incoming : entry_t;
-  pick_class : class_t;
 begin
   clear_command(issued);
 
@@ -475,75 +544,103 @@ begin
     assert tracked(current.entry, export[current.row]) "current packet lost its progress";
   end;
 
-  -- Note which crosspoint and class have a packet chosen or a command in flight
-  for x : row_t do
-    for c : class_t do
-      held[x][c] := (command.valid & command.row = x & command.class = c)
-                    | (current.valid & current.row = x & current.class = c)
-                    | (next_packet[c].valid & next_packet[c].row = x);
+  -- Class pick over the next registers, class 0 strictly first
+  candidate_valid := false;
+  for c : class_t do
+    next_free[c] := !next_packet[c].valid;
+    if !candidate_valid & next_packet[c].valid then
+      candidate_valid := true;
+      candidate := c;
     end;
   end;
 
-  -- Issue one command for the current packet
-  current_ends := !current.valid;
-  if current.valid then
-    if current.entry.mark then
-      issued.valid := true;
-      issued.op := OP_DISCARD;
-      issued.first := false;
-      issued.last := false;
-      issued.words := current.entry.words;
-      current_ends := true;
-    else
-      known := words_known(current.entry, export[current.row]);
-      if current.read < known & egress_used < EG_CREDITS then
-        issued.valid := true;
-        issued.op := OP_READ;
-        issued.first := current.read = 0;
-        issued.last := current.entry.complete & current.read + 1 = current.entry.words;
-        issued.words := 0;
+  -- Read the next word of the packet in progress
+  in_progress := current.valid;
+  current_ends := false;
+  if in_progress then
+    known := words_known(current.entry, export[current.row]);
+    if current.read < known & egress_used < EG_CREDITS then
+      read_command(issued, current.row, current.class, current.entry, current.read);
+      egress_used := egress_used + 1;
+      current.read := current.read + 1;
+      current_ends := issued.last;
+    end;
+  end;
+
+  -- Start the candidate, a marked one as one discard
+  if !in_progress & candidate_valid then
+    alias next : next_packet[candidate] do
+      if next.entry.mark then
+        discard_command(issued, next.row, candidate, next.entry);
+        clear_next(candidate);
+        next_free[candidate] := true;
+      elsif words_known(next.entry, export[next.row]) > 0 & egress_used < EG_CREDITS then
+        read_command(issued, next.row, candidate, next.entry, 0);
         egress_used := egress_used + 1;
-        current.read := current.read + 1;
-        current_ends := issued.last;
+        if !issued.last then
+          current.valid := true;
+          current.row := next.row;
+          current.class := candidate;
+          current.entry := next.entry;
+          current.read := 1;
+        end;
+        clear_next(candidate);
+        next_free[candidate] := true;
       end;
     end;
-    if issued.valid then
-      issued.row := current.row;
-      issued.class := current.class;
-      issued.tag := current.entry.tag;
+  end;
+
+  -- Discard a marked or timed-out next register in an idle slot
+  -- The candidate with no packet in progress counts as chosen and keeps its turn.
+  for c : class_t do
+    if !issued.valid & next_packet[c].valid then
+      alias next : next_packet[c] do
+        if !(in_progress & current.row = next.row & current.class = c) then
+          wanted := next.entry.mark;
+          if timed_out(timeout[next.row][c], next.entry)
+             & !(!in_progress & candidate_valid & candidate = c)
+             & !(IN_FLIGHT_CHECK & in_flight(next.row, c)) then
+            wanted := true;
+          end;
+          if wanted then
+            discard_command(issued, next.row, c, next.entry);
+            clear_next(c);
+            next_free[c] := true;
+          end;
+        end;
+      end;
     end;
   end;
 
-  -- Load the next packet, class 0 strictly first
+  -- Discard a marked or timed-out window head in an idle slot, behind a full next register
   for x : row_t do
     for c : class_t do
-      popped[x][c] := false;
+      if !issued.valid & window[x][c].length > 0 & next_packet[c].valid
+         & next_packet[c].row != x
+         & !(in_progress & current.row = x & current.class = c)
+         & !(command.valid & command.row = x & command.class = c) then
+        alias head : window[x][c].entry[0] do
+          wanted := head.complete & head.mark;
+          if timed_out(timeout[x][c], head) & !(IN_FLIGHT_CHECK & in_flight(x, c)) then
+            wanted := true;
+          end;
+          if wanted then
+            discard_command(issued, x, c, head);
+            window_pop(window[x][c]);
+          end;
+        end;
+      end;
     end;
   end;
+
   if current_ends then
     undefine current;
     current.valid := false;
-    chosen := false;
-    for c : class_t do
-      if !chosen & next_packet[c].valid then
-        chosen := true;
-        pick_class := c;
-      end;
-    end;
-    if chosen then
-      current.valid := true;
-      current.row := next_packet[pick_class].row;
-      current.class := pick_class;
-      current.entry := next_packet[pick_class].entry;
-      current.read := 0;
-      undefine next_packet[pick_class];
-      next_packet[pick_class].valid := false;
-    end;
   end;
 
-  -- Stage one, round robin over rows per class
+  -- Stage one, round robin over rows into every free next register
   for c : class_t do
-    if !next_packet[c].valid then
+    if next_free[c] then
       chosen := false;
       for k : row_t do
         r := (round_robin[c] + 1 + k) % ROWS;
@@ -554,21 +651,6 @@ begin
           next_packet[c].entry := window[r][c].entry[0];
           window_pop(window[r][c]);
           round_robin[c] := r;
-          popped[r][c] := true;
-        end;
-      end;
-    end;
-  end;
-
-  -- Honour a timeout only for an unchosen complete window head with the same tag.
-  -- Tags count packets of every class, so a head can carry the tag of an older packet
-  -- of its own class that is already chosen. Such a request is ignored.
-  for x : row_t do
-    if timeout[x].valid & !popped[x][timeout[x].class]
-       & !(HELD_TIMEOUT_CHECK & held[x][timeout[x].class]) then
-      alias win : window[x][timeout[x].class] do
-        if win.length > 0 & win.entry[0].tag = timeout[x].tag & win.entry[0].complete then
-          win.entry[0].mark := true;
         end;
       end;
     end;
@@ -594,6 +676,14 @@ begin
     egress_used := egress_used - 1;
   end;
 
+  command_previous.valid := command.valid;
+  if command.valid then
+    command_previous.row := command.row;
+    command_previous.class := command.class;
+  else
+    undefine command_previous.row;
+    undefine command_previous.class;
+  end;
   command := issued;
 end;
 
@@ -629,7 +719,10 @@ begin
     crosspoint[x].export.open_valid := false;
     crosspoint[x].export.done_tag := DONE_TAG_RESET;
     crosspoint[x].export.done_words := 0;
-    clear_timeout(crosspoint[x].timeout);
+    for c : class_t do
+      crosspoint[x].timeout[c].valid := false;
+      undefine crosspoint[x].timeout[c].tag;
+    end;
   end;
   for c : class_t do
     undefine next_packet[c];
@@ -640,6 +733,8 @@ begin
   current.valid := false;
   egress_used := 0;
   clear_command(command);
+  undefine command_previous;
+  command_previous.valid := false;
   refresh_allowed();
 end;
 
@@ -659,10 +754,9 @@ ruleset in0 : row_input_t; second : second_input_t; request : timeout_input_t; e
     start : array [row_t] of crosspoint_t;
     push : array [row_t] of push_t;
     export : array [row_t] of export_t;
-    timeout : array [row_t] of timeout_t;
+    timeout : array [row_t] of array [class_t] of timeout_t;
     cmd : command_t;
     input : row_input_t;
-    x : row_t;
     c : class_t;
   begin
     -- Sample the registers at the start of the cycle
@@ -684,18 +778,14 @@ ruleset in0 : row_input_t; second : second_input_t; request : timeout_input_t; e
       end;
       crosspoint_write(crosspoint[r], input);
       crosspoint_export_open(crosspoint[r]);
-      clear_timeout(crosspoint[r].timeout);
+      crosspoint_timeout(crosspoint[r], start[r]);
     end;
 
-    -- Raise the chosen timeout request
+    -- Expire the chosen head
     if request != TO_NONE then
-      x := 0;
       if request = TO_ROW0_C0 then c := 0; else c := 1; end;
-      if timeout_allowed(crosspoint[x], c) then
-        crosspoint[x].timeout.valid := true;
-        crosspoint[x].timeout.class := c;
-        crosspoint[x].timeout.tag := crosspoint[x].region[c].packet[0].tag;
-        crosspoint[x].region[c].packet[0].expired := true;
+      if timeout_allowed(crosspoint[0], c) then
+        crosspoint[0].region[c].packet[0].expired := true;
       end;
     end;
     refresh_allowed();
