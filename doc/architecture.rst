@@ -675,40 +675,111 @@ Protocol models
 ---------------
 
 Two Murphi models in ``model/`` check the credit protocol and the column
-pipeline that reads and writes it (``make model``, about five minutes).
+pipeline that reads and writes it. ``make model`` runs them with rumur outside
+CI. Each run is limited to five minutes of CPU time, because its wall time
+depends on the load of the machine.
 
 ``credit_protocol.m`` has one adapter, one crosspoint with two classes of
 3 words, packets of 1 or 2 words, 2-bit cumulative counts (3 outstanding
 packets against 4 count values), a sideband with one word in flight that can
 be lost or corrupted, and up to two row drains. Departures, discards,
 truncation, header drops, credit violations and the adapter's sends
-interleave freely. It checks that the adapter never overfills a region,
-never frees space that is not free, agrees with the crosspoint when quiet,
-never sees counts alias, and never deadlocks. The check code is taken as
-perfect, so a corrupted word is a dropped word.
+interleave freely. Every drain end toggles the epoch, with or without a mode
+change, and resets the adapter to the new mode and epoch. It checks that the
+adapter never overfills a region, never frees space that is not free, agrees
+with the crosspoint when quiet, never sees counts alias, and never
+deadlocks. The check code is taken as perfect, so a corrupted word is a
+dropped word.
 
-``column_pipeline.m`` runs cycle by cycle with two crosspoints (or one with
-two classes), windows of 2, packets of 1 or 2 words in cut-through at
-threshold 1, the push with window credits, tags and the registered export,
-the scheduler's windows, next registers and current packet, egress credits,
-and timeout requests. It checks that no read passes the write pointer, no
-packet is both read and discarded, frees stay in order, an open packet is
-never discarded, and the column never deadlocks.
+``column_pipeline.m`` runs cycle by cycle. Each crosspoint has class regions
+of 2 words, packets of 1 or 2 words in cut-through at threshold 1, the push
+with window credits, 2-bit tags and the registered progress export. The
+scheduler has windows of 2, a next register per class, the class pick with
+class 0 first, the packet in progress, 2 egress credits, and the side
+discards of marked and timed-out packets from next registers and window
+heads, with the exclusions given in *Output scheduler*. A head of row 0 can
+expire in any cycle in which it is complete and no command has reached it,
+and its request then stands while it is pushed and not commanded. The model
+checks that no read passes the write pointer, no packet is both read and
+discarded, every discard is of a marked or expired packet, frees stay in
+order, an open packet is never discarded, and the column never deadlocks. It
+runs in two configurations: one crosspoint with two classes, and two
+crosspoints that share class 1, where row 1 sends clean packets and raises
+no timeout.
 
-The models found three rules that the RTL or this specification now follows:
-the held-packet condition on a timeout request above, the done tag reset to
-all ones, and the done-export compare on every unfinished packet including a
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 12 12 28
+
+   * - Run
+     - States
+     - CPU time
+     - Wall time
+     - Result
+   * - ``credit_protocol``
+     - 2,867,696
+     - 144 s
+     - 456 s
+     - No violation
+   * - ``column_pipeline``, one crosspoint with two classes
+     - 414,119
+     - 172 s
+     - 465 s
+     - No violation
+   * - ``column_pipeline_rows``, two crosspoints sharing class 1
+     - 228,690
+     - 104 s
+     - 243 s
+     - No violation
+
+The times are from one ``make model`` run with two threads per run on a
+shared 8-core machine with a load average of about 30. Every run stayed
+inside the CPU-time limit, and the wall times show the load rather than the
+models.
+
+Writing the pipeline model needed four decisions:
+
+* The crosspoint applies a command one cycle after the scheduler decides
+  it, one cycle earlier than the design, and its timeout request is
+  registered from its state at the start of the cycle. A request therefore
+  names the old head for two cycles after the decision, as in the design.
+  The push and the progress export take one cycle each, so they stay aligned
+  as in the design.
+* A command slot is idle whenever no read and no start uses it, as the
+  head-of-line timeout rule of the interface states. This includes the slots
+  named in *Output scheduler*, in which a packet waits for egress credit.
+* Window heads are tried for a side discard in a fixed order, because the
+  specification leaves the order free.
+* Both classes of a crosspoint can have a request standing at once, because
+  each class exports its own.
+
+The models found no violation of the rules as they now stand. With the
+exclusion of commands of the last two cycles removed, the pipeline model
+fails in 16 cycles: a timed-out class 1 packet is discarded from its next
+register, the next class 1 packet is loaded behind it with the same tag (tags
+count the packets of both classes), and the request, which still names the
+first packet, discards the second. No other exclusion was removed and
+checked this way.
+
+Earlier runs found three rules that the RTL and this specification follow:
+the held-packet condition on a timeout request, the done tag reset to all
+ones, and the done-export compare on every unfinished packet including a
 push in flight. They also found that with a one-bit epoch a second row drain
-must wait until the adapter has taken its base count in the current epoch, or
-a stale word from two drains earlier is accepted. This rule is part of the
-drain's specification.
+must wait until the adapter has taken its base count in the current epoch,
+or a stale word from two drains earlier is accepted. This rule is part of
+the drain's specification.
 
 The models leave out the credit unit's group choice and sweep (one group at
 this size), four classes and multicast, byte-deficit arbitration, output
-disable (the same path as a marked discard), store-and-forward columns,
-descriptor ECC, the read tree and egress timing, truncation inside a packet
-of more than two words, and two rows with two classes each. The last two did
-not finish within five minutes.
+disable and the row drain with discard (they take the side-discard path of a
+marked packet), store-and-forward columns, descriptor ECC, the read tree and
+egress timing, and the order among window heads. The credit model ends every
+drain with an adapter reset, so a drain cancelled by a resume and a go to a
+held row are not in it. The progress check lets egress credit return, so it
+does not show that timed-out packets leave while egress stays held. Two rows
+with two classes each and truncation inside a packet of more than two words
+did not finish within five minutes of wall time when they were last tried,
+and they were not tried again under the CPU-time limit.
 
 Synthesis and timing
 --------------------
