@@ -455,6 +455,17 @@ timed-out heads of every class must still leave. A candidate with no packet
 in progress is protected even while it waits for credit, so a stalled port
 holds back at most one packet per column from the timeout.
 
+The wait for an idle slot is bounded by the egress credit. Reads are limited
+to the 16 credits held plus one per link cycle, and the link rate is 19/144
+below the core rate, so in any N core cycles at least N x 19/144 - 17 slots
+carry no read (the extra credit covers the jitter of the credit crossing).
+That is one free slot within 137 core cycles and one more for about every
+7.6 core cycles after that. The timeout discard limit in the interface
+specification (192 core cycles plus 16 per other discard) adds the request,
+command and counter delays to this and leaves room for one slot per discard
+that passes while the next request is still being registered or is held
+back by the order rules.
+
 The window depth covers the push loop: a pop in the scheduler, the window
 credit down the column, the descriptor read and the push back up take about
 5 or 6 core cycles. With 8 entries one crosspoint and class can send one-word

@@ -1028,9 +1028,21 @@ once its first word is read, and also while it is the next packet to start
 on its output with no packet of that output in progress. A head packet that
 waits behind a packet stalled for egress credit (``m_axis_tready`` low) is
 therefore discarded on time, whatever the class of either packet. The
-discard takes the first command slot of the column that no read or other
-discard uses, so a column that reads a word in every core cycle delays it.
-The ticks run from the end of the core reset, one every 1,024 core cycles.
+ticks run from the end of the core reset, one every 1,024 core cycles.
+
+The discard takes a command slot of the column that no read or other discard
+uses. A read needs egress credit, the column holds 16 credits, and they
+return at the link rate, which is 19/144 below the core rate. A column that
+reads in every core cycle it can therefore leaves a slot free at least once
+in any 137 core cycles. The timeout discard limit L is 192 core cycles plus
+16 core cycles for every other discard that the column issues in that time,
+and a head complete and unchosen for more than T x 1,024 core cycles is
+discarded and counted in ``OUT_DISC_TIMEOUT`` within T x 1,024 + L core
+cycles while ``m_axis_tready`` is high. With a timed-out head in every
+crosspoint and class of a column and no other discard, the last of them is
+discarded within T x 1,024 + 2,224 core cycles (128 heads at 32 ports) or
+T x 1,024 + 432 core cycles (16 heads at 4 ports). A low ``m_axis_tready``
+only stops reads, so the same limit holds while it stalls.
 
 Row drain
 ~~~~~~~~~
