@@ -27,7 +27,8 @@ SOURCES_xpoint := $(call flist,$(REPO)/rtl/common/common.f) \
 CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv
 SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/osched/osched.f)
-CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv
+CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv mcq_osched_side_check.sv \
+	mcq_osched_cmd_check.sv
 SOURCES_stats := $(call flist,$(REPO)/rtl/stats/stats.f)
 CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv
 SOURCES_contain := $(call flist,$(REPO)/rtl/contain/contain.f)

@@ -5,6 +5,8 @@ rtl/check/mcq_ingress_check.sv
 rtl/check/mcq_ingress_link_check.sv
 rtl/check/mcq_xpoint_check.sv
 rtl/check/mcq_osched_check.sv
+rtl/check/mcq_osched_side_check.sv
+rtl/check/mcq_osched_cmd_check.sv
 rtl/check/mcq_colread_check.sv
 rtl/check/mcq_credit_check.sv
 rtl/check/mcq_top_check.sv

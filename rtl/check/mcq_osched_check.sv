@@ -13,19 +13,11 @@ module mcq_osched_check #(
     input wire                              m_meta_filler,
     input wire [`MCQ_CLASSES*NUM_PORTS-1:0] window_push,
     input wire [`MCQ_CLASSES*NUM_PORTS-1:0] pop,
-    input wire [      `MCQ_EG_CREDIT_W-1:0] credit_reg,
-    input wire                              read_fire,
+    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] stage_pop,
+    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] side_pop,
     input wire                              choice_valid,
     input wire [          `MCQ_CLASS_W-1:0] choice_class,
     input wire [          `MCQ_CLASSES-1:0] next_valid_reg,
-    input wire                              cur_valid_reg,
-    input wire                              cur_complete_reg,
-    input wire                              cur_close,
-    input wire [          `MCQ_WORDS_W-1:0] cur_close_words,
-    input wire [          `MCQ_WORDS_W-1:0] cur_index_reg,
-    input wire                              next_side_fire,
-    input wire [          `MCQ_CLASSES-1:0] next_side_grant,
-    input wire [          `MCQ_CLASSES-1:0] next_timeout_hit,
     input wire                              m_evt_discard,
     input wire [           `MCQ_DISC_W-1:0] m_evt_discard_reason
 );
@@ -43,7 +35,6 @@ module mcq_osched_check #(
   localparam WINDOWS = `MCQ_CLASSES * NUM_PORTS;
   localparam OCC_W = `MCQ_WIN_ADDR_W + 1;
   localparam [OCC_W-1:0] WIN_DEPTH = `MCQ_WIN_DEPTH;
-  localparam [`MCQ_EG_CREDIT_W-1:0] CREDIT_MAX = `MCQ_EG_FIFO_DEPTH;
 
   // One command per cycle
   a_cmd_onehot :
@@ -57,21 +48,13 @@ module mcq_osched_check #(
   a_filler_alone :
   assert property (@(posedge clk) disable iff (rst || !armed) m_meta_filler |-> m_cmd_sel == '0);
 
-  // Egress credit stays in range
-  a_credit_max :
-  assert property (@(posedge clk) disable iff (rst || !armed) credit_reg <= CREDIT_MAX);
-
-  a_credit_used :
-  assert property (@(posedge clk) disable iff (rst || !armed) read_fire |-> credit_reg != '0);
-
   // The class pick names a filled next register
   a_choice_filled :
   assert property (@(posedge clk) disable iff (rst || !armed) choice_valid |-> next_valid_reg[choice_class]);
 
-  // A packet that ends short ends after the words already read
-  a_close_ahead :
-  assert property (@(posedge clk) disable iff (rst || !armed)
-      cur_valid_reg && !cur_complete_reg && cur_close |-> cur_close_words > cur_index_reg);
+  // Stage one and the side discards never take the same head
+  a_pop_once :
+  assert property (@(posedge clk) disable iff (rst || !armed) (stage_pop & side_pop) == '0);
 
   // Count window occupancy independently
   genvar window;
@@ -97,16 +80,9 @@ module mcq_osched_check #(
     end
   endgenerate
 
-  c_next_timeout :
-  cover property (@(posedge clk) disable iff (rst || !armed)
-      next_side_fire && (next_side_grant & next_timeout_hit) != '0);
-
   c_timeout_discard :
   cover property (@(posedge clk) disable iff (rst || !armed)
       m_evt_discard && m_evt_discard_reason == `MCQ_DISC_TIMEOUT);
-
-  c_credit_empty :
-  cover property (@(posedge clk) disable iff (rst || !armed) credit_reg == '0);
 
 endmodule
 
@@ -121,19 +97,11 @@ bind mcq_osched mcq_osched_check #(
     .m_meta_filler       (m_meta_filler),
     .window_push         (window_push),
     .pop                 (pop),
-    .credit_reg          (credit_reg),
-    .read_fire           (read_fire),
+    .stage_pop           (stage_pop),
+    .side_pop            (side_pop),
     .choice_valid        (choice_valid),
     .choice_class        (choice_class),
     .next_valid_reg      (next_valid_reg),
-    .cur_valid_reg       (cur_valid_reg),
-    .cur_complete_reg    (cur_complete_reg),
-    .cur_close           (cur_close),
-    .cur_close_words     (cur_close_words),
-    .cur_index_reg       (cur_index_reg),
-    .next_side_fire      (next_side_fire),
-    .next_side_grant     (next_side_grant),
-    .next_timeout_hit    (next_timeout_hit),
     .m_evt_discard       (m_evt_discard),
     .m_evt_discard_reason(m_evt_discard_reason)
 );

@@ -53,14 +53,6 @@ module mcq_osched #(
   localparam UNITS_W = `MCQ_UNITS_W;
   localparam ROW_W = $clog2(N);
   localparam DISC_W = `MCQ_DISC_W;
-  localparam WINDOWS = CLASSES * N;
-  localparam CREDIT_W = `MCQ_EG_CREDIT_W;
-  localparam [CREDIT_W-1:0] CREDIT_RESET = `MCQ_EG_FIFO_DEPTH;
-  localparam [WORDS_W-1:0] ONE_WORD = 1;
-
-  // Egress is taken as stuck after this many core cycles without credit
-  localparam STUCK_W = 10;
-  localparam [STUCK_W-1:0] STUCK_LAST = {STUCK_W{1'b1}};
 
   // The crosspoints apply the cut-through mode when they push
   wire unused_cfg;
@@ -82,6 +74,7 @@ module mcq_osched #(
   wire [        CLASSES*N-1:0] head_errored;
   wire [  CLASSES*N*TAG_W-1:0] head_tag;
   wire [        CLASSES*N-1:0] head_complete;
+  wire [        CLASSES*N-1:0] head_stored;
   wire [        CLASSES*N-1:0] stage_pop;
   wire [        CLASSES*N-1:0] side_pop;
 
@@ -143,177 +136,69 @@ module mcq_osched #(
             .m_head_units   (head_units[INDEX*UNITS_W+:UNITS_W]),
             .m_head_mark    (head_mark[INDEX]),
             .m_head_errored (head_errored[INDEX]),
-            .m_head_complete(head_complete[INDEX])
+            .m_head_complete(head_complete[INDEX]),
+            .m_head_stored  (head_stored[INDEX])
         );
       end
     end
   endgenerate
 
-  // Next registers per class
-  reg  [        CLASSES-1:0] next_valid_reg;
-  reg  [      CLASSES*N-1:0] next_sel_reg;
-  reg  [  CLASSES*ROW_W-1:0] next_row_reg;
-  reg  [CLASSES*WORDS_W-1:0] next_words_reg;
-  reg  [CLASSES*UNITS_W-1:0] next_units_reg;
-  reg  [        CLASSES-1:0] next_mark_reg;
-  reg  [        CLASSES-1:0] next_errored_reg;
-  reg  [        CLASSES-1:0] next_complete_reg;
-  reg  [  CLASSES*TAG_W-1:0] next_tag_reg;
+  // Stage 1 and next registers
+  wire [        CLASSES-1:0] consume;
+  wire [        CLASSES-1:0] pick_any;
+  wire [        CLASSES-1:0] next_valid_reg;
+  wire [      CLASSES*N-1:0] next_sel_reg;
+  wire [  CLASSES*ROW_W-1:0] next_row_reg;
+  wire [CLASSES*WORDS_W-1:0] next_words_reg;
+  wire [CLASSES*UNITS_W-1:0] next_units_reg;
+  wire [        CLASSES-1:0] next_mark_reg;
+  wire [        CLASSES-1:0] next_errored_reg;
+  wire [        CLASSES-1:0] next_complete_reg;
   wire [        CLASSES-1:0] next_timeout_hit;
   wire [        CLASSES-1:0] next_hold;
   wire [        CLASSES-1:0] next_discard_row;
   wire [        CLASSES-1:0] next_discardable;
-
-  // Output drain, taken at a packet boundary
-  reg                        drain_reg;
-  wire                       drain;
-
-  wire [        CLASSES-1:0] consume;
-  wire [        CLASSES-1:0] fill;
-  wire [        CLASSES-1:0] pick_any;
   wire [        CLASSES-1:0] next_ready;
   wire [        CLASSES-1:0] first_ready;
+  wire                       drain;
 
-  // Stage 1, round robin over rows per class
-  generate
-    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_stage1
-      wire    [      N-1:0] request;
-      wire    [      N-1:0] grant;
-      reg     [  ROW_W-1:0] pick_row;
-      reg     [WORDS_W-1:0] pick_words;
-      reg     [UNITS_W-1:0] pick_units;
-      reg                   pick_mark;
-      reg                   pick_errored;
-      reg                   pick_complete;
-      reg                   pick_discard_row;
-      reg     [  TAG_W-1:0] pick_tag;
-      wire                  pick_hold;
-      reg                   held_close;
-      reg     [WORDS_W-1:0] held_close_words;
-      reg     [WORDS_W-1:0] held_written;
-      reg                   held_discard_row;
-      reg                   held_tmo_valid;
-      reg     [  TAG_W-1:0] held_tmo_tag;
-      integer               pick_index;
-      integer               held_index;
-
-      assign request = head_valid[class_index*N+:N];
-      assign pick_any[class_index] = request != {N{1'b0}};
-      assign fill[class_index] = !next_valid_reg[class_index] || consume[class_index];
-      assign stage_pop[class_index*N+:N] = grant & {N{fill[class_index]}};
-
-      mcq_rr_arbiter #(
-          .WIDTH(N)
-      ) u_arbiter (
-          .clk    (clk),
-          .rst    (rst),
-          .req    (request),
-          .advance(fill[class_index]),
-          .grant  (grant)
-      );
-
-      // Select the granted head
-      always @(*) begin
-        pick_index       = 0;
-        pick_row         = {ROW_W{1'b0}};
-        pick_words       = {WORDS_W{1'b0}};
-        pick_units       = {UNITS_W{1'b0}};
-        pick_mark        = 1'b0;
-        pick_errored     = 1'b0;
-        pick_complete    = 1'b0;
-        pick_discard_row = 1'b0;
-        pick_tag         = {TAG_W{1'b0}};
-        for (pick_index = 0; pick_index < N; pick_index = pick_index + 1) begin
-          if (grant[pick_index]) begin
-            pick_row         = pick_row | pick_index[ROW_W-1:0];
-            pick_words       = pick_words | head_words[(class_index*N+pick_index)*WORDS_W+:WORDS_W];
-            pick_units       = pick_units | head_units[(class_index*N+pick_index)*UNITS_W+:UNITS_W];
-            pick_mark        = pick_mark | head_mark[class_index*N+pick_index];
-            pick_errored     = pick_errored | head_errored[class_index*N+pick_index];
-            pick_complete    = pick_complete | head_complete[class_index*N+pick_index];
-            pick_discard_row = pick_discard_row | ctl_row_discard[pick_index];
-            pick_tag         = pick_tag | head_tag[(class_index*N+pick_index)*TAG_W+:TAG_W];
-          end
-        end
-      end
-
-      // Look up the held packet's row
-      always @(*) begin
-        held_index       = 0;
-        held_close       = 1'b0;
-        held_close_words = {WORDS_W{1'b0}};
-        held_written     = {WORDS_W{1'b0}};
-        held_discard_row = 1'b0;
-        held_tmo_valid   = 1'b0;
-        held_tmo_tag     = {TAG_W{1'b0}};
-        for (held_index = 0; held_index < N; held_index = held_index + 1) begin
-          if (next_sel_reg[class_index*N+held_index]) begin
-            held_close = held_close | close_valid[held_index];
-            held_close_words = held_close_words | close_words[held_index*WORDS_W+:WORDS_W];
-            held_written = held_written | written[held_index*WORDS_W+:WORDS_W];
-            held_discard_row = held_discard_row | ctl_row_discard[held_index];
-            held_tmo_valid = held_tmo_valid | s_tmo_valid[held_index*CLASSES+class_index];
-            held_tmo_tag = held_tmo_tag | s_tmo_tag[(held_index*CLASSES+class_index)*TAG_W+:TAG_W];
-          end
-        end
-      end
-
-      // Match a timeout request of the held packet's crosspoint
-      // Only a complete packet is matched. The tag alone can name a younger
-      // packet of the class, which the in-flight checks below exclude.
-      assign next_timeout_hit[class_index] = next_valid_reg[class_index] &&
-          next_complete_reg[class_index] && held_tmo_valid &&
-          held_tmo_tag == next_tag_reg[class_index*TAG_W+:TAG_W];
-
-      // Hold back an incomplete packet that will be discarded once complete
-      assign pick_hold = (drain || pick_discard_row) && !pick_mark && !pick_complete;
-      assign next_discard_row[class_index] = held_discard_row;
-      assign next_hold[class_index] = (drain || held_discard_row) && !next_mark_reg[class_index] &&
-          !next_complete_reg[class_index] && !held_close;
-
-      assign next_discardable[class_index] = next_valid_reg[class_index] &&
-          (next_mark_reg[class_index] || ((drain || held_discard_row) && next_complete_reg[class_index]));
-
-      assign next_ready[class_index] = (next_valid_reg[class_index] && !consume[class_index] &&
-          !next_hold[class_index]) || (fill[class_index] && pick_any[class_index] && !pick_hold);
-      assign first_ready[class_index] = next_complete_reg[class_index] ||
-          held_written != {WORDS_W{1'b0}};
-
-      // Load the pick, or close the held packet
-      always @(posedge clk) begin
-        if (rst) begin
-          next_valid_reg[class_index] <= 1'b0;
-          next_sel_reg[class_index*N+:N] <= {N{1'b0}};
-        end else if (fill[class_index]) begin
-          next_valid_reg[class_index] <= pick_any[class_index];
-          next_sel_reg[class_index*N+:N] <= grant;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (rst) begin
-          next_row_reg[class_index*ROW_W+:ROW_W]       <= {ROW_W{1'b0}};
-          next_words_reg[class_index*WORDS_W+:WORDS_W] <= {WORDS_W{1'b0}};
-          next_units_reg[class_index*UNITS_W+:UNITS_W] <= {UNITS_W{1'b0}};
-          next_mark_reg[class_index]                   <= 1'b0;
-          next_errored_reg[class_index]                <= 1'b0;
-          next_complete_reg[class_index]               <= 1'b0;
-          next_tag_reg[class_index*TAG_W+:TAG_W]       <= {TAG_W{1'b0}};
-        end else if (fill[class_index]) begin
-          next_row_reg[class_index*ROW_W+:ROW_W]       <= pick_row;
-          next_words_reg[class_index*WORDS_W+:WORDS_W] <= pick_words;
-          next_units_reg[class_index*UNITS_W+:UNITS_W] <= pick_units;
-          next_mark_reg[class_index]                   <= pick_mark;
-          next_errored_reg[class_index]                <= pick_errored;
-          next_complete_reg[class_index]               <= pick_complete;
-          next_tag_reg[class_index*TAG_W+:TAG_W]       <= pick_tag;
-        end else if (held_close && !next_complete_reg[class_index]) begin
-          next_words_reg[class_index*WORDS_W+:WORDS_W] <= held_close_words;
-          next_complete_reg[class_index]               <= 1'b1;
-        end
-      end
-    end
-  endgenerate
+  mcq_osched_next #(
+      .NUM_PORTS(N)
+  ) u_next (
+      .clk               (clk),
+      .rst               (rst),
+      .s_head_valid      (head_valid),
+      .s_head_words      (head_words),
+      .s_head_units      (head_units),
+      .s_head_mark       (head_mark),
+      .s_head_errored    (head_errored),
+      .s_head_complete   (head_complete),
+      .s_head_tag        (head_tag),
+      .s_close_valid     (close_valid),
+      .s_close_words     (close_words),
+      .s_written         (written),
+      .s_tmo_valid       (s_tmo_valid),
+      .s_tmo_tag         (s_tmo_tag),
+      .ctl_row_discard   (ctl_row_discard),
+      .s_drain           (drain),
+      .s_consume         (consume),
+      .m_pop             (stage_pop),
+      .m_pick_any        (pick_any),
+      .m_next_valid      (next_valid_reg),
+      .m_next_sel        (next_sel_reg),
+      .m_next_row        (next_row_reg),
+      .m_next_words      (next_words_reg),
+      .m_next_units      (next_units_reg),
+      .m_next_mark       (next_mark_reg),
+      .m_next_errored    (next_errored_reg),
+      .m_next_complete   (next_complete_reg),
+      .m_next_timeout_hit(next_timeout_hit),
+      .m_next_hold       (next_hold),
+      .m_next_discard_row(next_discard_row),
+      .m_next_discardable(next_discardable),
+      .m_next_ready      (next_ready),
+      .m_first_ready     (first_ready)
+  );
 
   // Stage 2, class pick
   wire               choice_valid;
@@ -341,482 +226,131 @@ module mcq_osched #(
       .m_choice_class(choice_class)
   );
 
-  // Chosen candidate
-  wire               cand_valid;
-  wire [      N-1:0] cand_sel;
-  wire [  ROW_W-1:0] cand_row;
-  wire [WORDS_W-1:0] cand_words;
-  wire               cand_mark;
-  wire               cand_errored;
-  wire               cand_complete;
-  wire               cand_ready;
-  wire               cand_hold;
-  wire               cand_discard;
-  wire [ DISC_W-1:0] cand_reason;
-  wire               cand_last;
-  reg                cand_close;
-  reg  [WORDS_W-1:0] cand_close_words;
-
-  assign cand_valid = choice_valid && next_valid_reg[choice_class];
-  assign cand_sel = next_sel_reg[choice_class*N+:N];
-  assign cand_row = next_row_reg[choice_class*ROW_W+:ROW_W];
-  assign cand_words = next_words_reg[choice_class*WORDS_W+:WORDS_W];
-  assign cand_mark = next_mark_reg[choice_class];
-  assign cand_errored = next_errored_reg[choice_class];
-  assign cand_complete = next_complete_reg[choice_class];
-  assign cand_ready = first_ready[choice_class];
-  assign cand_hold = next_hold[choice_class];
-
-  // Discard a marked candidate, or a complete one of a drained output or row
-  assign cand_discard = cand_mark || ((drain || next_discard_row[choice_class]) &&
-      (cand_complete || cand_close));
-  assign cand_reason = cand_mark ? (cand_errored ? `MCQ_DISC_ERRORED : `MCQ_DISC_MARKED) :
-      drain ? `MCQ_DISC_DISABLED : `MCQ_DISC_DRAIN;
-  assign cand_last = cand_discard || (cand_complete && cand_words == ONE_WORD);
-
-  // Current packet, second word onward
-  reg                   cur_valid_reg;
-  reg     [      N-1:0] cur_sel_reg;
-  reg     [  ROW_W-1:0] cur_row_reg;
-  reg     [CLASS_W-1:0] cur_class_reg;
-  reg     [WORDS_W-1:0] cur_words_reg;
-  reg     [WORDS_W-1:0] cur_index_reg;
-  reg                   cur_complete_reg;
-
-  reg                   cur_close;
-  reg     [WORDS_W-1:0] cur_close_words;
-  reg     [WORDS_W-1:0] cur_written;
-  wire                  cur_ready;
-  wire                  cur_last;
-  wire                  cur_fire;
-
-  integer               lookup;
-
-  // Look up the current and chosen rows
-  always @(*) begin
-    lookup           = 0;
-    cur_close        = 1'b0;
-    cur_close_words  = {WORDS_W{1'b0}};
-    cur_written      = {WORDS_W{1'b0}};
-    cand_close       = 1'b0;
-    cand_close_words = {WORDS_W{1'b0}};
-    for (lookup = 0; lookup < N; lookup = lookup + 1) begin
-      if (cur_sel_reg[lookup]) begin
-        cur_close       = cur_close | close_valid[lookup];
-        cur_close_words = cur_close_words | close_words[lookup*WORDS_W+:WORDS_W];
-        cur_written     = cur_written | written[lookup*WORDS_W+:WORDS_W];
-      end
-      if (cand_sel[lookup]) begin
-        cand_close       = cand_close | close_valid[lookup];
-        cand_close_words = cand_close_words | close_words[lookup*WORDS_W+:WORDS_W];
-      end
-    end
-  end
-
-  // Egress credit
-  reg  [CREDIT_W-1:0] credit_reg;
-  wire                credit_ok;
-
-  assign credit_ok = credit_reg != {CREDIT_W{1'b0}};
-
-  // Stuck egress during an output drain
-  // The packet in progress finishes without credit once the output is
-  // disabled and no credit has come back for 1,024 cycles. Its remaining
-  // words are read and dropped by the column reader, and a filler word ends
-  // the packet at the port once one credit returns.
-  reg  [STUCK_W-1:0] stuck_count_reg;
-  reg                stuck_reg;
-  reg                filler_pending_reg;
-  wire               stuck_wait;
-  wire               filler_fire;
-
-  assign stuck_wait = !cfg_out_enable && cur_valid_reg && !credit_ok && !stuck_reg;
-
-  // Decide this cycle's command
-  // A word of a packet that is still being written is read only when the
-  // export shows it written with the packet still open, which proves it is
-  // not the last word.
-  assign cur_ready = cur_complete_reg || cur_written > cur_index_reg;
-  assign cur_last = cur_complete_reg && cur_index_reg == cur_words_reg - ONE_WORD;
-  assign cur_fire = cur_valid_reg && cur_ready && (credit_ok || stuck_reg);
-  assign filler_fire = !cur_valid_reg && filler_pending_reg && credit_ok;
-  assign start = !cur_valid_reg && !filler_fire && cand_valid &&
-      (cand_discard || (!cand_hold && cand_ready && credit_ok));
-
-  // Commands of the last two cycles
-  // The crosspoint sees a command two cycles after it is decided, so its
-  // timeout request can still name a packet that is already discarded or
-  // started for that long.
-  reg  [      N-1:0] cmd_sel_reg;
-  reg  [CLASS_W-1:0] cmd_class_reg;
-  reg  [      N-1:0] cmd_prev_sel_reg;
-  reg  [CLASS_W-1:0] cmd_prev_class_reg;
-
-  // Discard from a next register in an idle slot
-  // This frees a discard that waits behind a packet stalled for credit. It
-  // is skipped while the packet in progress is of the same crosspoint and
-  // class, which the crosspoint must free first. A timed-out packet is also
-  // skipped while it is the candidate with no packet in progress, or while a
-  // command of its crosspoint and class is in flight. A candidate behind a
-  // packet in progress is not protected, because that packet can wait for
-  // egress credit without bound.
-  wire [CLASSES-1:0] next_side_request;
-  wire [CLASSES-1:0] next_side_grant;
-  wire               next_side_fire;
+  // Side discards
   wire               slot_idle;
+  wire               cur_valid;
+  wire [CLASS_W-1:0] cur_class;
+  wire [      N-1:0] cur_sel;
+  wire [      N-1:0] cmd_sel;
+  wire [CLASS_W-1:0] cmd_class;
+  wire [      N-1:0] cmd_prev_sel;
+  wire [CLASS_W-1:0] cmd_prev_class;
+  wire [CLASSES-1:0] next_side_consume;
+  wire               discard_valid;
+  wire [      N-1:0] discard_sel;
+  wire [CLASS_W-1:0] discard_class;
+  wire [WORDS_W-1:0] discard_words;
+  wire [ DISC_W-1:0] discard_reason;
 
-  assign slot_idle = !cur_fire && !filler_fire && !start;
+  mcq_osched_side #(
+      .NUM_PORTS(N)
+  ) u_side (
+      .clk               (clk),
+      .rst               (rst),
+      .s_head_valid      (head_valid),
+      .s_head_stored     (head_stored),
+      .s_head_words      (head_words),
+      .s_head_mark       (head_mark),
+      .s_head_errored    (head_errored),
+      .s_head_tag        (head_tag),
+      .s_tmo_valid       (s_tmo_valid),
+      .s_tmo_tag         (s_tmo_tag),
+      .ctl_row_discard   (ctl_row_discard),
+      .s_drain           (drain),
+      .s_next_valid      (next_valid_reg),
+      .s_next_sel        (next_sel_reg),
+      .s_next_words      (next_words_reg),
+      .s_next_mark       (next_mark_reg),
+      .s_next_errored    (next_errored_reg),
+      .s_next_timeout_hit(next_timeout_hit),
+      .s_next_discard_row(next_discard_row),
+      .s_next_discardable(next_discardable),
+      .s_choice_valid    (choice_valid),
+      .s_choice_class    (choice_class),
+      .s_cur_valid       (cur_valid),
+      .s_cur_class       (cur_class),
+      .s_cur_sel         (cur_sel),
+      .s_cmd_sel         (cmd_sel),
+      .s_cmd_class       (cmd_class),
+      .s_cmd_prev_sel    (cmd_prev_sel),
+      .s_cmd_prev_class  (cmd_prev_class),
+      .s_slot_idle       (slot_idle),
+      .m_next_consume    (next_side_consume),
+      .m_pop             (side_pop),
+      .m_discard_valid   (discard_valid),
+      .m_discard_sel     (discard_sel),
+      .m_discard_class   (discard_class),
+      .m_discard_words   (discard_words),
+      .m_discard_reason  (discard_reason)
+  );
 
-  generate
-    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_next_side
-      wire [N-1:0] held_sel;
-      wire         held_current;
-      wire         held_in_flight;
-      wire         held_chosen;
-
-      assign held_sel = next_sel_reg[class_index*N+:N];
-      assign held_current = cur_valid_reg && cur_class_reg == class_index &&
-          (cur_sel_reg & held_sel) != {N{1'b0}};
-      assign held_in_flight = (cmd_class_reg == class_index &&
-          (cmd_sel_reg & held_sel) != {N{1'b0}}) || (cmd_prev_class_reg == class_index &&
-          (cmd_prev_sel_reg & held_sel) != {N{1'b0}});
-      assign held_chosen = choice_valid && choice_class == class_index && !cur_valid_reg;
-      assign next_side_request[class_index] = !held_current &&
-          (next_discardable[class_index] ||
-          (next_timeout_hit[class_index] && !held_chosen && !held_in_flight));
-    end
-  endgenerate
-
-  assign next_side_grant = next_side_request & (~next_side_request + {{(CLASSES - 1) {1'b0}}, 1'b1});
-  assign next_side_fire = slot_idle && next_side_request != {CLASSES{1'b0}};
-
+  // Free a next register on a start or a discard
   generate
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_consume
       assign consume[class_index] = (start && choice_class == class_index) ||
-          (next_side_fire && next_side_grant[class_index]);
+          next_side_consume[class_index];
     end
   endgenerate
 
-  // Select the granted next register
-  reg     [      N-1:0] next_side_sel;
-  reg     [CLASS_W-1:0] next_side_class;
-  reg     [WORDS_W-1:0] next_side_words;
-  reg     [ DISC_W-1:0] next_side_reason;
-  integer               next_side_index;
+  // Commands
+  wire cmd_first;
+  wire cmd_last;
 
-  always @(*) begin
-    next_side_index  = 0;
-    next_side_sel    = {N{1'b0}};
-    next_side_class  = {CLASS_W{1'b0}};
-    next_side_words  = {WORDS_W{1'b0}};
-    next_side_reason = {DISC_W{1'b0}};
-    for (
-        next_side_index = 0; next_side_index < CLASSES; next_side_index = next_side_index + 1
-    ) begin
-      if (next_side_grant[next_side_index]) begin
-        next_side_sel = next_side_sel | next_sel_reg[next_side_index*N+:N];
-        next_side_class = next_side_class | next_side_index[CLASS_W-1:0];
-        next_side_words = next_side_words | next_words_reg[next_side_index*WORDS_W+:WORDS_W];
-        next_side_reason = next_side_reason | (next_mark_reg[next_side_index] ?
-            (next_errored_reg[next_side_index] ? `MCQ_DISC_ERRORED : `MCQ_DISC_MARKED) :
-            drain ? `MCQ_DISC_DISABLED :
-            next_discard_row[next_side_index] ? `MCQ_DISC_DRAIN : `MCQ_DISC_TIMEOUT);
-      end
-    end
-  end
-
-  wire read_fire;
-  wire stuck_end;
-
-  assign read_fire = (cur_fire && !stuck_reg) || (start && !cand_discard) || filler_fire;
-  assign stuck_end = cur_fire && cur_last && stuck_reg;
-
-  // Side discards in idle command slots
-  // A window head waiting to be discarded is freed here when its class's
-  // next register is busy. It is skipped while a packet of the same
-  // crosspoint and class is chosen, in progress or in a command of the last
-  // two cycles, because the crosspoint frees its packets of a class in order.
-  wire [WINDOWS-1:0] side_want;
-  wire [WINDOWS-1:0] side_request;
-  wire [WINDOWS-1:0] side_grant;
-  wire               side_any;
-  wire               side_fire;
-  reg  [      N-1:0] side_sel;
-  reg  [CLASS_W-1:0] side_class;
-  reg  [WORDS_W-1:0] side_words;
-  reg  [ DISC_W-1:0] side_reason;
-
-  generate
-    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_side_class
-      for (row = 0; row < N; row = row + 1) begin : g_side_row
-        localparam INDEX = class_index * N + row;
-        wire timeout_hit;
-        wire busy;
-
-        assign timeout_hit = s_tmo_valid[row*CLASSES+class_index] &&
-            s_tmo_tag[(row*CLASSES+class_index)*TAG_W+:TAG_W] == head_tag[INDEX*TAG_W+:TAG_W];
-        assign busy = fill[class_index] ||
-            (next_valid_reg[class_index] && next_sel_reg[INDEX]) ||
-            (cur_valid_reg && cur_class_reg == class_index && cur_sel_reg[row]) ||
-            (cmd_class_reg == class_index && cmd_sel_reg[row]) ||
-            (cmd_prev_class_reg == class_index && cmd_prev_sel_reg[row]);
-        assign side_want[INDEX] = head_valid[INDEX] && head_complete[INDEX] &&
-            (head_mark[INDEX] || drain || ctl_row_discard[row] || timeout_hit);
-        assign side_request[INDEX] = side_want[INDEX] && !busy;
-      end
-    end
-  endgenerate
-
-  mcq_rr_arbiter #(
-      .WIDTH(WINDOWS)
-  ) u_side_arbiter (
-      .clk    (clk),
-      .rst    (rst),
-      .req    (side_request),
-      .advance(side_fire),
-      .grant  (side_grant)
+  mcq_osched_cmd #(
+      .NUM_PORTS(N)
+  ) u_cmd (
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_choice_valid      (choice_valid),
+      .s_choice_class      (choice_class),
+      .s_next_valid        (next_valid_reg),
+      .s_next_sel          (next_sel_reg),
+      .s_next_row          (next_row_reg),
+      .s_next_words        (next_words_reg),
+      .s_next_mark         (next_mark_reg),
+      .s_next_errored      (next_errored_reg),
+      .s_next_complete     (next_complete_reg),
+      .s_next_hold         (next_hold),
+      .s_next_discard_row  (next_discard_row),
+      .s_first_ready       (first_ready),
+      .s_close_valid       (close_valid),
+      .s_close_words       (close_words),
+      .s_written           (written),
+      .s_discard_valid     (discard_valid),
+      .s_discard_sel       (discard_sel),
+      .s_discard_class     (discard_class),
+      .s_discard_words     (discard_words),
+      .s_discard_reason    (discard_reason),
+      .s_eg_credit_return  (s_eg_credit_return),
+      .cfg_out_enable      (cfg_out_enable),
+      .m_start             (start),
+      .m_slot_idle         (slot_idle),
+      .m_drain             (drain),
+      .m_cur_valid         (cur_valid),
+      .m_cur_class         (cur_class),
+      .m_cur_sel           (cur_sel),
+      .m_cmd_sel           (cmd_sel),
+      .m_cmd_op            (m_cmd_op),
+      .m_cmd_class         (cmd_class),
+      .m_cmd_first         (cmd_first),
+      .m_cmd_last          (cmd_last),
+      .m_cmd_words         (m_cmd_words),
+      .m_cmd_prev_sel      (cmd_prev_sel),
+      .m_cmd_prev_class    (cmd_prev_class),
+      .m_meta_valid        (m_meta_valid),
+      .m_meta_drop         (m_meta_drop),
+      .m_meta_filler       (m_meta_filler),
+      .m_meta_row          (m_meta_row),
+      .m_evt_discard       (m_evt_discard),
+      .m_evt_discard_reason(m_evt_discard_reason)
   );
 
-  assign side_any  = side_request != {WINDOWS{1'b0}};
-  assign side_fire = side_any && slot_idle && !next_side_fire;
-  assign side_pop  = side_grant & {WINDOWS{side_fire}};
-
-  // Select the granted head
-  integer side_class_index;
-  integer side_row_index;
-  integer side_index;
-
-  always @(*) begin
-    side_class_index = 0;
-    side_row_index   = 0;
-    side_index       = 0;
-    side_sel         = {N{1'b0}};
-    side_class       = {CLASS_W{1'b0}};
-    side_words       = {WORDS_W{1'b0}};
-    side_reason      = {DISC_W{1'b0}};
-    for (
-        side_class_index = 0; side_class_index < CLASSES; side_class_index = side_class_index + 1
-    ) begin
-      for (side_row_index = 0; side_row_index < N; side_row_index = side_row_index + 1) begin
-        side_index = side_class_index * N + side_row_index;
-        if (side_grant[side_index]) begin
-          side_sel[side_row_index] = 1'b1;
-          side_class = side_class | side_class_index[CLASS_W-1:0];
-          side_words = side_words | head_words[side_index*WORDS_W+:WORDS_W];
-          side_reason = side_reason | (head_mark[side_index] ?
-              (head_errored[side_index] ? `MCQ_DISC_ERRORED : `MCQ_DISC_MARKED) :
-              drain ? `MCQ_DISC_DISABLED :
-              ctl_row_discard[side_row_index] ? `MCQ_DISC_DRAIN : `MCQ_DISC_TIMEOUT);
-        end
-      end
-    end
-  end
-
-  // Hold the rest of a started packet
-  always @(posedge clk) begin
-    if (rst) begin
-      cur_valid_reg <= 1'b0;
-    end else if (cur_valid_reg) begin
-      cur_valid_reg <= !(cur_fire && cur_last);
-    end else begin
-      cur_valid_reg <= start && !cand_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cur_sel_reg      <= {N{1'b0}};
-      cur_row_reg      <= {ROW_W{1'b0}};
-      cur_class_reg    <= {CLASS_W{1'b0}};
-      cur_words_reg    <= {WORDS_W{1'b0}};
-      cur_index_reg    <= {WORDS_W{1'b0}};
-      cur_complete_reg <= 1'b0;
-    end else if (cur_valid_reg) begin
-      if (cur_fire) begin
-        cur_index_reg <= cur_index_reg + ONE_WORD;
-      end
-      if (cur_close && !cur_complete_reg) begin
-        cur_words_reg    <= cur_close_words;
-        cur_complete_reg <= 1'b1;
-      end
-    end else if (start) begin
-      cur_sel_reg      <= cand_sel;
-      cur_row_reg      <= cand_row;
-      cur_class_reg    <= choice_class;
-      cur_words_reg    <= (cand_close && !cand_complete) ? cand_close_words : cand_words;
-      cur_index_reg    <= ONE_WORD;
-      cur_complete_reg <= cand_complete || cand_close;
-    end
-  end
-
-  // Follow the output enable at packet boundaries
-  assign drain = cur_valid_reg ? drain_reg : !cfg_out_enable;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      drain_reg <= 1'b0;
-    end else if (!cur_valid_reg) begin
-      drain_reg <= !cfg_out_enable;
-    end
-  end
-
-  // Time out a stuck egress port
-  always @(posedge clk) begin
-    if (rst) begin
-      stuck_count_reg    <= {STUCK_W{1'b0}};
-      stuck_reg          <= 1'b0;
-      filler_pending_reg <= 1'b0;
-    end else begin
-      stuck_count_reg <= stuck_wait ? stuck_count_reg + 1'b1 : {STUCK_W{1'b0}};
-      if (stuck_wait && stuck_count_reg == STUCK_LAST) begin
-        stuck_reg <= 1'b1;
-      end else if (stuck_end) begin
-        stuck_reg <= 1'b0;
-      end
-      if (stuck_end) begin
-        filler_pending_reg <= 1'b1;
-      end else if (filler_fire) begin
-        filler_pending_reg <= 1'b0;
-      end
-    end
-  end
-
-  // Count egress credits
-  always @(posedge clk) begin
-    if (rst) begin
-      credit_reg <= CREDIT_RESET;
-    end else begin
-      credit_reg <= credit_reg - {{(CREDIT_W - 1) {1'b0}}, read_fire} +
-          {{(CREDIT_W - 2) {1'b0}}, s_eg_credit_return};
-    end
-  end
-
-  // Build the command
-  reg [      N-1:0] cmd_sel_next;
-  reg               cmd_op_next;
-  reg [CLASS_W-1:0] cmd_class_next;
-  reg               cmd_first_next;
-  reg               cmd_last_next;
-  reg [WORDS_W-1:0] cmd_words_next;
-  reg               meta_valid_next;
-  reg               meta_drop_next;
-  reg               meta_filler_next;
-  reg [  ROW_W-1:0] meta_row_next;
-  reg               evt_discard_next;
-  reg [ DISC_W-1:0] evt_reason_next;
-
-  always @(*) begin
-    cmd_sel_next     = {N{1'b0}};
-    cmd_op_next      = `MCQ_OP_READ;
-    cmd_class_next   = cur_valid_reg ? cur_class_reg : choice_class;
-    cmd_first_next   = 1'b0;
-    cmd_last_next    = 1'b0;
-    cmd_words_next   = cur_valid_reg ? cur_words_reg : cand_words;
-    meta_valid_next  = 1'b0;
-    meta_drop_next   = 1'b0;
-    meta_filler_next = 1'b0;
-    meta_row_next    = cur_valid_reg ? cur_row_reg : cand_row;
-    evt_discard_next = 1'b0;
-    evt_reason_next  = `MCQ_DISC_DISABLED;
-    if (cur_fire) begin
-      cmd_sel_next     = cur_sel_reg;
-      cmd_last_next    = cur_last;
-      meta_valid_next  = 1'b1;
-      meta_drop_next   = stuck_reg;
-      evt_discard_next = stuck_end;
-    end else if (filler_fire) begin
-      cmd_last_next    = 1'b1;
-      meta_valid_next  = 1'b1;
-      meta_filler_next = 1'b1;
-    end else if (start) begin
-      cmd_sel_next     = cand_sel;
-      cmd_op_next      = cand_discard ? `MCQ_OP_DISCARD : `MCQ_OP_READ;
-      cmd_first_next   = 1'b1;
-      cmd_last_next    = cand_last;
-      meta_valid_next  = !cand_discard;
-      evt_discard_next = cand_discard;
-      evt_reason_next  = cand_reason;
-    end else if (next_side_fire) begin
-      cmd_sel_next     = next_side_sel;
-      cmd_op_next      = `MCQ_OP_DISCARD;
-      cmd_class_next   = next_side_class;
-      cmd_first_next   = 1'b1;
-      cmd_last_next    = 1'b1;
-      cmd_words_next   = next_side_words;
-      evt_discard_next = 1'b1;
-      evt_reason_next  = next_side_reason;
-    end else if (side_fire) begin
-      cmd_sel_next     = side_sel;
-      cmd_op_next      = `MCQ_OP_DISCARD;
-      cmd_class_next   = side_class;
-      cmd_first_next   = 1'b1;
-      cmd_last_next    = 1'b1;
-      cmd_words_next   = side_words;
-      evt_discard_next = 1'b1;
-      evt_reason_next  = side_reason;
-    end
-  end
-
-  // Register the command
-  reg               cmd_op_reg;
-  reg               cmd_first_reg;
-  reg               cmd_last_reg;
-  reg [WORDS_W-1:0] cmd_words_reg;
-  reg               meta_valid_reg;
-  reg               meta_drop_reg;
-  reg               meta_filler_reg;
-  reg [  ROW_W-1:0] meta_row_reg;
-  reg               evt_discard_reg;
-  reg [ DISC_W-1:0] evt_reason_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      cmd_prev_sel_reg   <= {N{1'b0}};
-      cmd_prev_class_reg <= {CLASS_W{1'b0}};
-      cmd_sel_reg        <= {N{1'b0}};
-      cmd_op_reg         <= `MCQ_OP_READ;
-      cmd_class_reg      <= {CLASS_W{1'b0}};
-      cmd_first_reg      <= 1'b0;
-      cmd_last_reg       <= 1'b0;
-      cmd_words_reg      <= {WORDS_W{1'b0}};
-      meta_valid_reg     <= 1'b0;
-      meta_drop_reg      <= 1'b0;
-      meta_filler_reg    <= 1'b0;
-      meta_row_reg       <= {ROW_W{1'b0}};
-      evt_discard_reg    <= 1'b0;
-      evt_reason_reg     <= `MCQ_DISC_DISABLED;
-    end else begin
-      cmd_prev_sel_reg   <= cmd_sel_reg;
-      cmd_prev_class_reg <= cmd_class_reg;
-      cmd_sel_reg        <= cmd_sel_next;
-      cmd_op_reg         <= cmd_op_next;
-      cmd_class_reg      <= cmd_class_next;
-      cmd_first_reg      <= cmd_first_next;
-      cmd_last_reg       <= cmd_last_next;
-      cmd_words_reg      <= cmd_words_next;
-      meta_valid_reg     <= meta_valid_next;
-      meta_drop_reg      <= meta_drop_next;
-      meta_filler_reg    <= meta_filler_next;
-      meta_row_reg       <= meta_row_next;
-      evt_discard_reg    <= evt_discard_next;
-      evt_reason_reg     <= evt_reason_next;
-    end
-  end
-
-  assign m_cmd_sel            = cmd_sel_reg;
-  assign m_cmd_op             = cmd_op_reg;
-  assign m_cmd_class          = cmd_class_reg;
-  assign m_cmd_first          = cmd_first_reg;
-  assign m_cmd_last           = cmd_last_reg;
-  assign m_cmd_words          = cmd_words_reg;
-  assign m_meta_valid         = meta_valid_reg;
-  assign m_meta_first         = cmd_first_reg;
-  assign m_meta_last          = cmd_last_reg;
-  assign m_meta_drop          = meta_drop_reg;
-  assign m_meta_filler        = meta_filler_reg;
-  assign m_meta_row           = meta_row_reg;
-  assign m_meta_class         = cmd_class_reg;
-  assign m_evt_discard        = evt_discard_reg;
-  assign m_evt_discard_reason = evt_reason_reg;
+  assign m_cmd_sel    = cmd_sel;
+  assign m_cmd_class  = cmd_class;
+  assign m_cmd_first  = cmd_first;
+  assign m_cmd_last   = cmd_last;
+  assign m_meta_first = cmd_first;
+  assign m_meta_last  = cmd_last;
+  assign m_meta_class = cmd_class;
 
 endmodule

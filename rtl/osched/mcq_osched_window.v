@@ -21,7 +21,8 @@ module mcq_osched_window (
     output wire [`MCQ_UNITS_W-1:0] m_head_units,
     output wire                    m_head_mark,
     output wire                    m_head_errored,
-    output wire                    m_head_complete
+    output wire                    m_head_complete,
+    output wire                    m_head_stored
 );
 
   localparam DEPTH = `MCQ_WIN_DEPTH;
@@ -116,5 +117,6 @@ module mcq_osched_window (
   assign m_head_mark     = mark_reg[rd_ptr_reg];
   assign m_head_errored  = errored_reg[rd_ptr_reg];
   assign m_head_complete = head_complete;
+  assign m_head_stored   = complete_reg[rd_ptr_reg];
 
 endmodule

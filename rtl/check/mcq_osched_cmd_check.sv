@@ -1,0 +1,68 @@
+// Output scheduler command stage checker
+
+`include "mcq_defs.vh"
+
+module mcq_osched_cmd_check (
+    input wire                        clk,
+    input wire                        rst,
+    input wire [`MCQ_EG_CREDIT_W-1:0] credit_reg,
+    input wire                        read_fire,
+    input wire                        cur_valid_reg,
+    input wire                        cur_complete_reg,
+    input wire                        cur_close,
+    input wire [    `MCQ_WORDS_W-1:0] cur_close_words,
+    input wire [    `MCQ_WORDS_W-1:0] cur_index_reg,
+    input wire                        start,
+    input wire                        s_discard_valid,
+    input wire                        m_slot_idle
+);
+
+  // Arm the checks after the first reset
+  wire armed;
+
+  mcq_check_arm u_arm (
+      .clk  (clk),
+      .rst  (rst),
+      .armed(armed)
+  );
+
+  localparam [`MCQ_EG_CREDIT_W-1:0] CREDIT_MAX = `MCQ_EG_FIFO_DEPTH;
+
+  // Egress credit stays in range
+  a_credit_max :
+  assert property (@(posedge clk) disable iff (rst || !armed) credit_reg <= CREDIT_MAX);
+
+  a_credit_used :
+  assert property (@(posedge clk) disable iff (rst || !armed) read_fire |-> credit_reg != '0);
+
+  // A packet that ends short ends after the words already read
+  a_close_ahead :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      cur_valid_reg && !cur_complete_reg && cur_close |-> cur_close_words > cur_index_reg);
+
+  // A side discard takes an idle slot only
+  a_discard_idle :
+  assert property (@(posedge clk) disable iff (rst || !armed) s_discard_valid |-> m_slot_idle);
+
+  a_start_busy :
+  assert property (@(posedge clk) disable iff (rst || !armed) start |-> !m_slot_idle);
+
+  c_credit_empty :
+  cover property (@(posedge clk) disable iff (rst || !armed) credit_reg == '0);
+
+endmodule
+
+bind mcq_osched_cmd mcq_osched_cmd_check u_mcq_osched_cmd_check (
+    .clk             (clk),
+    .rst             (rst),
+    .credit_reg      (credit_reg),
+    .read_fire       (read_fire),
+    .cur_valid_reg   (cur_valid_reg),
+    .cur_complete_reg(cur_complete_reg),
+    .cur_close       (cur_close),
+    .cur_close_words (cur_close_words),
+    .cur_index_reg   (cur_index_reg),
+    .start           (start),
+    .s_discard_valid (s_discard_valid),
+    .m_slot_idle     (m_slot_idle)
+);
