@@ -410,10 +410,26 @@ this way only while its class's next register is full and waiting, because a
 class whose next register is free loads its heads through stage one. A next
 register is skipped while the packet in progress belongs to the same
 crosspoint and class, and a window head is skipped while a packet of its
-crosspoint and class sits in a next register, the current packet or the
-previous cycle's command. The crosspoint frees the packets of a class in
-order, so a discard must never pass an older packet of the same crosspoint
-and class.
+crosspoint and class sits in a next register, the current packet or a
+command of the last two cycles. The crosspoint frees the packets of a class
+in order, so a discard must never pass an older packet of the same
+crosspoint and class.
+
+Window heads are picked for a side discard one cycle ahead. A round robin
+over every crosspoint and class picks among the heads that pass these rules
+and were complete before the cycle (a close exported in that cycle is left
+to the next one), and the pick is registered with its select, class, words
+and flags. In the next cycle the pick is checked again against the reasons
+and rules of that cycle, and it fires in an idle slot that no next register
+discard takes. A pick that still applies but finds no slot is kept. Otherwise
+the register takes the new pick, which leaves out the head picked last, and
+the round-robin pointer moves past a head only when it fires. A side discard
+never fires in a cycle with a start or a next register discard, so its
+class's next register is full and stage one takes no head of that class in
+that cycle. The rules therefore test for a full next register rather than
+for a fill, which keeps the command decision out of the pick. Next register
+discards are decided in the slot itself, because there are only four of
+them and their lookups are short.
 
 Each discard carries the first reason that applies: marked, errored,
 disabled, drain, timeout. The crosspoint pushes one mark for a header mark
@@ -447,7 +463,8 @@ crosspoint sees a command two cycles after it is decided and its request
 names the old head until then. The tag counts the packets of all classes, so
 two packets of one class can share a tag, and the tag alone would let a
 request for a chosen packet discard the packet behind it. A timed-out packet
-is discarded in the next idle command slot.
+is discarded in an idle command slot, from a next register in the first
+one and from a window head in the first one after its pick.
 
 A candidate behind a packet in progress is not protected. That packet can
 wait for egress credit without bound (``m_axis_tready`` held low), and the
@@ -470,6 +487,30 @@ The window depth covers the push loop: a pop in the scheduler, the window
 credit down the column, the descriptor read and the push back up take about
 5 or 6 core cycles. With 8 entries one crosspoint and class can send one-word
 packets back to back at one per core cycle.
+
+The scheduler is built from the following modules in ``rtl/osched``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``mcq_osched``
+     - Rows of trackers and windows, and the connections of the modules below
+   * - ``mcq_osched_tracker``
+     - Open-packet tracker of one row
+   * - ``mcq_osched_window``
+     - Descriptor window of one crosspoint and class
+   * - ``mcq_osched_next``
+     - Stage one and the next registers of every class, with their lookups
+       of the held packet's row
+   * - ``mcq_osched_class``
+     - Class pick with the byte deficits
+   * - ``mcq_osched_side``
+     - Next register discards and the registered window-head pick
+   * - ``mcq_osched_cmd``
+     - Candidate, packet in progress, egress credit, stuck egress and the
+       command register
 
 Column read and egress
 ~~~~~~~~~~~~~~~~~~~~~~
