@@ -12,6 +12,15 @@ from unit_defs import D, pack
 MAX_WORDS = D["MAX_WORDS"]
 DEFAULT_QUANTUM = 40
 
+# Link cycles per core cycles (390.625 MHz against 450 MHz)
+LINK_CYCLES = 125
+CORE_CYCLES = 144
+
+# Timeout discard limit L of the interface specification, in core cycles,
+# for one pending discard and for each other discard of the column
+TIMEOUT_LIMIT = 192
+TIMEOUT_LIMIT_EACH = 16
+
 
 class Egress:
     """Egress FIFO stand-in that frees entries at a given rate."""
@@ -37,6 +46,24 @@ class Egress:
             self.entries.popleft()
             count += 1
         return count
+
+
+class LinkEgress(Egress):
+    """Egress FIFO stand-in that frees one entry per link cycle, 125 in every 144 core cycles."""
+
+    def __init__(self, rng, delay=8):
+        super().__init__(rng, delay=delay, burst=1)
+        self.phase = 0
+
+    def step(self, cycle):
+        self.phase += LINK_CYCLES
+        if self.phase < CORE_CYCLES:
+            return 0
+        self.phase -= CORE_CYCLES
+        if self.entries and self.entries[0] <= cycle:
+            self.entries.popleft()
+            return 1
+        return 0
 
 
 def random_length(rng, words):
@@ -772,4 +799,75 @@ async def os_timeout_chosen_class0(dut):
     await bench.drain()
     if bench.checker.packets_done != 3:
         bench.error(f"{bench.checker.packets_done} packets sent, expected 3")
+    bench.finish()
+
+
+async def wait_timeouts(bench, keys, limit):
+    """Run until the heads named in the timeout requests are discarded; return the cycles taken."""
+    start = bench.cycle
+    pending = set(keys)
+    while pending and bench.cycle - start <= limit + 50:
+        await bench.run(1)
+        for key in list(pending):
+            queue = bench.checker.queues[key]
+            if not queue or queue[0].tag != bench.checker.timeouts[key]:
+                pending.discard(key)
+                del bench.checker.timeouts[key]
+    if pending:
+        bench.error(f"{len(pending)} timed-out heads left after {bench.cycle - start} cycles")
+    return bench.cycle - start
+
+
+@cocotb.test()
+async def os_timeout_limit(dut):
+    bench = await start_bench(dut, 30, 60000)
+    rng = bench.rng
+    bench.egress = LinkEgress(rng)
+    bench.feed = saturate_feed([0], MAX_WORDS, depth=3)
+    shared = list(range(1, CLASSES))
+    bench.log.info("class 0 saturates the output at link rate")
+    await bench.run(500)
+    for stub in bench.stubs:
+        for cls in shared:
+            stub.offer(cls, 2, random_length(rng, 2), 0)
+    bench.log.info("one head of classes %s per row behind class 0", shared)
+    await bench.run(1000)
+
+    # Class 0 is strict, so a shared head leaves only in a gap of class 0
+    keys = [(row, cls) for row in range(bench.rows) for cls in shared]
+    keys = [key for key in keys if len(bench.checker.queues[key]) == 1]
+    bench.log.info("%d heads waiting", len(keys))
+    if len(keys) < bench.rows * len(shared) // 2:
+        bench.error(f"only {len(keys)} heads waiting behind class 0")
+        bench.finish()
+    start = bench.cycle
+    await bench.run(1000)
+    rate = bench.rate(start, 1000)
+    bench.log.info("read rate %.3f per cycle", rate)
+    if rate < 0.85:
+        bench.error(f"read rate {rate:.3f} per cycle, expected the link rate")
+
+    bench.log.info("timeout requests for one head at a time")
+    singles = rng.sample(keys, 8)
+    for key in singles:
+        await bench.run(rng.randrange(1, 40))
+        bench.checker.timeouts = {key: bench.checker.queues[key][0].tag}
+        taken = await wait_timeouts(bench, [key], TIMEOUT_LIMIT)
+        bench.log.info("head %s discarded %d cycles after the request, limit %d", key, taken, TIMEOUT_LIMIT)
+        if taken > TIMEOUT_LIMIT:
+            bench.error(f"timeout discard took {taken} cycles, limit {TIMEOUT_LIMIT}")
+
+    rest = [key for key in keys if key not in singles]
+    limit = TIMEOUT_LIMIT + TIMEOUT_LIMIT_EACH * (len(rest) - 1)
+    bench.log.info("timeout requests for the other %d heads", len(rest))
+    bench.checker.timeouts = {key: bench.checker.queues[key][0].tag for key in rest}
+    taken = await wait_timeouts(bench, rest, limit)
+    bench.log.info("last discarded %d cycles after the requests, limit %d", taken, limit)
+    if taken > limit:
+        bench.error(f"{len(rest)} timeout discards took {taken} cycles, limit {limit}")
+    if reason_count(bench, D["DISC_TIMEOUT"]) != len(keys):
+        bench.error(f"{reason_count(bench, D['DISC_TIMEOUT'])} timeout discards, expected {len(keys)}")
+
+    bench.feed = None
+    await bench.drain()
     bench.finish()
