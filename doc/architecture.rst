@@ -388,7 +388,9 @@ same number of rounds, so the byte shares follow the quanta for any quantum
 from 1 to 255, and a quantum below the packet size costs no idle cycle. A
 class that is still in credit at a refill keeps its deficit while it has a
 packet in its next register, in its windows or being pushed, and loses it
-once it has emptied.
+once it has emptied. The class pick reads the deficits before that loss. A
+ready class always has a packet waiting, so the pick is the same, and the
+push inputs stay out of its timing path.
 
 A read command is issued only with an egress credit (16, one per egress FIFO
 entry) and, for an open packet, only when the progress export shows the word

@@ -18,6 +18,8 @@ module mcq_osched_check #(
     input wire                              choice_valid,
     input wire [          `MCQ_CLASS_W-1:0] choice_class,
     input wire [          `MCQ_CLASSES-1:0] next_valid_reg,
+    input wire [          `MCQ_CLASSES-1:0] next_ready,
+    input wire [          `MCQ_CLASSES-1:0] backlog,
     input wire                              m_evt_discard,
     input wire [           `MCQ_DISC_W-1:0] m_evt_discard_reason
 );
@@ -51,6 +53,10 @@ module mcq_osched_check #(
   // The class pick names a filled next register
   a_choice_filled :
   assert property (@(posedge clk) disable iff (rst || !armed) choice_valid |-> next_valid_reg[choice_class]);
+
+  // A ready class is backlogged, which the class pick relies on
+  a_ready_backlog :
+  assert property (@(posedge clk) disable iff (rst || !armed) (next_ready & ~backlog) == '0);
 
   // Stage one and the side discards never take the same head
   a_pop_once :
@@ -102,6 +108,8 @@ bind mcq_osched mcq_osched_check #(
     .choice_valid        (choice_valid),
     .choice_class        (choice_class),
     .next_valid_reg      (next_valid_reg),
+    .next_ready          (next_ready),
+    .backlog             (backlog),
     .m_evt_discard       (m_evt_discard),
     .m_evt_discard_reason(m_evt_discard_reason)
 );

@@ -40,6 +40,7 @@ module mcq_osched_class (
 
   reg        [         CLASS_W-1:0] pointer_next;
   reg        [SHARED*DEFICIT_W-1:0] deficit_next;
+  reg        [SHARED*DEFICIT_W-1:0] deficit_ready;
   reg                               choice_valid_next;
   reg        [         CLASS_W-1:0] choice_class_next;
   reg                               choice_refill_next;
@@ -56,6 +57,8 @@ module mcq_osched_class (
   reg                               found;
 
   reg signed [       DEFICIT_W-1:0] balance;
+  reg signed [       DEFICIT_W-1:0] spent;
+  reg                               emptied;
   integer                           class_index;
   integer                           pick_index;
   integer                           reach_index;
@@ -65,30 +68,38 @@ module mcq_osched_class (
   // Charge the taken packet against its class
   // Class 0 is strict and keeps no deficit. At a refill, a class that still
   // holds credit keeps it while it has a packet waiting or arriving, and
-  // loses it once it has emptied.
+  // loses it once it has emptied. The pick reads the deficits before that
+  // loss. A ready class always has a packet waiting, so the two agree for
+  // every class the pick can take, and the push inputs stay out of the pick.
   always @(*) begin
-    class_index  = 0;
-    pointer_next = pointer_reg;
-    deficit_next = deficit_reg;
-    balance      = {DEFICIT_W{1'b0}};
-    refill       = {REFILL_W{1'b0}};
+    class_index   = 0;
+    pointer_next  = pointer_reg;
+    deficit_next  = deficit_reg;
+    deficit_ready = deficit_reg;
+    balance       = {DEFICIT_W{1'b0}};
+    spent         = {DEFICIT_W{1'b0}};
+    emptied       = 1'b0;
+    refill        = {REFILL_W{1'b0}};
     if (s_take && choice_class_reg != {CLASS_W{1'b0}}) begin
       pointer_next = choice_class_reg;
       for (class_index = 1; class_index < CLASSES; class_index = class_index + 1) begin
         balance = deficit_reg[(class_index-1)*DEFICIT_W+:DEFICIT_W];
         refill = {{(REFILL_W - QUANTUM_W) {1'b0}}, cfg_quanta[class_index*QUANTUM_W+:QUANTUM_W]} <<
             choice_shift_reg;
+        emptied = 1'b0;
         if (choice_refill_reg) begin
           if (balance <= 0) begin
             balance = balance + $signed({1'b0, refill});
-          end else if (!s_backlog[class_index]) begin
-            balance = {DEFICIT_W{1'b0}};
+          end else begin
+            emptied = !s_backlog[class_index];
           end
         end
+        spent = {DEFICIT_W{1'b0}};
         if (choice_class_reg == class_index[CLASS_W-1:0]) begin
-          balance = balance - $signed({{(DEFICIT_W - UNITS_W) {1'b0}}, s_take_units});
+          spent = $signed({{(DEFICIT_W - UNITS_W) {1'b0}}, s_take_units});
         end
-        deficit_next[(class_index-1)*DEFICIT_W+:DEFICIT_W] = balance;
+        deficit_ready[(class_index-1)*DEFICIT_W+:DEFICIT_W] = balance - spent;
+        deficit_next[(class_index-1)*DEFICIT_W+:DEFICIT_W]  = emptied ? -spent : balance - spent;
       end
     end
   end
@@ -107,7 +118,7 @@ module mcq_osched_class (
     fitting           = {CLASSES{1'b0}};
     choice_shift_next = {SHIFT_W{1'b0}};
     for (reach_index = 1; reach_index < CLASSES; reach_index = reach_index + 1) begin
-      debt = -deficit_next[(reach_index-1)*DEFICIT_W+:DEFICIT_W];
+      debt = -deficit_ready[(reach_index-1)*DEFICIT_W+:DEFICIT_W];
       for (shift_index = 0; shift_index < SHIFTS - 1; shift_index = shift_index + 1) begin
         reach[reach_index*SHIFTS+shift_index] = s_ready[reach_index] &&
             {1'b0, {{(REFILL_W - QUANTUM_W) {1'b0}}, cfg_quanta[reach_index*QUANTUM_W+:QUANTUM_W]} <<
@@ -143,8 +154,8 @@ module mcq_osched_class (
     candidate          = pointer_next;
     found              = 1'b0;
     for (pick_index = 1; pick_index < CLASSES; pick_index = pick_index + 1) begin
-      positive[pick_index] = s_ready[pick_index] && !deficit_next[(pick_index-1)*DEFICIT_W+DEFICIT_W-1] &&
-          deficit_next[(pick_index-1)*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}};
+      positive[pick_index] = s_ready[pick_index] && !deficit_ready[(pick_index-1)*DEFICIT_W+DEFICIT_W-1] &&
+          deficit_ready[(pick_index-1)*DEFICIT_W+:DEFICIT_W] != {DEFICIT_W{1'b0}};
     end
 
     if (s_ready[0]) begin
