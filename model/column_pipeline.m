@@ -119,6 +119,15 @@ type
     class : class_t;
   end;
 
+  -- Window head picked for a side discard, with its tag kept to check the head
+  pick_t : record
+    valid : boolean;
+    row : row_t;
+    class : class_t;
+    tag : tag_t;
+    words : words_t;
+  end;
+
   command_t : record
     valid : boolean;
     row : row_t;
@@ -142,6 +151,7 @@ var
   -- Command decided last cycle, and where the one before it went
   command : command_t;
   command_previous : target_t;
+  side_pick : pick_t;
 
   -- Derived from the state above, so they add no states
   allowed_input : array [row_t] of array [row_input_t] of boolean;
@@ -451,6 +461,19 @@ begin
          | (command_previous.valid & command_previous.row = x & command_previous.class = c);
 end;
 
+-- Window head of this crosspoint and class may be discarded behind a full next register
+function side_free(x : row_t; c : class_t) : boolean;
+begin
+  return next_packet[c].valid & next_packet[c].row != x
+         & !(current.valid & current.row = x & current.class = c) & !in_flight(x, c);
+end;
+
+-- Timeout request names the tag of a window head
+function timeout_match(var timeout : timeout_t; var entry : entry_t) : boolean;
+begin
+  return timeout.valid & timeout.tag = entry.tag;
+end;
+
 -- Timeout request matches a complete entry
 function timed_out(var timeout : timeout_t; var entry : entry_t) : boolean;
 begin
@@ -503,8 +526,18 @@ var
   chosen : boolean;
   r : row_t;
   incoming : entry_t;
+  stored : array [row_t] of array [class_t] of boolean;
+  pick_ok : boolean;
+  new_pick : pick_t;
 begin
   clear_command(issued);
+
+  -- Note the window heads complete before this cycle
+  for x : row_t do
+    for c : class_t do
+      stored[x][c] := window[x][c].length > 0 & window[x][c].entry[0].complete;
+    end;
+  end;
 
   -- Snoop the done export into every held entry
   for x : row_t do
@@ -551,6 +584,39 @@ begin
     if !candidate_valid & next_packet[c].valid then
       candidate_valid := true;
       candidate := c;
+    end;
+  end;
+
+  -- Pick a window head for a side discard one cycle ahead, behind a full next register
+  -- The pick leaves out the window picked last, which may fire in this cycle.
+  undefine new_pick;
+  new_pick.valid := false;
+  for x : row_t do
+    for c : class_t do
+      if !new_pick.valid & stored[x][c] & side_free(x, c)
+         & (window[x][c].entry[0].mark | timeout_match(timeout[x][c], window[x][c].entry[0]))
+         & !(side_pick.valid & side_pick.row = x & side_pick.class = c) then
+        new_pick.valid := true;
+        new_pick.row := x;
+        new_pick.class := c;
+        new_pick.tag := window[x][c].entry[0].tag;
+        new_pick.words := window[x][c].entry[0].words;
+      end;
+    end;
+  end;
+
+  -- Check the registered pick again against this cycle's reasons and rules
+  -- Stage one can move the picked head into the next register in the cycle of
+  -- the pick, so the window may be empty here. The next register rule refuses
+  -- the pick then. A fired pick keeps its own tag, so the crosspoint checks it.
+  pick_ok := false;
+  if side_pick.valid then
+    alias win : window[side_pick.row][side_pick.class] do
+      if win.length > 0 then
+        pick_ok := side_free(side_pick.row, side_pick.class)
+                   & (win.entry[0].mark
+                      | timeout_match(timeout[side_pick.row][side_pick.class], win.entry[0]));
+      end;
     end;
   end;
 
@@ -612,25 +678,20 @@ begin
     end;
   end;
 
-  -- Discard a marked or timed-out window head in an idle slot, behind a full next register
-  for x : row_t do
-    for c : class_t do
-      if !issued.valid & window[x][c].length > 0 & next_packet[c].valid
-         & next_packet[c].row != x
-         & !(in_progress & current.row = x & current.class = c)
-         & !(command.valid & command.row = x & command.class = c) then
-        alias head : window[x][c].entry[0] do
-          wanted := head.complete & head.mark;
-          if timed_out(timeout[x][c], head) & !(IN_FLIGHT_CHECK & in_flight(x, c)) then
-            wanted := true;
-          end;
-          if wanted then
-            discard_command(issued, x, c, head);
-            window_pop(window[x][c]);
-          end;
-        end;
-      end;
-    end;
+  -- Fire the registered pick in an idle slot that no next register discard takes
+  if pick_ok & !issued.valid then
+    issued.valid := true;
+    issued.row := side_pick.row;
+    issued.op := OP_DISCARD;
+    issued.class := side_pick.class;
+    issued.first := true;
+    issued.last := true;
+    issued.words := side_pick.words;
+    issued.tag := side_pick.tag;
+    window_pop(window[side_pick.row][side_pick.class]);
+    side_pick := new_pick;
+  elsif !pick_ok then
+    side_pick := new_pick;
   end;
 
   if current_ends then
@@ -735,6 +796,8 @@ begin
   clear_command(command);
   undefine command_previous;
   command_previous.valid := false;
+  undefine side_pick;
+  side_pick.valid := false;
   refresh_allowed();
 end;
 
