@@ -749,17 +749,19 @@ dropped word.
 of 2 words, packets of 1 or 2 words in cut-through at threshold 1, the push
 with window credits, 2-bit tags and the registered progress export. The
 scheduler has windows of 2, a next register per class, the class pick with
-class 0 first, the packet in progress, 2 egress credits, and the side
-discards of marked and timed-out packets from next registers and window
-heads, with the exclusions given in *Output scheduler*. A head of row 0 can
-expire in any cycle in which it is complete and no command has reached it,
-and its request then stands while it is pushed and not commanded. The model
-checks that no read passes the write pointer, no packet is both read and
-discarded, every discard is of a marked or expired packet, frees stay in
-order, an open packet is never discarded, and the column never deadlocks. It
-runs in two configurations: one crosspoint with two classes, and two
-crosspoints that share class 1, where row 1 sends clean packets and raises
-no timeout.
+class 0 first, the packet in progress, 2 egress credits, and the side discards
+of marked and timed-out packets from next registers and, through the
+registered pick, from window heads, with the exclusions given in *Output
+scheduler*. A head of row 0 can expire in any cycle in which it is complete
+and no command has reached it, and its request then stands while it is pushed
+and not commanded. The model checks that no read passes the write pointer, no
+packet is both read and discarded, every discard is of a marked or expired
+packet, frees stay in order, an open packet is never discarded, and the column
+never deadlocks. It runs in two configurations: one crosspoint with two
+classes, and two crosspoints that share class 1, where row 1 sends clean
+packets and raises no timeout. A window head is discarded only while its
+class's next register holds a packet of another crosspoint, so window-head
+discards are checked in the second configuration only.
 
 .. list-table::
    :header-rows: 1
@@ -777,16 +779,18 @@ no timeout.
      - No violation
    * - ``column_pipeline``, one crosspoint with two classes
      - 414,119
-     - 172 s
-     - 465 s
+     - 201 s
+     - 269 s
      - No violation
    * - ``column_pipeline_rows``, two crosspoints sharing class 1
-     - 228,690
-     - 104 s
-     - 243 s
+     - 231,986
+     - 118 s
+     - 225 s
      - No violation
 
-The times are from one ``make model`` run with two threads per run on a
+The credit model's figures are from a full ``make model`` run, and the
+pipeline figures from a second run of the two pipeline targets after the
+registered window-head pick was added. Both used two threads per run on a
 shared 8-core machine with a load average of about 30. Every run stayed
 inside the CPU-time limit, and the wall times show the load rather than the
 models.
@@ -802,18 +806,29 @@ Writing the pipeline model needed four decisions:
 * A command slot is idle whenever no read and no start uses it, as the
   head-of-line timeout rule of the interface states. This includes the slots
   named in *Output scheduler*, in which a packet waits for egress credit.
-* Window heads are tried for a side discard in a fixed order, because the
-  specification leaves the order free.
+* The window-head pick takes the first head that passes, in a fixed order,
+  instead of a round robin. The order decides which head leaves first, not
+  whether a rule holds, and a pointer would add state.
 * Both classes of a crosspoint can have a request standing at once, because
   each class exports its own.
 
 The models found no violation of the rules as they now stand. With the
-exclusion of commands of the last two cycles removed, the pipeline model
+exclusion of commands of the last two cycles removed from the next register
+discard, the pipeline model (run before the window-head pick was registered)
 fails in 16 cycles: a timed-out class 1 packet is discarded from its next
 register, the next class 1 packet is loaded behind it with the same tag (tags
 count the packets of both classes), and the request, which still names the
 first packet, discards the second. No other exclusion was removed and
 checked this way.
+
+The model also showed that a window-head pick can name a head that is no
+longer in its window. The pick tests for a full next register at the start
+of the cycle, and a start in that same cycle empties the next register, so
+stage one moves the picked head into it. In the next cycle the pick finds a
+packet of its crosspoint and class in the next register and is refused, as
+the rules state. The model first asserted that a standing pick always finds
+its head, and that assertion failed in 6 cycles, so the model now checks the
+pick against the rules alone and lets the crosspoint check the tag it keeps.
 
 Earlier runs found three rules that the RTL and this specification follow:
 the held-packet condition on a timeout request, the done tag reset to all
@@ -827,13 +842,14 @@ The models leave out the credit unit's group choice and sweep (one group at
 this size), four classes and multicast, byte-deficit arbitration, output
 disable and the row drain with discard (they take the side-discard path of a
 marked packet), store-and-forward columns, descriptor ECC, the read tree and
-egress timing, and the order among window heads. The credit model ends every
-drain with an adapter reset, so a drain cancelled by a resume and a go to a
-held row are not in it. The progress check lets egress credit return, so it
-does not show that timed-out packets leave while egress stays held. Two rows
-with two classes each and truncation inside a packet of more than two words
-did not finish within five minutes of wall time when they were last tried,
-and they were not tried again under the CPU-time limit.
+egress timing, the round robin of the window-head pick, and time itself, so
+the timeout discard limit of the interface is not checked. The credit model
+ends every drain with an adapter reset, so a drain cancelled by a resume and a
+go to a held row are not in it. The progress check lets egress credit return,
+so it does not show that timed-out packets leave while egress stays held. Two
+rows with two classes each and truncation inside a packet of more than two
+words did not finish within five minutes of wall time when they were last
+tried, and they were not tried again under the CPU-time limit.
 
 Synthesis and timing
 --------------------
