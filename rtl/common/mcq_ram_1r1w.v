@@ -61,6 +61,45 @@ module mcq_ram_1r1w #(
 
   assign rd_data = rd_data_padded[WIDTH-1:0];
 
+`elsif MCQ_RAM_KEEP_W
+
+  // Reduced array for the formal proofs
+  // Only the low MCQ_RAM_KEEP_W bits of a row and the first MCQ_RAM_KEEP_ROWS
+  // rows are stored, and the other bits read as zero. A proof harness that
+  // defines these keeps its regions and its data inside the stored part, so
+  // the dropped address and data bits are never needed.
+  localparam KEEP_W = WIDTH < `MCQ_RAM_KEEP_W ? WIDTH : `MCQ_RAM_KEEP_W;
+  localparam KEEP_ADDR_W = $clog2(`MCQ_RAM_KEEP_ROWS);
+
+  reg [KEEP_W-1:0] mem         [0:`MCQ_RAM_KEEP_ROWS-1];
+  reg [KEEP_W-1:0] rd_data_reg;
+
+  // Write a row
+  always @(posedge clk) begin
+    if (wr_en) begin
+      mem[wr_addr[KEEP_ADDR_W-1:0]] <= wr_data[KEEP_W-1:0];
+    end
+  end
+
+  // Read a row
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_data_reg <= mem[rd_addr[KEEP_ADDR_W-1:0]];
+    end
+  end
+
+  generate
+    if (KEEP_W < WIDTH) begin : g_cut
+      assign rd_data = {{(WIDTH - KEEP_W) {1'b0}}, rd_data_reg};
+    end else begin : g_whole
+      assign rd_data = rd_data_reg;
+    end
+  endgenerate
+
+  wire unused_cut;
+
+  assign unused_cut = &{1'b0, wr_addr, rd_addr, wr_data};
+
 `else
 
   // The array is left for memory inference. A read of a row written in the
