@@ -356,6 +356,7 @@ module mcq_osched #(
   wire               cand_last;
   reg                cand_close;
   reg  [WORDS_W-1:0] cand_close_words;
+  wire [WORDS_W-1:0] cand_final_words;
 
   assign cand_valid = choice_valid && next_valid_reg[choice_class];
   assign cand_sel = next_sel_reg[choice_class*N+:N];
@@ -412,6 +413,11 @@ module mcq_osched #(
       end
     end
   end
+
+  // Take the final length of a candidate that closes this cycle
+  // A discard that starts in the cycle of the close frees this many words,
+  // not the declared words of an early push.
+  assign cand_final_words = (cand_close && !cand_complete) ? cand_close_words : cand_words;
 
   // Egress credit
   reg  [CREDIT_W-1:0] credit_reg;
@@ -643,7 +649,7 @@ module mcq_osched #(
       cur_sel_reg      <= cand_sel;
       cur_row_reg      <= cand_row;
       cur_class_reg    <= choice_class;
-      cur_words_reg    <= (cand_close && !cand_complete) ? cand_close_words : cand_words;
+      cur_words_reg    <= cand_final_words;
       cur_index_reg    <= ONE_WORD;
       cur_complete_reg <= cand_complete || cand_close;
     end
@@ -711,7 +717,7 @@ module mcq_osched #(
     cmd_class_next   = cur_valid_reg ? cur_class_reg : choice_class;
     cmd_first_next   = 1'b0;
     cmd_last_next    = 1'b0;
-    cmd_words_next   = cur_valid_reg ? cur_words_reg : cand_words;
+    cmd_words_next   = cur_valid_reg ? cur_words_reg : cand_final_words;
     meta_valid_next  = 1'b0;
     meta_drop_next   = 1'b0;
     meta_filler_next = 1'b0;
