@@ -49,7 +49,7 @@ fix is now in the specification and the RTL.
      - Egress gap, hang
      - The disable takes effect at the column's next packet boundary.
      - ``test_output_disable_live``, ``test_output_disable_stuck``,
-       ``test_stuck_output_drain``
+       ``test_stuck_output_drain``, egress gap proof (``make formal``)
    * - 5
      - After a credit violation or an input disable, nothing short of a core
        reset brings a row and its adapter back in step.
@@ -64,7 +64,8 @@ fix is now in the specification and the RTL.
      - Hang, corruption
      - Packets carry a tag, and the export gives the open packet's tag and
        words beside the last completed packet's tag and final length.
-     - ``test_xpoint``, ``test_osched``, pipeline model (``make model``)
+     - ``test_xpoint``, ``test_osched``, pipeline model (``make model``),
+       cut-through and progress proofs (``make formal``)
    * - 7
      - A timeout request that crosses a grant makes the scheduler discard the
        next packet, which never timed out and may still be open.
@@ -72,7 +73,7 @@ fix is now in the specification and the RTL.
      - The request carries the head's tag and is honoured only for a
        matching head that is not chosen. An open packet is never discarded.
      - Pipeline model (``make model``), ``test_hol_timeout`` (heads released
-       around their timeout)
+       around their timeout), order and exactly-once proofs (``make formal``)
    * - 8
      - With several descriptors in one RAM row, a read of that row during a
        write to another descriptor gives an undefined result.
@@ -211,13 +212,15 @@ crosspoint and scheduler RTL was final.
      - A request is honoured only when no packet of that crosspoint and
        class is in a next register, the current packet or the previous
        command.
-     - Pipeline model (``make model``), ``test_hol_timeout``
+     - Pipeline model (``make model``), ``test_hol_timeout``, order and
+       exactly-once proofs (``make formal``)
    * - 23
      - The done tag resets to 0, so the first packet after a reset, pushed
        early in cut-through, is taken as complete with no words.
      - Column hang
      - The done tag resets to all ones.
-     - Pipeline model, ``test_xpoint``, ``test_ct_first_packet``
+     - Pipeline model, ``test_xpoint``, ``test_ct_first_packet``, progress
+       proof (``make formal``)
    * - 24
      - A packet pushed early completes while its push is still on the bus.
        The done export moves on to the next packet before the scheduler
@@ -226,7 +229,8 @@ crosspoint and scheduler RTL was final.
      - The export is delayed to line up with the push path, and every
        unfinished entry, including a push arriving that cycle, compares its
        tag with the done export every cycle.
-     - Pipeline model, ``test_osched``, ``test_ct_short_after_long``
+     - Pipeline model, ``test_osched``, ``test_ct_short_after_long``,
+       progress proof (``make formal``)
    * - 25
      - Two row drains run back to back while the sideband is held off. A
        credit word from two drains earlier carries the current one-bit epoch
