@@ -12,3 +12,6 @@ rtl/check/mcq_stats_port_check.sv
 rtl/check/mcq_stats_check.sv
 rtl/check/mcq_cfg_check.sv
 rtl/check/mcq_contain_check.sv
+rtl/check/mcq_xpoint_ledger_check.sv
+rtl/check/mcq_xpoint_progress_check.sv
+rtl/check/mcq_egress_gap_check.sv
