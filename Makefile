@@ -3,7 +3,7 @@
 PYTHON ?= python3
 export PYTHON
 
-.PHONY: lint elab test measure model synth pnr mutants clean
+.PHONY: lint elab test measure model formal synth pnr mutants clean
 
 # Run Verilator -Wall and slang on the 32-port and 4-port builds
 lint:
@@ -24,6 +24,10 @@ measure:
 # Model-check the credit protocol and the column pipeline
 model:
 	$(MAKE) -C model
+
+# Prove the column invariants with SymbiYosys at 4 ports, the proofs in parallel
+formal:
+	$(PYTHON) dv/formal/run.py
 
 # Synthesize the full-size design with the RAM macros and time every unit
 synth:
