@@ -645,6 +645,51 @@ one per link cycle), about 47 core cycles against the target of 52. A deeper
 egress FIFO would break this bound, and so would a push channel that makes
 class 0 wait behind other classes.
 
+Progress bound
+~~~~~~~~~~~~~~
+
+A head packet starts when the scheduler issues its first read or discard
+command. While the output is enabled and ``m_axis_tready`` stays high, a
+complete class 0 packet at the head of its crosspoint starts within
+
+.. math::
+
+   B_0 = 8 + (N + 1)\,(\lceil W R \rceil + 2) + \lceil E R \rceil
+
+core cycles after its last word is written. N is the port count, W the
+largest packet in words (10), R the core to link clock ratio rounded up to
+5/4, and E the egress words queued when the wait began (16, or 0 when
+``tready`` has been high since reset). The 8 cycles cover the descriptor
+read after the last word, the push register, the window, both arbiter
+stages and the command register, 5 cycles unloaded, with margin. Ahead of
+the head are at most the packet in progress, the class 0 candidate in the
+next register and one packet of every other row through the round robin of
+stage one, N + 1 packets in all. Each takes at most W words at the link rate, which the egress
+credit enforces, plus two cycles for a discard slot or an arbitration bubble.
+At 32 ports the bound is 523 core cycles and at 4 ports 103. The class 0
+target of 52 cycles concerns load from classes 1 to 3 only, where the round
+robin term drops to the one packet in progress.
+
+A head of class 1 to 3 has the same bound while class 0 carries no traffic
+and only its own class is loaded. With several of classes 1 to 3 loaded,
+each other class j can hold the output for one byte-deficit turn between two
+packets of the head's class, and the head can need N turns of its own class.
+A turn of class j starts with at most 128 rounds of its quantum ``q_j`` (in
+4-byte units) and overshoots by less than one packet, so it sends at most
+16 q_j + W packets of at least one word. With T_j = (16 q_j + W)(⌈W R⌉ + 2)
+core cycles per turn, the head of class k starts within
+
+.. math::
+
+   B_k = 8 + N\,(\lceil W R \rceil + 2 + \textstyle\sum_{j \ne k} T_j) + \lceil E R \rceil
+
+core cycles while class 0 is idle. With every quantum at 8 (one word per
+round) at 4 ports this is about 16,600 cycles. This bound with several
+loaded classes is not proved and not checked in simulation.
+
+The progress proofs run at N = 2 with packets of at most 2 words and the
+link clock at the core rate, where the bound is 8 + 3 x 4 = 20 core cycles.
+
 Switch share of the credit round trip (free to sideband word, plus ingress
 port to crosspoint write):
 

@@ -31,10 +31,9 @@ module mcq_formal_column (
   localparam WORDS_W = `MCQ_WORDS_W;
   localparam UNITS_W = `MCQ_UNITS_W;
   localparam USED_W = `MCQ_XP_USED_W;
-  localparam ADDR_W = `MCQ_XP_ADDR_W;
   localparam COUNT_W = 6;
 
-  // Two classes of 8 words each, packets of 1 to 3 words
+  // Two classes of 8 words each, packets of 1 to MCQ_FORMAL_MAX_WORDS words
   localparam CLASSES_USED = 2;
   localparam [USED_W-1:0] REGION_WORDS = 8;
   localparam [WORDS_W-1:0] MAX_WORDS = `MCQ_FORMAL_MAX_WORDS;
