@@ -176,9 +176,12 @@ What the proofs leave out
 
 A bounded proof holds only up to its depth after reset. A head can wait 20
 cycles at the earliest from about cycle 5, so the progress proofs at depth
-30 cover only the heads completed in the first few cycles after reset. The link clock runs at the core rate, so the clock ratio
-and the crossing jitter of the egress FIFO are left to simulation
-(``test_cut_through`` and the egress checkers in every test). Four-class
+30 cover only the heads completed in the first few cycles after reset. The
+link clock runs at the core rate, so the clock ratio and the crossing jitter
+of the egress FIFO are left to simulation (``test_cut_through`` and the
+egress checkers in every test). The proofs at 2 ports leave out round robin
+among more than two rows and packets of 3 words, which the 4-port proofs of
+exactly once and cut-through still cover to their smaller depth. Four-class
 mode, the byte-deficit bound with several loaded classes, repartition,
 descriptor and data ECC errors, credit violations and packets longer than 3
 words are not covered.
