@@ -658,8 +658,10 @@ complete class 0 packet at the head of its crosspoint starts within
 
 core cycles after its last word is written. N is the port count, W the
 largest packet in words (10), R the core to link clock ratio rounded up to
-5/4, and E the egress words queued when the wait began (16, or 0 when
-``tready`` has been high since reset). The 8 cycles cover the descriptor
+5/4, and E the egress words queued when the wait began. E is 16, because
+the core fills the egress FIFO faster than the link drains it, and it is 0
+only when the link runs at the core rate with ``tready`` high since reset,
+as in the proofs. The 8 cycles cover the descriptor
 read after the last word, the push register, the window, both arbiter
 stages and the command register, 5 cycles unloaded, with margin. Ahead of
 the head are at most the packet in progress, the class 0 candidate in the
