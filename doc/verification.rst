@@ -23,9 +23,9 @@ exits non-zero when any proof fails, is undecided, times out or cannot run.
 Each task has a budget of 540 seconds of wall time (``--timeout``). Logs and
 counterexample traces are in ``build/formal``.
 
-The last full run of ``make formal`` took 442 seconds of wall time with the
-six proofs in parallel on a shared machine, and no proof took more than 262
-seconds of CPU time.
+The last full run of ``make formal`` took 522 seconds of wall time with the
+six proofs in parallel on a shared and heavily loaded machine, and no proof
+took more than 302 seconds of CPU time.
 
 Every proof is bounded model checking with ``abc bmc3`` from reset. A
 bounded proof shows that no trace of that many core cycles after reset
@@ -128,7 +128,7 @@ first is known.
      - ``a_order``: a word of the second packet leaves ``m_axis`` only after
        the first packet's last word has left or the first was discarded.
        ``a_first_leaves_once``: no word of the first leaves after that
-     - Bounded to depth 22 at 2 ports, 190 s CPU
+     - Bounded to depth 22 at 2 ports, 197 s CPU
      - ``mcq_xpoint_ledger_check`` ``a_order``: the first word read after a
        departure carries the arrival stamp of the oldest packet
    * - Exactly once
@@ -138,7 +138,7 @@ first is known.
        departed), ``a_read_or_discard``, ``a_words_freed_once`` and
        ``a_words_freed_all`` (the first tracked packet frees exactly its own
        words, by reads or by one discard, at its departure)
-     - Bounded to depth 13 at 4 ports, 262 s CPU
+     - Bounded to depth 13 at 4 ports, 231 s CPU
      - ``mcq_xpoint_ledger_check``, same names, with a queue of every
        written packet
    * - Cut-through
@@ -146,19 +146,19 @@ first is known.
        freed. ``a_read_behind_write``: each read of the first tracked packet
        names a word written in an earlier cycle. Cut-through and
        store-and-forward are both open to the solver
-     - Bounded to depth 13 at 4 ports, 95 s CPU
+     - Bounded to depth 13 at 4 ports, 100 s CPU
      - ``mcq_xpoint_ledger_check`` ``a_read_behind_write``
    * - Progress
      - ``a_progress``: a complete head of the class waits less than the
        bound of ``architecture.rst`` (20 core cycles at this size) for its
        first command. Run for class 0, and for class 1 with class 0 idle
-     - Bounded to depth 30 at 2 ports, class 0 259 s CPU, class 1 63 s CPU
+     - Bounded to depth 30 at 2 ports, class 0 302 s CPU, class 1 70 s CPU
      - ``mcq_xpoint_progress_check`` ``a_progress`` for class 0, with the
        bound for the build's port count
    * - Egress gap
      - ``a_no_gap``: inside a packet, ``m_axis_tvalid`` stays high while
        ``m_axis_tready`` has stayed high since the packet's first word
-     - Bounded to depth 26 at 2 ports, 74 s CPU
+     - Bounded to depth 26 at 2 ports, 70 s CPU
      - ``mcq_egress_gap_check`` ``a_no_gap``
 
 Every twin is concurrent SVA in ``rtl/check``, bound to the real unit and
