@@ -37,6 +37,64 @@ if {[llength $reset_nets] > 0} {
   set_false_path -through $reset_nets
 }
 
+# Check the port delays
+# The constraints are written back as OpenSTA holds them, and every port
+# other than a clock must have a minimum and a maximum delay on both edges.
+set sdc_copy $report_dir/$unit.sdc
+write_sdc -no_timestamp $sdc_copy
+set delays [dict create]
+set sdc_file [open $sdc_copy r]
+foreach line [split [read $sdc_file] "\n"] {
+  if {![regexp {^set_(input|output)_delay .*\[get_ports \{([^\}]*)\}\]} $line -> direction names]} {
+    continue
+  }
+  set edges {rise fall}
+  foreach edge {rise fall} {
+    if {[string first " -$edge " $line] >= 0} {
+      set edges $edge
+    }
+  }
+  set checks {min max}
+  foreach check {min max} {
+    if {[string first " -$check " $line] >= 0} {
+      set checks $check
+    }
+  }
+  foreach name $names {
+    foreach edge $edges {
+      foreach check $checks {
+        dict set delays "$direction $name" "$edge $check" 1
+      }
+    }
+  }
+}
+close $sdc_file
+
+set clock_names {}
+foreach port [get_ports -quiet {core_clk clk link_clk}] {
+  lappend clock_names [get_full_name $port]
+}
+set checked 0
+set missing {}
+foreach {direction ports} [list input [all_inputs] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    if {[lsearch -exact $clock_names $name] >= 0} {
+      continue
+    }
+    incr checked
+    set key "$direction $name"
+    if {![dict exists $delays $key] || [dict size [dict get $delays $key]] != 4} {
+      lappend missing $name
+    }
+  }
+}
+if {[llength $missing] > 0} {
+  puts "$unit: [llength $missing] of $checked ports lack a minimum or maximum delay: [lrange $missing 0 19]"
+  exit 1
+}
+puts "$unit: $checked ports, each with a minimum and a maximum delay"
+
 # Report the worst slack per corner and path group
 # Paths between the clocks fall in the group of the maximum delay exception,
 # which is named crossing in the summary.
