@@ -107,8 +107,15 @@ synth: $(foreach unit,$(TIMED_UNITS),$(SYNTH_REPORTS)/$(unit).summary)
 
 synth_netlists: $(foreach unit,$(UNITS),$(SYNTH_RESULTS)/$(unit)/1_2_yosys.v)
 
+# Sources of a unit: its own folder, the folders of the units it contains as
+# black boxes, the common blocks and the include file
+unit_folders = $(sort $(dir $(foreach unit,$(1) $(CHILDREN_$(1)),$(wildcard $(ROOT)/rtl/*/$(unit).v))))
+unit_sources = $(wildcard $(foreach folder,$(call unit_folders,$(1)) $(ROOT)/rtl/common/,$(folder)*.v $(folder)*.f)) \
+	$(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/rtl/mcq.f
+
 # Synthesize one unit
-$(SYNTH_RESULTS)/%/1_2_yosys.v: $(wildcard $(ROOT)/rtl/*/*.v $(ROOT)/rtl/*/*.f $(ROOT)/rtl/include/*.vh) config.mk
+.SECONDEXPANSION:
+$(SYNTH_RESULTS)/%/1_2_yosys.v: $$(call unit_sources,$$*) config.mk
 	@mkdir -p $(SYNTH_BUILD)
 	@echo "synth: $*, NUM_PORTS=$(SYNTH_SIZE), log in $(SYNTH_BUILD)/logs/asap7/mcq_$(SYNTH_SIZE)/$*"
 	@$(ORFS) DESIGN_NAME=$* $@ > $(SYNTH_BUILD)/$*.orfs.log 2>&1 || \
@@ -122,7 +129,6 @@ $(SYNTH_RESULTS)/%/sta.v: $(SYNTH_RESULTS)/%/1_2_yosys.v
 	  skip && /^ *\) / {sub(/^ *\) /, "  " name " "); skip = 0} !skip' $< > $@
 
 # Time one unit with its own netlist and those of the units below it
-.SECONDEXPANSION:
 $(SYNTH_REPORTS)/%.summary: $$(foreach unit,$$(call subtree,$$*),$(SYNTH_RESULTS)/$$(unit)/sta.v) \
 	  $$(foreach unit,$$(call models,$$*),$(SYNTH_REPORTS)/$$(unit).summary) sta.tcl constraint.sdc
 	@mkdir -p $(SYNTH_REPORTS)
