@@ -42,6 +42,8 @@ lint: | $(BUILD)
 	$(SLANG_LINT) -D MCQ_NUM_PORTS=$(CHECK_SIZE) -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
 	echo "lint: slang with the RAM macros, NUM_PORTS=$(FULL_SIZE)"; \
 	$(SLANG_LINT) -D MCQ_NUM_PORTS=$(FULL_SIZE) -D MCQ_RAM_MACROS -f $(DESIGN_FILES) || status=1; \
+	echo "lint: slang with checkers and the RAM macros, NUM_PORTS=$(CHECK_SIZE)"; \
+	$(SLANG_LINT) -D MCQ_NUM_PORTS=$(CHECK_SIZE) -D MCQ_RAM_MACROS -f $(DESIGN_FILES) -f $(CHECK_FILES) || status=1; \
 	if [ $$status -ne 0 ]; then echo "lint: FAILED"; else echo "lint: passed"; fi; \
 	exit $$status
 

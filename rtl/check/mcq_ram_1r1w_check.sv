@@ -49,6 +49,24 @@ module mcq_ram_1r1w_check #(
 
 endmodule
 
+// Bind to the storage
+// The macro build keeps its rows inside the macro models, so the checker is
+// bound to every macro there, and the wrapper ties both macro clocks to its
+// one clock.
+`ifdef MCQ_RAM_MACROS
+bind fakeregfile_128x64 mcq_ram_1r1w_check #(
+    .WIDTH (64),
+    .ADDR_W(7)
+) u_mcq_ram_1r1w_check (
+    .clk        (rclk),
+    .wr_en      (wen_in),
+    .wr_addr    (waddr_in),
+    .rd_en      (ren_in),
+    .rd_addr    (raddr_in),
+    .rd_data    (rdata_out),
+    .stored_word(mem[raddr_in])
+);
+`else
 bind mcq_ram_1r1w mcq_ram_1r1w_check #(
     .WIDTH (WIDTH),
     .ADDR_W(ADDR_W)
@@ -61,3 +79,4 @@ bind mcq_ram_1r1w mcq_ram_1r1w_check #(
     .rd_data    (rd_data),
     .stored_word(mem[rd_addr])
 );
+`endif
