@@ -1,4 +1,4 @@
-# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats and mcq_contain
+# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain and the RAM wrapper
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
@@ -7,11 +7,14 @@ SEED ?= 7
 
 ifeq ($(BENCH),)
 
-.PHONY: test xpoint osched stats stats4 contain clean
+BENCHES := xpoint xpoint_macros osched stats stats4 contain \
+	ram_data ram_desc ram_data_macros ram_desc_macros
 
-test: xpoint osched stats stats4 contain
+.PHONY: test clean $(BENCHES)
 
-xpoint osched stats stats4 contain:
+test: $(BENCHES)
+
+$(BENCHES):
 	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED)
 
 clean:
@@ -39,9 +42,34 @@ PORTS_contain := 4
 UNIT_stats4 := stats
 PORTS_stats := 32
 PORTS_stats4 := 4
+# The RAM wrapper runs at the widths of the crosspoint's data and descriptor
+# RAMs. The macro benches build the wrapper and the crosspoint with the
+# register-file macros and the project's model of them.
+SOURCES_ram_1r1w := $(REPO)/rtl/common/mcq_ram_1r1w.v $(REPO)/rtl/common/fakeregfile_128x64.v
+CHECKERS_ram_1r1w := mcq_ram_1r1w_check.sv
+UNIT_xpoint_macros := xpoint
+UNIT_ram_data := ram_1r1w
+UNIT_ram_desc := ram_1r1w
+UNIT_ram_data_macros := ram_1r1w
+UNIT_ram_desc_macros := ram_1r1w
+define_value = $(shell sed -n 's/^`define MCQ_$(1)  *\([0-9]*\).*/\1/p' $(REPO)/rtl/include/mcq_defs.vh)
+WIDTH_ram_data := $(call define_value,RAM_W)
+WIDTH_ram_desc := $(shell echo $$(($(call define_value,DESC_W) + $(call define_value,TAG_W))))
+WIDTH_ram_data_macros := $(WIDTH_ram_data)
+WIDTH_ram_desc_macros := $(WIDTH_ram_desc)
+
 UNIT := $(or $(UNIT_$(BENCH)),$(BENCH))
 ifneq ($(PORTS_$(BENCH)),)
 COMPILE_ARGS += -GNUM_PORTS=$(PORTS_$(BENCH))
+endif
+ifneq ($(WIDTH_$(BENCH)),)
+COMPILE_ARGS += -GWIDTH=$(WIDTH_$(BENCH)) -GDEPTH=128 -GADDR_W=7
+endif
+ifneq ($(filter %_macros,$(BENCH)),)
+COMPILE_ARGS += +define+MCQ_RAM_MACROS
+export MCQ_RAM_BUILD := macros
+else
+export MCQ_RAM_BUILD := behavioral
 endif
 
 # Bind every checker of the bench; a missing one fails the build
