@@ -19,6 +19,10 @@ MODE_ONE = D["MODE_ONE"]
 MODE_FOUR = D["MODE_FOUR"]
 ZERO_CODE = encode_word(0)
 
+# The macro build keeps each RAM in 64-bit register-file macros
+MACROS = os.environ.get("MCQ_RAM_BUILD") == "macros"
+MACRO_W = 64
+
 
 def unpack(value, width, count):
     return [field(value, index, width) for index in range(count)]
@@ -679,6 +683,45 @@ async def xp_reset_mid_traffic(dut):
     bench.finish()
 
 
+class MacroRow:
+    """One row of a RAM built from 64-bit macros, read and written as one word."""
+
+    def __init__(self, slices, address, width):
+        self.slices = slices
+        self.address = address
+        self.width = width
+
+    def __len__(self):
+        return self.width
+
+    @property
+    def value(self):
+        word = 0
+        for index, memory in enumerate(self.slices):
+            word |= get(memory[self.address]) << (index * MACRO_W)
+        return word & ((1 << self.width) - 1)
+
+    @value.setter
+    def value(self, word):
+        for index, memory in enumerate(self.slices):
+            memory[self.address].value = (word >> (index * MACRO_W)) & ((1 << MACRO_W) - 1)
+
+
+class MacroMemory:
+    """Storage of a RAM wrapper built from macros, indexed like its array."""
+
+    def __init__(self, wrapper, width):
+        count = (width + MACRO_W - 1) // MACRO_W
+        self.slices = [wrapper.g_slice[index].u_macro.mem for index in range(count)]
+        self.rows = [MacroRow(self.slices, address, width) for address in range(len(self.slices[0]))]
+
+    def __len__(self):
+        return len(self.rows)
+
+    def __getitem__(self, address):
+        return self.rows[address]
+
+
 def find_ram(dut, data=False):
     """Return the storage array of the data RAM or of the descriptor RAM."""
     for child in dut:
@@ -686,7 +729,7 @@ def find_ram(dut, data=False):
             continue
         try:
             width = get(child.WIDTH)
-            memory = child.mem
+            memory = MacroMemory(child, width) if MACROS else child.mem
         except AttributeError:
             continue
         if (width == D["RAM_W"]) == data and len(memory) == D["XP_DEPTH"]:
