@@ -39,7 +39,8 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # tests run at 32 ports, because the repartition of one row is measured
 # against 31 loaded rows. The containment tests run at both sizes,
 # and the ECC tests at 4 ports, because an injected error behaves the same in
-# every crosspoint.
+# every crosspoint. The smoke test also runs at 4 ports with the RAM wrapper
+# built on the register-file macros (a size ending in m).
 TOP_TESTS ?= \
 	test_uniform \
 	test_permutation \
@@ -62,7 +63,8 @@ TOP_TESTS ?= \
 	test_drain_basic:4 \
 	test_cut_through:4 \
 	test_contain:4 \
-	test_ecc:4
+	test_ecc:4 \
+	test_smoke:4m
 
 # Modules whose figures are in the README, and the folder of their logs
 MEASURE_LOGS ?= measure

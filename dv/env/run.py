@@ -31,7 +31,10 @@ def expand(path, sources, includes):
                 sources.append(os.path.join(ROOT, line))
 
 
-def build(ports, build_root, jobs):
+def build(size, build_root, jobs):
+    # A size ending in m builds the RAM wrapper with the register-file macros
+    ports = int(size.rstrip("m"))
+    macros = ["+define+MCQ_RAM_MACROS"] if size.endswith("m") else []
     sources = []
     includes = []
     expand("rtl/mcq.f", sources, includes)
@@ -42,13 +45,13 @@ def build(ports, build_root, jobs):
     if missing:
         raise SystemExit("run: file lists name missing files")
     sources.append(os.path.join(DV, "tb", "mcq_tb.sv"))
-    build_dir = os.path.join(build_root, f"p{ports}")
+    build_dir = os.path.join(build_root, f"p{size}")
     binary = os.path.join(build_dir, TOPLEVEL)
     inputs = sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh"),
                         os.path.join(DV, "tb", "mcq_tb.vlt"), os.path.join(DV, "tb", "mcq_hier.vlt")]
     newest = max(os.path.getmtime(path) for path in inputs)
     if os.path.exists(binary) and os.path.getmtime(binary) > newest:
-        print(f"run: model for {ports} ports is up to date in {build_dir}", flush=True)
+        print(f"run: model for {describe(size)} is up to date in {build_dir}", flush=True)
         return build_dir
     # Build without --public-flat-rw, so only the harness signals stay visible
     # and Verilator can optimize the design itself.
@@ -64,21 +67,25 @@ def build(ports, build_root, jobs):
         "-CFLAGS", "-O1", "--output-split", "20000", "--timescale", "1ns/1ps",
         "--unroll-count", "256",
         f"+define+MCQ_NUM_PORTS={ports}",
-    ] + [f"+incdir+{path}" for path in includes] + [
+    ] + macros + [f"+incdir+{path}" for path in includes] + [
         os.path.join(DV, "tb", "mcq_tb.vlt"),
         os.path.join(DV, "tb", "mcq_hier.vlt"),
         os.path.join(str(share), "lib", "verilator", "verilator.cpp"),
     ] + sources
-    print(f"run: building the {ports}-port model in {build_dir}", flush=True)
+    print(f"run: building the model for {describe(size)} in {build_dir}", flush=True)
     start = time.time()
     subprocess.run(verilate, check=True, cwd=ROOT)
     middle = time.time()
     print(f"run: verilated in {middle - start:.0f} s", flush=True)
     subprocess.run(["make", "-j", str(jobs), "-C", build_dir, "-f", "Vtop.mk"], check=True,
                    stdout=subprocess.DEVNULL)
-    print(f"run: built the {ports}-port model in {time.time() - start:.0f} s "
+    print(f"run: built the model for {describe(size)} in {time.time() - start:.0f} s "
           f"(C++ {time.time() - middle:.0f} s)", flush=True)
     return build_dir
+
+
+def describe(size):
+    return f"{size[:-1]} ports with the RAM macros" if size.endswith("m") else f"{size} ports"
 
 
 def results(path):
@@ -96,7 +103,7 @@ def results(path):
     return passed, failed, xfail
 
 
-def run_one(module, ports, build_dir, seed, logs):
+def run_one(module, size, build_dir, seed, logs):
     """Run one test module in this process and leave its results file."""
     test_dir = os.path.join(build_dir, logs, module)
     sim = cocotb_runner.get_runner("verilator")
@@ -109,13 +116,13 @@ def run_one(module, ports, build_dir, seed, logs):
         results_xml=os.path.join(test_dir, "results.xml"),
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={"MCQ_NUM_PORTS": str(ports)},
+        extra_env={"MCQ_NUM_PORTS": size.rstrip("m")},
     )
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("tests", nargs="+", help="module or module:ports")
+    parser.add_argument("tests", nargs="+", help="module, module:ports or module:portsm")
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--ports", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
@@ -129,7 +136,7 @@ def main():
     plan = []
     for item in args.tests:
         module, _, ports = item.partition(":")
-        plan.append((module, int(ports) if ports else args.ports))
+        plan.append((module, ports or str(args.ports)))
 
     os.environ["PYTHONPATH"] = os.pathsep.join(
         [os.path.join(DV, "env"), os.path.join(DV, "tests")] + sys.path[1:])
@@ -167,7 +174,7 @@ def main():
                        args.build_root, "--seed", str(args.seed), "--logs", args.logs,
                        f"{module}:{ports}"]
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
-            print(f"run: {module} at {ports} ports, seed {args.seed}, log in "
+            print(f"run: {module} at {describe(ports)}, seed {args.seed}, log in "
                   f"{os.path.relpath(log_path, ROOT)}", flush=True)
             running.append((process, module, ports, xml, log, time.time()))
         time.sleep(1)
@@ -181,7 +188,7 @@ def main():
             if not good and not bad:
                 bad = [f"{module} (no results, exit {process.returncode})"]
             finished.append((module, ports, good, bad))
-            print(f"run: {module} at {ports} ports took {time.time() - start:.0f} s, "
+            print(f"run: {module} at {describe(ports)} took {time.time() - start:.0f} s, "
                   f"{len(good)} passed, {len(bad)} failed", flush=True)
 
     passed, failed, xfail = [], [], []
