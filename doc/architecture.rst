@@ -732,7 +732,8 @@ and the netlists are linked by instance name:
      - Contains
    * - ``mcq_top``
      - 1
-     - ``mcq_column``, ``mcq_port``, ``mcq_cfg`` and the reset logic
+     - ``mcq_column``, ``mcq_port``, ``mcq_cfg``, ``mcq_contain``,
+       ``mcq_stats`` and the reset logic
    * - ``mcq_column``
      - 32
      - ``mcq_xpoint``, ``mcq_osched``, ``mcq_colread``
@@ -745,16 +746,17 @@ and the netlists are linked by instance name:
    * - ``mcq_osched``, ``mcq_colread``, ``mcq_ingress``, ``mcq_credit``
      - 32 each
      - No other unit
-   * - ``mcq_cfg``
-     - 1
+   * - ``mcq_cfg``, ``mcq_contain``, ``mcq_stats``
+     - 1 each
      - No other unit
-
-``mcq_contain`` and ``mcq_stats`` join the list when their RTL exists.
 
 Each unit is timed alone, with the netlists of the units it contains. The
 column and the port also write a timing model of their ports at each corner,
-and the top is timed with these models. A column netlist takes about 1 GB in
-OpenSTA, so the top would not fit in memory with 32 of them.
+and the top is timed with these models and the netlists of ``mcq_cfg``,
+``mcq_contain`` and ``mcq_stats``. A column netlist takes about 1 GB in
+OpenSTA, so the top would not fit in memory with 32 of them. A unit is
+synthesized again only when the files of its own folder, of the units it
+contains, of ``rtl/common`` or the include file change.
 
 RAM macros
 ~~~~~~~~~~
@@ -767,15 +769,40 @@ descriptor RAM. The descriptor RAM (2,688 bits) is below the flow's limit of
 2.75 Mbit. Both macro clocks take the core clock, the write mask is tied
 high, and the spare bits of the last slice are written with zeros.
 
-Simulation leaves the define unset and uses the behavioral array, which the
-RAM checker reads. ``rtl/common/fakeregfile_128x64.v`` is a model of the
-macro with the name and pins of the PDK cell, so that a netlist simulates
-against it. The platform's own Verilog model has other pins than its Liberty
-view and cannot be used. The model writes the masked bits and holds its
-output between reads. Its result for a read of the row being written in the
-same cycle (the old contents) is not stated by the Liberty view, and the
-crosspoint never makes such an access. The 4-port build for place and route
-has 16 crosspoints and 96 macros.
+Simulation normally leaves the define unset and uses the behavioral array.
+``rtl/common/fakeregfile_128x64.v`` is a model of the macro with the name and
+pins of the PDK cell, so that a netlist simulates against it. The platform's
+own Verilog model has other pins than its Liberty view and cannot be used.
+The model writes the masked bits and holds its output between reads. Its
+result for a read of the row being written in the same cycle (the old
+contents, as the wrapper defines it) is not stated by the Liberty view, and
+the crosspoint never makes such an access. The 4-port build for place and
+route has 16 crosspoints and 96 macros.
+
+The macro path is simulated with the model in three places, each built with
+the define:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Bench
+     - What it checks
+   * - ``make -C dv/unit ram_data_macros ram_desc_macros``
+     - The wrapper at 320 and 21 bits against a Python model of a 1R1W RAM:
+       random writes and reads, a read of the row written in the same cycle,
+       the slice order, and the 43 spare bits of the descriptor slice, which
+       must hold zeros and never reach the read data. ``ram_data`` and
+       ``ram_desc`` run the same tests on the behavioral array.
+   * - ``make -C dv/unit xpoint_macros``
+     - The crosspoint tests of ``xpoint`` with their model, reading and
+       corrupting the RAM rows through the macro models.
+   * - ``test_smoke:4m`` in ``make test``
+     - The 4-port smoke test, built by ``dv/env/run.py`` with the define.
+
+In the behavioral build the RAM checker is bound to the wrapper and reads its
+array. In the macro build it is bound to every macro model instead, with the
+read clock as its clock, because the rows are kept inside the models.
 
 Constraints
 ~~~~~~~~~~~
@@ -803,6 +830,8 @@ Constraints
      - SS, 0.63 V, 100 C
    * - Fast corner
      - FF, 0.77 V, 25 C
+   * - RAM macro view at both corners
+     - TT, 0.7 V, 25 C (the only view in the PDK)
 
 Every path between the clocks ends in a two-flop synchronizer, or is async
 FIFO data that is held until its Gray pointer has been synchronized. The
@@ -810,8 +839,18 @@ constraints therefore replace the cycle checks on these paths with one core
 period of data path delay, which keeps the skew between the bits of a pointer
 below one destination cycle.
 
+Every port other than a clock is given both delays, the top's APB and
+interrupt ports included. ``syn/sta.tcl`` writes the constraints back out of
+OpenSTA and stops the run when any port lacks a minimum or a maximum delay on
+either edge.
+
 Before placement the clocks are ideal, wires have no load and the reset nets
 are left out of timing, because each reset is a single unbuffered net to
 thousands of flops. The slack figures are therefore optimistic and show the
-margin that placement can use. The macro Liberty file has a single typical
-corner, and it is used at both corners.
+margin that placement can use.
+
+The PDK has one Liberty view of ``fakeregfile_128x64``, for the typical corner
+(operating conditions ``tt_1.0_25.0``: process 1, 0.7 V, 25 C), and the flow
+uses it at both the slow and the fast corner. Its delays do not depend on
+slew or load (218 ps from the read clock to the data, 50 ps of setup and
+hold), so the macro paths are timed alike at both corners.
