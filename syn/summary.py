@@ -5,6 +5,13 @@ import re
 import sys
 from pathlib import Path
 
+# Units that contain other units
+PARENTS = ("mcq_column", "mcq_port", "mcq_top")
+
+# Setup margin the units must keep, a tenth of each period in ps. Crossings
+# are bounded at one core period.
+MARGINS = {"core_clk": 222, "link_clk": 256, "crossing": 222}
+
 CORNER_CLOCKS = (
     ("slow", "core_clk", "max"),
     ("slow", "link_clk", "max"),
@@ -17,7 +24,7 @@ CORNER_CLOCKS = (
 def read_stat(path):
     """Return cell counts by type and the area of one unit."""
     cells = {}
-    area = 0.0
+    area = None
     for line in path.read_text().splitlines():
         match = re.match(r"\s+(\d+)\s+(?:\S+\s+)?(\S+)$", line)
         if match and re.search(r"_ASAP7_|^fake|^mcq_", match.group(2)):
@@ -32,12 +39,34 @@ def read_slacks(path):
     """Return worst slack and failing endpoints by corner, clock and check."""
     slacks = {}
     if not path.exists():
-        return slacks
+        raise SystemExit(f"summary: {path} is missing")
     for line in path.read_text().splitlines():
-        _, corner, clock, check, worst, failing = line.split()
+        fields = line.split()
+        if len(fields) != 6:
+            raise SystemExit(f"summary: cannot read '{line}' in {path}")
+        _, corner, clock, check, worst, failing = fields
         value = None if worst == "none" else float(worst)
         slacks[(corner, clock, check)] = (value, int(failing))
     return slacks
+
+
+def read_worst_paths(path):
+    """Return the start and end of the first path reported in each path group."""
+    worst = {}
+    if not path.exists():
+        return worst
+    start = end = None
+    for line in path.read_text().splitlines():
+        if line.startswith("Startpoint: "):
+            start = line.split(": ", 1)[1]
+        elif line.startswith("Endpoint: "):
+            end = line.split(": ", 1)[1]
+        elif line.startswith("Path Group: ") and start and end:
+            group = line.split(": ", 1)[1]
+            group = "crossing" if group == "path delay" else group
+            worst.setdefault(group, f"from {start} to {end}")
+            start = end = None
+    return worst
 
 
 def format_slack(slacks, key):
@@ -56,12 +85,22 @@ def main():
     units = sys.argv[3:]
     reports = Path(str(results).replace("/results/", "/reports/"))
 
-    # Count cells, flops and macros per unit
+    # Count cells, flops and macros per unit, reading the units that contain
+    # others even when they are not timed, for the instance counts
     own = {}
     children = {}
-    for unit in units:
+    parents_present = [unit for unit in PARENTS if (reports / unit / "synth_stat.txt").exists()]
+    for unit in units + [unit for unit in parents_present if unit not in units]:
         print(f"summary: reading {unit}")
-        cells, area = read_stat(reports / unit / "synth_stat.txt")
+        stat = reports / unit / "synth_stat.txt"
+        if not stat.exists():
+            raise SystemExit(f"summary: {stat} is missing")
+        cells, area = read_stat(stat)
+        # A unit of wiring alone reports no area
+        if area is None:
+            if any("_ASAP7_" in name or name.startswith("fake") for name in cells):
+                raise SystemExit(f"summary: no chip area in {stat}")
+            area = 0.0
         children[unit] = {n: c for n, c in cells.items() if n.startswith("mcq_")}
         macros = sum(c for n, c in cells.items() if n.startswith("fake"))
         flops = sum(c for n, c in cells.items() if n.startswith("DFF"))
@@ -69,7 +108,7 @@ def main():
         own[unit] = (standard, flops, macros, area)
 
     # Count the instances of every unit in the top
-    instances = {unit: 0 for unit in units}
+    instances = {unit: 0 for unit in own}
 
     def place(unit, count):
         instances[unit] += count
@@ -80,7 +119,7 @@ def main():
     if "mcq_top" in instances:
         place("mcq_top", 1)
 
-    # Build the table
+    # Build one table of the leaf units and one of the units that contain others
     header = (
         "Unit",
         "Instances",
@@ -94,21 +133,46 @@ def main():
         "Hold, core (ps)",
         "Hold, link (ps)",
     )
-    lines = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
+    leaves = [unit for unit in units if unit not in PARENTS]
+    parents = [unit for unit in units if unit in PARENTS]
+    lines = []
     totals = [0, 0, 0, 0.0]
-    for unit in units:
-        standard, flops, macros, area = own[unit]
-        for index, value in enumerate(own[unit]):
-            totals[index] += value * instances[unit]
-        slacks = read_slacks(timing / f"{unit}.summary")
-        fields = [unit, instances[unit], standard, flops, macros, f"{area:.0f}"]
-        fields += [format_slack(slacks, key) for key in CORNER_CLOCKS]
-        lines.append("| " + " | ".join(str(field) for field in fields) + " |")
-    lines.append("")
-    lines.append(
-        f"Whole design: {totals[0]} cells, {totals[1]} flops, {totals[2]} macros, "
-        f"{totals[3]:.0f} um2"
-    )
+    short = []
+    for title, group in (("Leaf units", leaves), ("Units that contain others", parents)):
+        if not group:
+            continue
+        lines += [f"{title}:", "", "| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
+        for unit in group:
+            standard, flops, macros, area = own[unit]
+            for index, value in enumerate(own[unit]):
+                totals[index] += value * instances[unit]
+            slacks = read_slacks(timing / f"{unit}.summary")
+            fields = [unit, instances[unit], standard, flops, macros, f"{area:.0f}"]
+            fields += [format_slack(slacks, key) for key in CORNER_CLOCKS]
+            lines.append("| " + " | ".join(str(field) for field in fields) + " |")
+            worst = read_worst_paths(timing / f"{unit}.log")
+            for clock, margin in MARGINS.items():
+                value, _ = slacks.get(("slow", clock, "max"), (None, 0))
+                if value is not None and value < margin:
+                    short.append(
+                        f"{unit} {clock} setup slack {value:.0f} ps, below {margin} ps, "
+                        f"worst path {worst.get(clock, 'not in the log')}"
+                    )
+        lines.append("")
+
+    # Sum the whole design, which needs every unit
+    if set(PARENTS) <= set(units) and all(instances[unit] for unit in units):
+        lines.append(
+            f"Whole design: {totals[0]} cells, {totals[1]} flops, {totals[2]} macros, "
+            f"{totals[3]:.0f} um2"
+        )
+    else:
+        lines.append("Whole design: not summed, because not every unit was timed")
+    if short:
+        lines += ["", "Units below a tenth of the period as setup slack:"]
+        lines += [f"- {line}" for line in short]
+    else:
+        lines.append("Every unit keeps a tenth of the period as setup slack")
 
     # Count the flops of the scheduler windows
     netlist = results / "mcq_osched" / "1_2_yosys.v"
