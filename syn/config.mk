@@ -44,3 +44,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+
+# Core area per unit, as a share of the core taken by cells and macros
+MCQ_UTILIZATION_mcq_xpoint = 40
+export CORE_UTILIZATION = $(or $(MCQ_UTILIZATION_$(DESIGN_NAME)),50)
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Timing repair
+# Hold is repaired to a small margin at the fast corner so that the routed
+# parasitics do not push a path back below zero.
+export HOLD_SLACK_MARGIN = 20
