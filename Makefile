@@ -3,7 +3,7 @@
 PYTHON ?= python3
 export PYTHON
 
-.PHONY: lint elab test measure model synth pnr mutants clean
+.PHONY: lint elab test measure model synth pnr gate mutants clean
 
 # Run Verilator -Wall and slang on the 32-port and 4-port builds
 lint:
@@ -28,6 +28,14 @@ model:
 # Synthesize the full-size design with the RAM macros and time every unit
 synth:
 	$(MAKE) -C syn synth
+
+# Lay out every leaf unit at 4 ports and check routing and timing at both corners
+pnr:
+	$(MAKE) -C syn pnr
+
+# Simulate the synthesized 4-port netlist from an unknown state
+gate:
+	$(MAKE) -C syn gate
 
 # Apply the mutant table to copies and run each against its test
 mutants:

@@ -134,3 +134,62 @@ $(SYNTH_REPORTS)/%.summary: $$(foreach unit,$$(call subtree,$$*),$(SYNTH_RESULTS
 	  FAST_LIBS="$$($(ORFS) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
 	  $(STA) -no_init -exit sta.tcl > $(SYNTH_REPORTS)/$*.log 2>&1 || \
 	  { echo "sta: $* FAILED"; tail -20 $(SYNTH_REPORTS)/$*.log; exit 1; }
+
+# Place and route of every leaf unit at the small size with the same flow
+# configuration and constraints. The whole 4-port design is past 40,000 cells,
+# so each leaf unit is laid out on its own.
+PNR_SIZE ?= $(SMALL_SIZE)
+PNR_UNITS ?= mcq_xpoint mcq_osched mcq_colread mcq_ingress mcq_credit mcq_cfg \
+	mcq_contain mcq_stats
+NUM_CORES ?= $(shell nproc)
+OPENROAD ?= openroad
+PNR_BUILD := $(ROOT)/build/pnr
+PNR_RESULTS = $(PNR_BUILD)/results/asap7/mcq_$(PNR_SIZE)
+PNR_REPORTS = $(PNR_BUILD)/reports/asap7/mcq_$(PNR_SIZE)
+PNR_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+	WORK_HOME=$(PNR_BUILD) MCQ_NUM_PORTS=$(PNR_SIZE) NUM_CORES=$(NUM_CORES)
+PNR_COMMON := $(wildcard $(ROOT)/rtl/common/*.v $(ROOT)/rtl/include/*.vh) config.mk constraint.sdc
+
+.PHONY: pnr pnr_runs
+
+# Lay out every unit, carrying on past a failed one, then summarize and fail
+# on any miss
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k pnr_runs || status=1; \
+	$(PYTHON) $(ROOT)/syn/pnr_summary.py $(PNR_BUILD) mcq_$(PNR_SIZE) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr_runs: $(foreach unit,$(PNR_UNITS),$(PNR_REPORTS)/$(unit)/corners.txt)
+
+# Lay out one unit from a clean start
+$(PNR_RESULTS)/%/6_final.odb: $$(wildcard $(ROOT)/rtl/$$(subst mcq_,,$$*)/*.v) $(PNR_COMMON)
+	@mkdir -p $(PNR_BUILD)
+	@echo "pnr: $*, NUM_PORTS=$(PNR_SIZE), $(NUM_CORES) cores, log in $(PNR_BUILD)/logs/asap7/mcq_$(PNR_SIZE)/$*"
+	@$(PNR_ORFS) DESIGN_NAME=$* clean_all > $(PNR_BUILD)/$*.orfs.log 2>&1
+	@$(PNR_ORFS) DESIGN_NAME=$* finish >> $(PNR_BUILD)/$*.orfs.log 2>&1 || \
+	  { echo "pnr: $* FAILED"; tail -20 $(PNR_BUILD)/$*.orfs.log; exit 1; }
+
+# Time one routed unit at the slow and fast corners and count its unrouted nets
+$(PNR_REPORTS)/%/corners.txt: $(PNR_RESULTS)/%/6_final.odb pnr_sta.tcl
+	@echo "pnr: timing $* at the slow and fast corners, log in $(PNR_REPORTS)/$*/corners.log"
+	@UNIT=$* RESULTS=$(PNR_RESULTS)/$* FIGURES=$@.tmp \
+	  WC_LIBS="$$($(PNR_ORFS) DESIGN_NAME=$* print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  BC_LIBS="$$($(PNR_ORFS) DESIGN_NAME=$* print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  $(OPENROAD) -no_init -exit pnr_sta.tcl > $(PNR_REPORTS)/$*/corners.log 2>&1 || \
+	  { echo "pnr: timing $* FAILED"; tail -20 $(PNR_REPORTS)/$*/corners.log; exit 1; }
+	@mv $@.tmp $@
+
+# Gate-level simulation of the small build
+# The netlists of make synth at the small size are read together, so every
+# unit is simulated as it was synthesized.
+GATE_SIZE ?= $(SMALL_SIZE)
+GATE_NETLISTS = $(foreach unit,$(UNITS),$(BUILD)/synth/results/asap7/mcq_$(GATE_SIZE)/$(unit)/sta.v)
+
+.PHONY: gate gate_netlists
+gate: gate_netlists
+	@cd $(ROOT) && $(PYTHON) dv/env/gate.py --ports $(GATE_SIZE) --flow-home $(FLOW_HOME) \
+	  --build-dir $(ROOT)/build/gate $(GATE_NETLISTS)
+
+gate_netlists:
+	@$(MAKE) --no-print-directory SYNTH_SIZE=$(GATE_SIZE) $(GATE_NETLISTS)
