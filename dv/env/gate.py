@@ -46,8 +46,9 @@ def main():
 
     os.environ["PYTHONPATH"] = os.pathsep.join(
         [os.path.join(DV, "env"), os.path.join(DV, "tests")] + sys.path[1:])
+    sys.path[0:0] = [os.path.join(DV, "env"), os.path.join(DV, "tests")]
 
-    # Compile once
+    # Compile, unless the build is newer than every source
     print(f"gate: compiling {len(args.netlists)} netlists and {len(models)} cell model files "
           f"in {build_dir}", flush=True)
     start = time.time()
@@ -59,7 +60,6 @@ def main():
         defines={"MCQ_NUM_PORTS": args.ports},
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
-        always=True,
     )
     print(f"gate: compiled in {time.time() - start:.0f} s", flush=True)
 
