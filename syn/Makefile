@@ -148,7 +148,8 @@ PNR_RESULTS = $(PNR_BUILD)/results/asap7/mcq_$(PNR_SIZE)
 PNR_REPORTS = $(PNR_BUILD)/reports/asap7/mcq_$(PNR_SIZE)
 PNR_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	WORK_HOME=$(PNR_BUILD) MCQ_NUM_PORTS=$(PNR_SIZE) NUM_CORES=$(NUM_CORES)
-PNR_COMMON := $(wildcard $(ROOT)/rtl/common/*.v $(ROOT)/rtl/include/*.vh) config.mk constraint.sdc
+PNR_COMMON := $(wildcard $(ROOT)/rtl/common/*.v $(ROOT)/rtl/include/*.vh) constraint.sdc
+PNR_VARIABLES := $(shell sed -n 's/^export \([A-Z_0-9]*\).*/\1/p' config.mk)
 
 .PHONY: pnr pnr_runs
 
@@ -162,8 +163,18 @@ pnr:
 
 pnr_runs: $(foreach unit,$(PNR_UNITS),$(PNR_REPORTS)/$(unit)/corners.txt)
 
+# Record the flow settings of one unit
+# The record is rewritten only when a setting of this unit changes, so that a
+# setting added for one unit does not lay out the others again.
+$(PNR_BUILD)/settings/%.txt: config.mk $(wildcard $(ROOT)/syn/pnr_*.tcl)
+	@mkdir -p $(dir $@)
+	@$(PNR_ORFS) DESIGN_NAME=$* $(addprefix print-,$(PNR_VARIABLES)) > $@.tmp
+	@for script in $$(sed -n 's/^[A-Z_]*_TCL: //p' $@.tmp); do md5sum $$script; done >> $@.tmp
+	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
+
 # Lay out one unit from a clean start
-$(PNR_RESULTS)/%/6_final.odb: $$(wildcard $(ROOT)/rtl/$$(subst mcq_,,$$*)/*.v) $(PNR_COMMON)
+$(PNR_RESULTS)/%/6_final.odb: $$(wildcard $(ROOT)/rtl/$$(subst mcq_,,$$*)/*.v) $(PNR_COMMON) \
+	  $(PNR_BUILD)/settings/%.txt
 	@mkdir -p $(PNR_BUILD)
 	@echo "pnr: $*, NUM_PORTS=$(PNR_SIZE), $(NUM_CORES) cores, log in $(PNR_BUILD)/logs/asap7/mcq_$(PNR_SIZE)/$*"
 	@$(PNR_ORFS) DESIGN_NAME=$* clean_all > $(PNR_BUILD)/$*.orfs.log 2>&1

@@ -54,3 +54,6 @@ export PLACE_DENSITY_LB_ADDON = 0.10
 # Hold is repaired to a small margin at the fast corner so that the routed
 # parasitics do not push a path back below zero.
 export HOLD_SLACK_MARGIN = 20
+MCQ_REPAIR_TCL_mcq_xpoint = $(MCQ_ROOT)/syn/pnr_repair.tcl
+export PRE_CTS_TCL = $(MCQ_REPAIR_TCL_$(DESIGN_NAME))
+export PRE_GLOBAL_ROUTE_TCL = $(MCQ_REPAIR_TCL_$(DESIGN_NAME))
