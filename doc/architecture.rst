@@ -815,3 +815,87 @@ are left out of timing, because each reset is a single unbuffered net to
 thousands of flops. The slack figures are therefore optimistic and show the
 margin that placement can use. The macro Liberty file has a single typical
 corner, and it is used at both corners.
+
+Place and route
+~~~~~~~~~~~~~~~
+
+``make pnr`` lays out the 4-port build with the OpenROAD flow scripts, from
+the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis. It runs
+outside CI. After synthesis the 4-port design has about 423,000 cells and 96
+macros, ten times the 40,000 cells that the project lays out as one block, so
+every leaf unit is laid out on its own: ``mcq_xpoint`` with its six macros,
+``mcq_osched``, ``mcq_colread``, ``mcq_ingress``, ``mcq_credit``,
+``mcq_cfg``, ``mcq_contain`` and ``mcq_stats``. ``DESIGN_NAME`` selects the
+unit and its settings. The column, the port and the top only join units, and
+are not laid out. The common wrappers (RAM, FIFO, synchronizers) are part of
+every unit that uses them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Value
+   * - Core utilization
+     - 40% for ``mcq_xpoint``, whose macros take two thirds of its area, and
+       50% for the other units
+   * - Placement density
+     - The flow's lower bound plus 0.10
+   * - Macro halo
+     - 2 um on each side
+   * - Corners
+     - ``WC`` (slow, sign-off for setup) and ``BC`` (fast, sign-off for hold)
+   * - Hold repair margin
+     - 20 ps at both corners
+   * - Resizer buffer limit
+     - 40% of the instances for ``mcq_xpoint``, the flow's 20% elsewhere
+
+The hold margin leaves room for the routed parasitics, which the repair
+before routing only estimates. The crosspoint needs the larger buffer limit
+because every macro input has a 50 ps hold time. At the fast corner each of
+its several hundred write data and address pins, driven straight from a
+flop, takes a few hold buffers, and the repair stops at the flow's limit
+with hold still failing. ``syn/pnr_repair.tcl`` raises the limit in the clock
+tree and global route steps of this unit only.
+
+The constraints add no exception to those of synthesis. The paths between the
+clocks keep their maximum delay of one core period and have no hold check,
+for the reason given above. Unlike the timing after synthesis, the reset nets
+are timed, because placement has buffered them.
+
+The flow's final report gives the worst slack over both corners together, so
+``syn/pnr_sta.tcl`` reads the routed database and its extracted parasitics
+again and reports the worst setup and hold slack at each corner. It also
+counts the signal nets that have no wire. ``syn/pnr_summary.py`` then reads
+these figures, the cell count, area and utilization of the final report log,
+and the router's violation count, and prints one row per unit. It fails on a
+negative slack, a router violation, an unrouted net, and on any report or
+figure that is missing. ``NUM_CORES`` sets the threads of the flow and
+defaults to the number of processors. Every output is written below
+``build/pnr``.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` reads the unit netlists of ``make synth`` at 4 ports together,
+with the ASAP7 RVT cell models of the flow scripts and the macro model, and
+simulates them in Icarus Verilog through cocotb. The harness
+``dv/tb/mcq_gate_tb.v`` has the signal names of the RTL harness, without its
+concurrent assertions, which Icarus does not run. Two tests run in one
+simulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Check
+   * - ``test_gate_reset``
+     - From time zero, with no initial values, both resets are held for 16
+       link cycles and released. For 200 link cycles after the release,
+       ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``,
+       ``m_credit_tvalid``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``
+       must all be known.
+   * - ``test_smoke``
+     - The top-level smoke test, with the packets checked against the
+       reference model
