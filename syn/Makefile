@@ -149,7 +149,7 @@ PNR_REPORTS = $(PNR_BUILD)/reports/asap7/mcq_$(PNR_SIZE)
 PNR_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	WORK_HOME=$(PNR_BUILD) MCQ_NUM_PORTS=$(PNR_SIZE) NUM_CORES=$(NUM_CORES)
 PNR_COMMON := $(wildcard $(ROOT)/rtl/common/*.v $(ROOT)/rtl/include/*.vh) constraint.sdc
-PNR_VARIABLES := $(shell sed -n 's/^export \([A-Z_0-9]*\).*/\1/p' config.mk)
+PNR_VARIABLES := $(filter-out VERILOG_FILES,$(shell sed -n 's/^export \([A-Z_0-9]*\).*/\1/p' config.mk))
 
 .PHONY: pnr pnr_runs
 
@@ -165,7 +165,9 @@ pnr_runs: $(foreach unit,$(PNR_UNITS),$(PNR_REPORTS)/$(unit)/corners.txt)
 
 # Record the flow settings of one unit
 # The record is rewritten only when a setting of this unit changes, so that a
-# setting added for one unit does not lay out the others again.
+# setting added for one unit does not lay out the others again. The source
+# list is left out, because the other units are black boxes and the unit's
+# own sources are prerequisites of its layout.
 $(PNR_BUILD)/settings/%.txt: config.mk $(wildcard $(ROOT)/syn/pnr_*.tcl)
 	@mkdir -p $(dir $@)
 	@$(PNR_ORFS) DESIGN_NAME=$* $(addprefix print-,$(PNR_VARIABLES)) > $@.tmp
