@@ -12,3 +12,12 @@ rtl/check/mcq_stats_port_check.sv
 rtl/check/mcq_stats_check.sv
 rtl/check/mcq_cfg_check.sv
 rtl/check/mcq_contain_check.sv
+rtl/check/mcq_ingress_cover.sv
+rtl/check/mcq_osched_cover.sv
+rtl/check/mcq_osched_window_cover.sv
+rtl/check/mcq_osched_class_cover.sv
+rtl/check/mcq_xpoint_cover.sv
+rtl/check/mcq_stats_cover.sv
+rtl/check/mcq_contain_cover.sv
+rtl/check/mcq_cfg_cover.sv
+rtl/check/mcq_top_cover.sv

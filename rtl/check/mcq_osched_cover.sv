@@ -1,0 +1,88 @@
+// Output scheduler cover points
+
+`include "mcq_defs.vh"
+
+module mcq_osched_cover (
+    input wire                   clk,
+    input wire                   rst,
+    input wire                   cfg_ct_enable,
+    input wire                   cfg_out_enable,
+    input wire                   credit_ok,
+    input wire                   stuck_reg,
+    input wire                   filler_fire,
+    input wire                   start,
+    input wire                   cand_discard,
+    input wire                   cand_complete,
+    input wire                   cand_close,
+    input wire                   cur_valid_reg,
+    input wire                   side_fire,
+    input wire [`MCQ_DISC_W-1:0] side_reason,
+    input wire                   next_side_fire,
+    input wire [`MCQ_DISC_W-1:0] next_side_reason
+);
+
+  // Arm the covers after the first reset
+  wire armed;
+
+  mcq_check_arm u_arm (
+      .clk  (clk),
+      .rst  (rst),
+      .armed(armed)
+  );
+
+  // Started reads, before and after the last word is written
+  wire start_read = start && !cand_discard;
+  wire start_open = start_read && !cand_complete && !cand_close;
+
+  c_cut_through_start :
+  cover property (@(posedge clk) disable iff (rst || !armed) start_open && cfg_ct_enable);
+
+  c_store_forward_start :
+  cover property (@(posedge clk) disable iff (rst || !armed) start_read && !cfg_ct_enable);
+
+  // Mode changes with a packet in progress
+  c_ct_on_under_load :
+  cover property (@(posedge clk) disable iff (rst || !armed) $rose(cfg_ct_enable) && cur_valid_reg);
+
+  c_ct_off_under_load :
+  cover property (@(posedge clk) disable iff (rst || !armed) $fell(cfg_ct_enable) && cur_valid_reg);
+
+  // Egress credit and the stuck output
+  c_egress_credit_zero :
+  cover property (@(posedge clk) disable iff (rst || !armed) !credit_ok && cur_valid_reg);
+
+  c_egress_stuck :
+  cover property (@(posedge clk) disable iff (rst || !armed) $rose(stuck_reg) && !cfg_out_enable);
+
+  c_stuck_filler :
+  cover property (@(posedge clk) disable iff (rst || !armed) filler_fire);
+
+  // Timeout discards from the window head and from a next register
+  c_timeout_window_head :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      side_fire && side_reason == `MCQ_DISC_TIMEOUT);
+
+  c_timeout_next_register :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      next_side_fire && next_side_reason == `MCQ_DISC_TIMEOUT);
+
+endmodule
+
+bind mcq_osched mcq_osched_cover u_mcq_osched_cover (
+    .clk             (clk),
+    .rst             (rst),
+    .cfg_ct_enable   (cfg_ct_enable),
+    .cfg_out_enable  (cfg_out_enable),
+    .credit_ok       (credit_ok),
+    .stuck_reg       (stuck_reg),
+    .filler_fire     (filler_fire),
+    .start           (start),
+    .cand_discard    (cand_discard),
+    .cand_complete   (cand_complete),
+    .cand_close      (cand_close),
+    .cur_valid_reg   (cur_valid_reg),
+    .side_fire       (side_fire),
+    .side_reason     (side_reason),
+    .next_side_fire  (next_side_fire),
+    .next_side_reason(next_side_reason)
+);
