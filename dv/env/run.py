@@ -31,7 +31,7 @@ def expand(path, sources, includes):
                 sources.append(os.path.join(ROOT, line))
 
 
-def build(ports, build_root, jobs):
+def build(ports, build_root, jobs, coverage=False):
     sources = []
     includes = []
     expand("rtl/mcq.f", sources, includes)
@@ -42,7 +42,7 @@ def build(ports, build_root, jobs):
     if missing:
         raise SystemExit("run: file lists name missing files")
     sources.append(os.path.join(DV, "tb", "mcq_tb.sv"))
-    build_dir = os.path.join(build_root, f"p{ports}")
+    build_dir = os.path.join(build_root, f"p{ports}" + ("_cov" if coverage else ""))
     binary = os.path.join(build_dir, TOPLEVEL)
     inputs = sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh"),
                         os.path.join(DV, "tb", "mcq_tb.vlt"), os.path.join(DV, "tb", "mcq_hier.vlt")]
@@ -64,7 +64,8 @@ def build(ports, build_root, jobs):
         "-CFLAGS", "-O1", "--output-split", "20000", "--timescale", "1ns/1ps",
         "--unroll-count", "256",
         f"+define+MCQ_NUM_PORTS={ports}",
-    ] + [f"+incdir+{path}" for path in includes] + [
+    ] + (["--coverage-line", "--coverage-user"] if coverage else []) + [
+        f"+incdir+{path}" for path in includes] + [
         os.path.join(DV, "tb", "mcq_tb.vlt"),
         os.path.join(DV, "tb", "mcq_hier.vlt"),
         os.path.join(str(share), "lib", "verilator", "verilator.cpp"),
@@ -122,7 +123,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs")
     parser.add_argument("--parallel", type=int, default=1, help="test modules run at once")
     parser.add_argument("--logs", default="run", help="folder of the logs in each build")
+    parser.add_argument("--coverage", default="", metavar="PORTS,...",
+                        help="port counts built with line and cover-point coverage")
     parser.add_argument("--one", action="store_true", help=argparse.SUPPRESS)
+    parser.add_argument("--build-dir", help=argparse.SUPPRESS)
     args = parser.parse_args()
     args.build_root = os.path.abspath(args.build_root)
 
@@ -137,16 +141,17 @@ def main():
 
     if args.one:
         module, ports = plan[0]
-        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed, args.logs)
+        run_one(module, ports, args.build_dir, args.seed, args.logs)
         return 0
 
     from expected_failures import EXPECTED_FAILURES
 
     # Build each size once
+    covered = {int(size) for size in args.coverage.split(",") if size}
     builds = {}
     for _, ports in plan:
         if ports not in builds:
-            builds[ports] = build(ports, args.build_root, args.jobs)
+            builds[ports] = build(ports, args.build_root, args.jobs, ports in covered)
 
     # Start the modules, each in its own process with its own log
     began = time.time()
@@ -159,12 +164,14 @@ def main():
             test_dir = os.path.join(builds[ports], args.logs, module)
             os.makedirs(test_dir, exist_ok=True)
             xml = os.path.join(test_dir, "results.xml")
-            if os.path.exists(xml):
-                os.remove(xml)
+            for stale in (xml, os.path.join(test_dir, "coverage.dat"),
+                          os.path.join(test_dir, "testbench_events.txt")):
+                if os.path.exists(stale):
+                    os.remove(stale)
             log_path = os.path.join(test_dir, "log.txt")
             log = open(log_path, "w")
-            command = [sys.executable, os.path.abspath(__file__), "--one", "--build-root",
-                       args.build_root, "--seed", str(args.seed), "--logs", args.logs,
+            command = [sys.executable, os.path.abspath(__file__), "--one", "--build-dir",
+                       builds[ports], "--seed", str(args.seed), "--logs", args.logs,
                        f"{module}:{ports}"]
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
             print(f"run: {module} at {ports} ports, seed {args.seed}, log in "

@@ -2,17 +2,38 @@
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
-BUILD ?= $(REPO)/build/unit
 SEED ?= 7
+
+# COVERAGE=1 builds every bench with line and cover-point coverage in its own
+# folder, and each run leaves coverage.dat there
+COVERAGE ?= 0
+RTL_COVERAGE := $(COVERAGE)
+
+# Keep cocotb's Python coverage off, because cocotb reads COVERAGE as its
+# switch
+override COVERAGE :=
+export COCOTB_USER_COVERAGE := 0
+
+ifeq ($(RTL_COVERAGE),1)
+BUILD ?= $(REPO)/build/unit_cov
+else
+BUILD ?= $(REPO)/build/unit
+endif
 
 ifeq ($(BENCH),)
 
-.PHONY: test xpoint osched stats stats4 contain clean
+BENCHES := xpoint osched stats stats4 contain
 
-test: xpoint osched stats stats4 contain
+.PHONY: test list $(BENCHES) clean
 
-xpoint osched stats stats4 contain:
-	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED)
+test: $(BENCHES)
+
+list:
+	@echo $(BENCHES)
+
+$(BENCHES):
+	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED) \
+	  COVERAGE=$(RTL_COVERAGE)
 
 clean:
 	rm -rf $(BUILD)
@@ -24,14 +45,17 @@ flist = $(addprefix $(REPO)/,$(filter %.v %.sv,$(shell cat $(1))))
 
 SOURCES_xpoint := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/xpoint/xpoint.f)
-CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv
+CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv \
+	mcq_xpoint_cover.sv
 SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/osched/osched.f)
-CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv
+CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv mcq_osched_cover.sv \
+	mcq_osched_class_cover.sv mcq_osched_window_cover.sv
 SOURCES_stats := $(call flist,$(REPO)/rtl/stats/stats.f)
-CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv
+CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv \
+	mcq_stats_cover.sv
 SOURCES_contain := $(call flist,$(REPO)/rtl/contain/contain.f)
-CHECKERS_contain := mcq_check_arm.sv mcq_contain_check.sv
+CHECKERS_contain := mcq_check_arm.sv mcq_contain_check.sv mcq_contain_cover.sv
 PORTS_contain := 4
 
 # The statistics bench runs at the full size and at the small one, where
@@ -62,6 +86,10 @@ export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
 COMPILE_ARGS += --assert -Wno-fatal -j 2
 COMPILE_ARGS += --x-assign unique --x-initial unique
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+ifeq ($(RTL_COVERAGE),1)
+COMPILE_ARGS += --coverage-line --coverage-user
+COCOTB_PLUSARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+endif
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
