@@ -3,7 +3,7 @@
 PYTHON ?= python3
 export PYTHON
 
-.PHONY: lint elab test measure model synth pnr mutants clean
+.PHONY: lint elab test coverage measure model synth pnr mutants clean
 
 # Run Verilator -Wall and slang on the 32-port and 4-port builds
 lint:
@@ -16,6 +16,10 @@ elab:
 # Run the unit and top-level tests
 test:
 	$(MAKE) -C dv test
+
+# Run the tests of make test on coverage builds and check the coverage
+coverage:
+	$(MAKE) -C dv coverage
 
 # Measure the README figures on full windows at 32 ports (outside CI)
 measure:

@@ -6,6 +6,8 @@ SEED ?= 1
 CORES := $(shell nproc)
 JOBS ?= $(CORES)
 PARALLEL ?= $(CORES)
+comma := ,
+space := $(subst ,, )
 LOGS ?= run
 
 # Short windows for regression. make measure sets the full windows behind the
@@ -74,7 +76,20 @@ MEASURE_TESTS ?= \
 	test_latency \
 	test_drain
 
-.PHONY: test unit top measure mutants
+# Coverage takes the unit benches and the 4-port modules on instrumented
+# builds and runs the 32-port modules on the plain build, because the
+# instrumented 32-port model costs more build and run time than its
+# NUM_PORTS-only lines are worth
+COVER_SIZES ?= 4
+COVER_LOGS ?= cover
+COVER_DIR ?= $(abspath ../build/coverage)
+UNIT_COVER_BUILD := $(abspath ../build/unit_cov)
+UNIT_BENCHES := $(shell sed -n "s/^BENCHES := //p" unit/Makefile)
+COVER_DATA := $(foreach bench,$(UNIT_BENCHES),$(UNIT_COVER_BUILD)/$(bench)/coverage.dat) \
+	$(foreach size,$(COVER_SIZES),$(foreach module,$(patsubst %:$(size),%,$(filter %:$(size),$(TOP_TESTS))),\
+	$(BUILD_DIR)/p$(size)_cov/$(COVER_LOGS)/$(module)/coverage.dat))
+
+.PHONY: test unit top measure mutants coverage
 
 test: unit top
 
@@ -94,3 +109,17 @@ measure:
 
 mutants:
 	$(MAKE) -C mutants run
+
+# Run every test of make test, the covered sizes instrumented, then report
+# and fail on any failed test, a coverage figure under the limit or a missed
+# cover point
+coverage:
+	@rm -f $(COVER_DATA); status=0; \
+	$(MAKE) -C unit -j $(CORES) test COVERAGE=1 BUILD=$(UNIT_COVER_BUILD) || status=1; \
+	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) \
+	  --parallel $(PARALLEL) --logs $(COVER_LOGS) --coverage $(subst $(space),$(comma),$(COVER_SIZES)) \
+	  $(TOP_TESTS) || status=1; \
+	$(PYTHON) coverage/report.py --out $(COVER_DIR) --data $(COVER_DATA) \
+	  --events $(wildcard $(BUILD_DIR)/p*/$(COVER_LOGS)/*/testbench_events.txt) || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: a test or the report failed"; fi; \
+	exit $$status

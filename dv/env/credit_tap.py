@@ -6,6 +6,7 @@ from model import class_count
 from traffic import stream
 
 LOSS_RATE = 500
+EVENTS_FILE = "testbench_events.txt"
 HEAL_LIMIT = 64
 
 
@@ -23,6 +24,8 @@ class LossTap:
         self.worst = 0
         self.worst_double = 0
         self.losses = 0
+        self.dropped = 0
+        self.corrupted = 0
         self.doubles = 0
         self.healed = 0
         self.bad_accepted = 0
@@ -38,7 +41,9 @@ class LossTap:
             if count:
                 self.doubles += 1
             if self.rng.random() < 0.5:
+                self.dropped += 1
                 return None
+            self.corrupted += 1
             bad = word ^ (self.rng.getrandbits(64) or 1)
             if adapter.accepts(decode_credit(bad)):
                 self.bad_accepted += 1
@@ -82,6 +87,12 @@ async def run_loss(dut, seed, mode, name):
                  "(limit %d, sweep bound %d), %d lost twice, worst %d (limit %d)",
                  name, tap.losses, tap.healed, tap.worst, HEAL_LIMIT, 2 * groups,
                  tap.doubles, tap.worst_double, double_limit)
+
+    # Count the sideband events for the coverage report
+    with open(EVENTS_FILE, "a") as handle:
+        handle.write(f"tb_credit_word_dropped {tap.dropped}\n")
+        handle.write(f"tb_credit_word_corrupted {tap.corrupted}\n")
+
     if tap.losses == 0:
         env.error("no sideband word was lost, the run is too short")
     if tap.worst > HEAL_LIMIT:
