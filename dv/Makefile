@@ -39,9 +39,10 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # easier to follow. The review and cut-through tests are directed cases on a
 # few ports, so they run at 4 ports only to keep the suite short. The drain
 # tests run at 32 ports, because the repartition of one row is measured
-# against 31 loaded rows. The containment tests run at both sizes,
-# and the ECC tests at 4 ports, because an injected error behaves the same in
-# every crosspoint.
+# against 31 loaded rows, and at 4 ports for coverage of the drain with
+# discard. The containment tests run at both sizes, and the ECC tests at 4
+# ports, because an injected error behaves the same in every crosspoint. The
+# coverage tests run at 4 ports.
 TOP_TESTS ?= \
 	test_uniform \
 	test_permutation \
@@ -64,7 +65,10 @@ TOP_TESTS ?= \
 	test_drain_basic:4 \
 	test_cut_through:4 \
 	test_contain:4 \
-	test_ecc:4
+	test_ecc:4 \
+	test_drain:4 \
+	test_coverage_timeout:4 \
+	test_coverage_apb:4
 
 # Modules whose figures are in the README, and the folder of their logs
 MEASURE_LOGS ?= measure

@@ -119,7 +119,9 @@ def read_exclusions():
             fields = [field.strip() for field in text.split(" | ")]
             kind = fields[0]
             if kind in ("line", "branch") and len(fields) == 4 and all(fields):
-                entries.append((kind, fields[1], fields[2], fields[3]))
+                entries.append((kind, fields[1], (fields[2], None), fields[3]))
+            elif kind == "block" and len(fields) == 5 and all(fields):
+                entries.append((kind, fields[1], (fields[2], fields[3]), fields[4]))
             elif kind == "cover" and len(fields) == 3 and all(fields):
                 entries.append((kind, fields[1], None, fields[2]))
             else:
@@ -188,6 +190,7 @@ def main():
     if missing:
         fail(f"{len(missing)} data files missing")
     parts = []
+    hit_by = {}
     for index, path in enumerate(args.data):
         part = os.path.join(args.out, f"part{index}.dat")
         info = os.path.join(args.out, f"part{index}.info")
@@ -196,6 +199,9 @@ def main():
         run(["verilator_coverage", "--write-info", info, part])
         source = os.path.relpath(os.path.dirname(path), ROOT)
         print_units(f"{source}", figures(rtl_only(read_info(info))))
+        for name, count in read_points(part).items():
+            if count:
+                hit_by.setdefault(name, []).append(os.path.basename(os.path.dirname(path)))
 
     # Merge, annotate and report the merged figures
     merged = os.path.join(args.out, "merged.dat")
@@ -218,16 +224,24 @@ def main():
         if where not in files:
             fail(f"exclusion names {where}, which has no coverage data")
         with open(os.path.join(ROOT, where)) as handle:
-            numbers = [n for n, source in enumerate(handle, 1) if text in source]
+            source = handle.readlines()
+        first, last = text
+        numbers = [n for n, line in enumerate(source, 1) if first in line]
         if not numbers:
-            fail(f"exclusion text {text!r} not found in {where}")
+            fail(f"exclusion text {first!r} not found in {where}")
+        if kind == "block":
+            ends = [n for n, line in enumerate(source, 1) if last in line and n > numbers[0]]
+            if len(numbers) != 1 or not ends:
+                fail(f"exclusion block {first!r} to {last!r} not found once in {where}")
+            numbers = list(range(numbers[0], ends[0] + 1))
         lines, branches = files[where]
         for number in numbers:
-            if kind == "line":
+            if kind != "branch":
                 lines.pop(number, None)
             for key in [key for key in branches if key[0] == number]:
                 branches.pop(key)
-        print(f"coverage: excluded {kind} {where}:{','.join(map(str, numbers))} ({reason})")
+        span = f"{numbers[0]}-{numbers[-1]}" if kind == "block" else ",".join(map(str, numbers))
+        print(f"coverage: excluded {kind} {where}:{span} ({reason})")
 
     units = figures(files)
     for unit, (_, lines, _, branches, _) in units.items():
@@ -263,13 +277,17 @@ def main():
                 if not match or match.group(1) not in TESTBENCH_POINTS:
                     fail(f"{path}: line not understood: {text!r}")
                 points[match.group(1)] += int(match.group(2))
+                if int(match.group(2)) and os.path.basename(os.path.dirname(path)) not in \
+                        hit_by.get(match.group(1), []):
+                    hit_by.setdefault(match.group(1), []).append(
+                        os.path.basename(os.path.dirname(path)))
     missed = []
     for name in declared + list(TESTBENCH_POINTS):
         if name not in points:
             fail(f"cover point {name} is declared but not in the data")
         count = points[name]
         state = "hit" if count else ("MISSED, excluded" if name in waived_points else "MISSED")
-        print(f"coverage:   cover {name:<28} {count:9} {state}")
+        print(f"coverage:   cover {name:<28} {count:9} {state:<8} {' '.join(hit_by.get(name, []))}")
         if not count and name not in waived_points:
             missed.append(name)
     for name in waived_points:
