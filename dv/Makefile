@@ -124,6 +124,6 @@ coverage:
 	  --parallel $(PARALLEL) --logs $(COVER_LOGS) --coverage $(subst $(space),$(comma),$(COVER_SIZES)) \
 	  $(TOP_TESTS) || status=1; \
 	$(PYTHON) coverage/report.py --out $(COVER_DIR) --data $(COVER_DATA) \
-	  --events $(wildcard $(BUILD_DIR)/p*/$(COVER_LOGS)/*/testbench_events.txt) || status=1; \
+	  --events $(BUILD_DIR)/p*/$(COVER_LOGS)/*/testbench_events.txt || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: a test or the report failed"; fi; \
 	exit $$status
