@@ -31,7 +31,11 @@ test: $(BENCHES)
 list:
 	@echo $(BENCHES)
 
+# Remove the last results first, because cocotb's sim target removes them
+# alongside the run under -j, and a results file that is still there then
+# counts as up to date and the bench is skipped
 $(BENCHES):
+	rm -f $(BUILD)/$@/results.xml
 	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED) \
 	  COVERAGE=$(RTL_COVERAGE)
 
