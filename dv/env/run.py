@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -31,7 +32,43 @@ def expand(path, sources, includes):
                 sources.append(os.path.join(ROOT, line))
 
 
-def build(ports, build_root, jobs):
+# Build products that a model copies from an identical block of another build
+SHARED_PRODUCTS = (".o", ".a", ".d", ".gch")
+
+
+def generated(folder):
+    """Return {name: content} of the C++ that Verilator wrote into folder."""
+    found = {}
+    for name in os.listdir(folder):
+        if name.endswith((".cpp", ".h")):
+            with open(os.path.join(folder, name), "rb") as handle:
+                found[name] = handle.read()
+    return found
+
+
+def share_blocks(build_dir, other):
+    """Copy the compiled blocks of another build whose C++ is identical to this one's.
+
+    The top and each hierarchical block are compared alone, so a change in
+    one block leaves the others shared. The copies are newer than the C++,
+    so make does not compile them again.
+    """
+    folders = [""] + sorted(name for name in os.listdir(build_dir)
+                            if os.path.isdir(os.path.join(build_dir, name, ""))
+                            and name.startswith("V"))
+    for folder in folders:
+        mine = os.path.join(build_dir, folder)
+        theirs = os.path.join(other, folder)
+        if not os.path.isdir(theirs) or generated(mine) != generated(theirs):
+            continue
+        products = [name for name in os.listdir(theirs) if name.endswith(SHARED_PRODUCTS)]
+        for name in products:
+            shutil.copyfile(os.path.join(theirs, name), os.path.join(mine, name))
+        print(f"run: {folder or 'top'} shares {len(products)} compiled files with {other}",
+              flush=True)
+
+
+def build(ports, build_root, jobs, runtime=None, verilate_only=False, share_from=None):
     sources = []
     includes = []
     expand("rtl/mcq.f", sources, includes)
@@ -51,12 +88,14 @@ def build(ports, build_root, jobs):
         print(f"run: model for {ports} ports is up to date in {build_dir}", flush=True)
         return build_dir
     # Build without --public-flat-rw, so only the harness signals stay visible
-    # and Verilator can optimize the design itself.
+    # and Verilator can optimize the design itself. Sources are named relative
+    # to the repository, so two copies of the tree generate identical C++.
     share = cocotb_tools.config.share_dir
     libs = cocotb_tools.config.libs_dir
     os.makedirs(build_dir, exist_ok=True)
     verilate = [
-        "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", build_dir, "--top-module", TOPLEVEL,
+        "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", os.path.relpath(build_dir, ROOT),
+        "--top-module", TOPLEVEL,
         "--vpi", "--prefix", "Vtop", "-o", TOPLEVEL,
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
@@ -64,16 +103,31 @@ def build(ports, build_root, jobs):
         "-CFLAGS", "-O1", "--output-split", "20000", "--timescale", "1ns/1ps",
         "--unroll-count", "256",
         f"+define+MCQ_NUM_PORTS={ports}",
-    ] + [f"+incdir+{path}" for path in includes] + [
-        os.path.join(DV, "tb", "mcq_tb.vlt"),
-        os.path.join(DV, "tb", "mcq_hier.vlt"),
+    ] + [f"+incdir+{os.path.relpath(path, ROOT)}" for path in includes] + [
+        os.path.relpath(os.path.join(DV, "tb", "mcq_tb.vlt"), ROOT),
+        os.path.relpath(os.path.join(DV, "tb", "mcq_hier.vlt"), ROOT),
         os.path.join(str(share), "lib", "verilator", "verilator.cpp"),
-    ] + sources
+    ] + [os.path.relpath(path, ROOT) for path in sources]
     print(f"run: building the {ports}-port model in {build_dir}", flush=True)
     start = time.time()
-    subprocess.run(verilate, check=True, cwd=ROOT)
+    makefile = os.path.join(build_dir, "Vtop.mk")
+    if os.path.exists(makefile) and os.path.getmtime(makefile) > newest:
+        print("run: the verilated model is up to date", flush=True)
+    else:
+        subprocess.run(verilate, check=True, cwd=ROOT)
     middle = time.time()
     print(f"run: verilated in {middle - start:.0f} s", flush=True)
+    if verilate_only:
+        return build_dir
+
+    # Reuse what another build compiled
+    if share_from:
+        share_blocks(build_dir, os.path.join(share_from, f"p{ports}"))
+    if runtime and os.path.isdir(runtime):
+        for name in sorted(os.listdir(runtime)):
+            if name.endswith(".o"):
+                shutil.copyfile(os.path.join(runtime, name), os.path.join(build_dir, name))
+        print(f"run: run-time objects copied from {runtime}", flush=True)
     subprocess.run(["make", "-j", str(jobs), "-C", build_dir, "-f", "Vtop.mk"], check=True,
                    stdout=subprocess.DEVNULL)
     print(f"run: built the {ports}-port model in {time.time() - start:.0f} s "
@@ -96,7 +150,7 @@ def results(path):
     return passed, failed, xfail
 
 
-def run_one(module, ports, build_dir, seed, logs):
+def run_one(module, ports, build_dir, seed, logs, test_filter=None):
     """Run one test module in this process and leave its results file."""
     test_dir = os.path.join(build_dir, logs, module)
     sim = cocotb_runner.get_runner("verilator")
@@ -110,6 +164,7 @@ def run_one(module, ports, build_dir, seed, logs):
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={"MCQ_NUM_PORTS": str(ports)},
+        test_filter=test_filter,
     )
 
 
@@ -122,6 +177,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs")
     parser.add_argument("--parallel", type=int, default=1, help="test modules run at once")
     parser.add_argument("--logs", default="run", help="folder of the logs in each build")
+    parser.add_argument("-k", "--filter", help="run only the test functions this regex matches")
+    parser.add_argument("--runtime", help="folder of prebuilt Verilator run-time objects")
+    parser.add_argument("--verilate-only", action="store_true", help="verilate and stop")
+    parser.add_argument("--build-only", action="store_true", help="build the models and stop")
+    parser.add_argument("--share-from", help="build root whose identical compiled blocks are reused")
     parser.add_argument("--one", action="store_true", help=argparse.SUPPRESS)
     args = parser.parse_args()
     args.build_root = os.path.abspath(args.build_root)
@@ -137,7 +197,8 @@ def main():
 
     if args.one:
         module, ports = plan[0]
-        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed, args.logs)
+        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed, args.logs,
+                args.filter)
         return 0
 
     from expected_failures import EXPECTED_FAILURES
@@ -146,7 +207,10 @@ def main():
     builds = {}
     for _, ports in plan:
         if ports not in builds:
-            builds[ports] = build(ports, args.build_root, args.jobs)
+            builds[ports] = build(ports, args.build_root, args.jobs, args.runtime,
+                                  args.verilate_only, args.share_from)
+    if args.verilate_only or args.build_only:
+        return 0
 
     # Start the modules, each in its own process with its own log
     began = time.time()
@@ -166,6 +230,8 @@ def main():
             command = [sys.executable, os.path.abspath(__file__), "--one", "--build-root",
                        args.build_root, "--seed", str(args.seed), "--logs", args.logs,
                        f"{module}:{ports}"]
+            if args.filter:
+                command += ["--filter", args.filter]
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
             print(f"run: {module} at {ports} ports, seed {args.seed}, log in "
                   f"{os.path.relpath(log_path, ROOT)}", flush=True)
