@@ -30,7 +30,13 @@ HEADER = [
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test"]
 COPIED = ("rtl", "dv", "Makefile")
 SKIPPED = ("__pycache__", "sim_build")
-MAX_JOBS = 3
+MAX_JOBS = os.cpu_count() or 1
+
+# Compile jobs of each build
+BUILD_JOBS = 2
+
+# Seconds an equivalence proof may take before it counts as not proved
+PROOF_TIMEOUT = 900
 
 # Lines either side of the recorded line searched for the old text
 SEARCH_LINES = 100
@@ -332,47 +338,116 @@ def prepare(row):
 
 
 def parse_test(test):
-    """Return ('unit', benches, options) or ('top', module:ports items, options)."""
+    """Return (kind, items, options, test filter) of a test command.
+
+    kind is 'unit' with bench names as items or 'top' with module:ports
+    items. The filter selects test functions by a regular expression, from
+    COCOTB_TEST_FILTER=... on a unit bench or -k on the top-level runner.
+    """
     words = shlex.split(test)
     if words[:3] == ["make", "-C", "dv/unit"]:
-        return "unit", [word for word in words[3:] if "=" not in word], [
-            word for word in words[3:] if "=" in word
-        ]
+        options = []
+        items = []
+        test_filter = None
+        for word in words[3:]:
+            if word.startswith("COCOTB_TEST_FILTER="):
+                test_filter = word.split("=", 1)[1]
+            elif "=" in word:
+                options.append(word)
+            else:
+                items.append(word)
+        return "unit", items, options, test_filter
     if len(words) > 1 and words[0].startswith("python") and words[1] == "dv/env/run.py":
         options = []
         items = []
+        test_filter = None
         rest = iter(words[2:])
         for word in rest:
-            if word.startswith("--"):
+            if word in ("-k", "--filter"):
+                test_filter = next(rest)
+            elif word.startswith("-"):
                 options += [word, next(rest)]
             else:
                 items.append(word if ":" in word else f"{word}:32")
-        return "top", items, options
+        return "top", items, options, test_filter
     raise SystemExit(f"unknown test command {test}")
 
 
-def test_command(kind, items, options, target):
+def runtime_dir(kind):
+    """Return the folder of the shared Verilator run-time objects of a kind of build."""
+    return os.path.join(OUT, "runtime", kind)
+
+
+def unit_make(target, bench, options):
+    return ["make", "-j", str(BUILD_JOBS), "-C", os.path.join(target, "dv", "unit"), f"REPO={target}",
+            f"BUILD={os.path.join(target, 'build', 'unit')}"] + options + [bench]
+
+
+def test_commands(kind, items, options, test_filter, target):
+    """Return the commands that build and run a test on the tree in target."""
     if kind == "unit":
-        return ["make", "-C", os.path.join(target, "dv", "unit")] + items + options + [
-            f"REPO={target}",
-            f"BUILD={os.path.join(target, 'build', 'unit')}",
-        ]
+        commands = []
+        for bench in items:
+            build = os.path.join(target, "build", "unit", bench)
+            verilate = unit_make(target, bench, options)
+            verilate[-1:] = [f"BENCH={bench}", os.path.join(build, "Vtop.mk")]
+            commands.append(verilate)
+            commands.append(("runtime", kind, build))
+            extra = [f"COCOTB_TEST_FILTER={test_filter}"] if test_filter else []
+            commands.append(unit_make(target, bench, options + extra))
+        return commands
     root = os.path.join(target, "build", "top")
-    return [sys.executable, "dv/env/run.py", "--build-root", root] + options + items
+    command = [sys.executable, "dv/env/run.py", "--build-root", root, "--runtime",
+               runtime_dir(kind)] + options
+    if target != os.path.join(OUT, "base"):
+        command += ["--share-from", os.path.join(OUT, "base", "build", "top")]
+    if test_filter:
+        command += ["--filter", test_filter]
+    return [command + items]
 
 
-def execute(command, cwd, log, timeout):
-    """Run a command in its own process group; return its exit code or None on time-out."""
+def share_runtime(kind, build):
+    """Copy the shared run-time objects into a build after its model was verilated.
+
+    The copies are newer than the model's makefile, so make does not compile
+    them again. A build without shared objects compiles its own.
+    """
+    source = runtime_dir(kind)
+    if not os.path.isdir(source):
+        return
+    for name in os.listdir(source):
+        if name.endswith(".o"):
+            shutil.copyfile(os.path.join(source, name), os.path.join(build, name))
+
+
+def execute(commands, cwd, log, timeout):
+    """Run commands in turn, each in its own process group.
+
+    Return the exit code of the first that fails, 0, or None on time-out.
+    """
+    if commands and isinstance(commands[0], str):
+        commands = [commands]
+    deadline = None if timeout is None else time.time() + timeout
     with open(log, "w", encoding="utf-8") as handle:
-        process = subprocess.Popen(
-            command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
-        )
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        for command in commands:
+            if command[0] == "runtime":
+                share_runtime(command[1], command[2])
+                continue
+            handle.write(f"$ {shlex.join(command)}\n")
+            handle.flush()
+            process = subprocess.Popen(
+                command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True,
+            )
+            try:
+                left = None if deadline is None else max(1, deadline - time.time())
+                status = process.wait(timeout=left)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None
+            if status:
+                return status
+    return 0
 
 
 def find_files(folder, names):
@@ -382,19 +457,28 @@ def find_files(folder, names):
                 yield os.path.join(root, file)
 
 
-def test_failures(folder):
-    """Return the number of failed test cases, or None if no results were written."""
-    found = False
-    failures = 0
+def test_cases(folder):
+    """Return {module.test: passed} of the results files under folder."""
+    cases = {}
     for path in find_files(folder, ("results.xml",)):
-        found = True
         try:
             tree = ElementTree.parse(path)
         except ElementTree.ParseError:
-            failures += 1
+            cases[os.path.relpath(path, folder)] = False
             continue
-        failures += len(tree.findall(".//failure")) + len(tree.findall(".//error"))
-    return failures if found else None
+        for case in tree.iter("testcase"):
+            name = f"{case.get('classname')}.{case.get('name')}"
+            bad = case.find("failure") is not None or case.find("error") is not None
+            cases[name] = not bad and case.find("skipped") is None
+    return cases
+
+
+def test_failures(folder):
+    """Return the number of failed test cases, or None if no test ran."""
+    cases = test_cases(folder)
+    if not cases:
+        return None
+    return sum(1 for passed in cases.values() if not passed)
 
 
 def built(folder, since):
@@ -413,13 +497,16 @@ def prove(row, target, jobs=1):
     os.symlink(os.path.join(OUT, "base"), os.path.join(work, "gold"))
     os.symlink(target, os.path.join(work, "gate"))
     log = os.path.join(target, "proof.log")
-    status = execute(["eqy", "-f", "-j", str(jobs), "-d", "eqy", config], work, log, None)
+    status = execute(["eqy", "-f", "-j", str(jobs), "-d", "eqy", config], work, log, PROOF_TIMEOUT)
+    if status is None:
+        with open(log, "a", encoding="utf-8") as handle:
+            handle.write(f"proof stopped after {PROOF_TIMEOUT} s\n")
     with open(log, encoding="utf-8", errors="replace") as handle:
         passed = status == 0 and "DONE (PASS" in handle.read()
     return passed, os.path.relpath(log, REPO)
 
 
-def run_one(row, timeout, waivers):
+def run_one(row, timeout, waivers, proof_jobs=1, ready=None):
     start = time.time()
     target, line = prepare(row)
     if target is None:
@@ -432,12 +519,16 @@ def run_one(row, timeout, waivers):
     config = os.path.join(PROOFS, f"{row['id']}.eqy")
     proof_note = ""
     if os.path.exists(config):
-        passed, proof_log = prove(row, target)
+        passed, proof_log = prove(row, target, proof_jobs)
         if passed:
             note = f"proved by {os.path.relpath(config, REPO)}"
             return {"result": "equivalent", "seconds": time.time() - start, "note": note}
         proof_note = f", {os.path.relpath(config, REPO)} failed, {proof_log}"
         say(f"{row['id']}: proof failed, running its test")
+
+    # Wait for the unmutated top-level models, whose blocks the build shares
+    if ready is not None and parse_test(row["test"])[0] == "top":
+        ready.wait()
 
     # Clear the results of an earlier run
     build = os.path.join(target, "build")
@@ -445,7 +536,7 @@ def run_one(row, timeout, waivers):
         os.remove(path)
 
     log = os.path.join(target, "run.log")
-    status = execute(test_command(*parse_test(row["test"]), target), target, log, timeout)
+    status = execute(test_commands(*parse_test(row["test"]), target), target, log, timeout)
     seconds = time.time() - start
     note = os.path.relpath(log, REPO)
     if status is None:
@@ -454,7 +545,7 @@ def run_one(row, timeout, waivers):
         return {"result": "no build", "seconds": seconds, "note": note}
     failures = test_failures(build)
     if failures is None:
-        return {"result": "error", "seconds": seconds, "note": f"no test results, {note}"}
+        return {"result": "error", "seconds": seconds, "note": f"no test ran, {note}"}
     if failures or status:
         return {"result": "killed", "seconds": seconds, "note": f"{failures} failing tests"}
     if row["id"] in waivers and not proof_note:
@@ -464,56 +555,167 @@ def run_one(row, timeout, waivers):
 
 
 def cost_rank(row):
-    """Rank a row by the expected length of its test, longest first."""
-    kind, items, _ = parse_test(row["test"])
+    """Rank a row by the expected length of its test, longest first.
+
+    The top-level rows come last, because they wait for the unmutated model.
+    """
+    kind, items, _, _ = parse_test(row["test"])
     if kind == "top":
-        return 0 if any(not item.endswith(":4") for item in items) else 3
+        return 3
     return 1 if "osched" in items else 2
 
 
 def baseline_jobs(rows):
-    """Group the tests of the rows into runs on the unmutated tree, one per build."""
+    """Group the tests of the rows into runs on the unmutated tree, one per build.
+
+    A unit bench runs whole, as a make variable cannot carry a pattern that
+    joins several filters. A top-level build runs the modules and test
+    functions that the rows name, with the filters joined.
+    """
     jobs = {}
+    filters = {}
     for row in rows:
-        kind, items, options = parse_test(row["test"])
+        kind, items, options, test_filter = parse_test(row["test"])
         if kind == "unit":
             for bench in items:
-                jobs[("unit", bench)] = ("unit", [bench], options)
+                jobs[("unit", bench)] = ("unit", [bench], options, None)
             continue
         for item in items:
             ports = item.split(":")[1]
-            entry = jobs.setdefault(("top", ports), ("top", [], options))
+            entry = jobs.setdefault(("top", ports), ("top", [], options, None))
             if item not in entry[1]:
                 entry[1].append(item)
+            filters.setdefault(("top", ports), set()).add(test_filter)
+    for key, found in filters.items():
+        if None in found:
+            continue
+        kind, items, options, _ = jobs[key]
+        joined = "|".join(f"(?:{pattern})" for pattern in sorted(found))
+        jobs[key] = (kind, items, options, joined)
     return jobs
 
 
-def run_baseline(key, job, timeout):
-    """Run one group of tests on the unmutated tree; return the tests that passed."""
+def result_folder(target, kind, item):
+    if kind == "unit":
+        return os.path.join(target, "build", "unit", item)
+    module, ports = item.split(":")
+    return os.path.join(target, "build", "top", f"p{ports}", "run", module)
+
+
+def run_baseline(key, job, timeout, ready=None):
+    """Run one group of tests on the unmutated tree; return their results by item."""
+    if ready is not None and job[0] == "top":
+        ready.wait()
     start = time.time()
     target = os.path.join(OUT, "base")
     say(f"base: started {' '.join(job[1])}")
-    kind, items, options = job
-    build = os.path.join(target, "build", kind, items[0] if kind == "unit" else f"p{key[1]}")
-    for path in find_files(build, ("results.xml",)):
-        os.remove(path)
-    log = os.path.join(target, f"{kind}-{key[1]}.log")
-    status = execute(test_command(kind, items, options, target), target, log, timeout)
-    passed = set()
+    kind, items, options, test_filter = job
     for item in items:
-        if kind == "unit":
-            folder = os.path.join(target, "build", "unit", item)
-        else:
-            module, ports = item.split(":")
-            folder = os.path.join(target, "build", "top", f"p{ports}", "run", module)
-        if status is not None and test_failures(folder) == 0:
-            passed.add(item)
-    return {"passed": passed, "seconds": time.time() - start, "log": os.path.relpath(log, REPO)}
+        for path in find_files(result_folder(target, kind, item), ("results.xml",)):
+            os.remove(path)
+    log = os.path.join(target, f"{kind}-{key[1]}.log")
+    status = execute(test_commands(kind, items, options, test_filter, target), target, log,
+                     timeout)
+    cases = {}
+    if status is not None:
+        for item in items:
+            cases[item] = test_cases(result_folder(target, kind, item))
+    return {"cases": cases, "seconds": time.time() - start, "log": os.path.relpath(log, REPO)}
 
 
 def baseline_passes(row, baselines):
-    _, items, _ = parse_test(row["test"])
-    return all(any(item in result["passed"] for result in baselines.values()) for item in items)
+    """Tell whether every test the row selects ran and passed on the unmutated tree."""
+    kind, items, _, test_filter = parse_test(row["test"])
+    pattern = re.compile(test_filter) if test_filter else None
+    for item in items:
+        cases = {}
+        for result in baselines.values():
+            cases.update(result["cases"].get(item, {}))
+        chosen = [passed for name, passed in cases.items() if not pattern or pattern.search(name)]
+        if not chosen or not all(chosen):
+            return False
+    return True
+
+
+def global_objects(build):
+    """Return the run-time object files that the model's makefile lists."""
+    classes = os.path.join(build, "Vtop_classes.mk")
+    if not os.path.exists(classes):
+        return []
+    with open(classes, encoding="utf-8") as handle:
+        text = handle.read().replace("\\\n", " ")
+    objects = []
+    for line in text.splitlines():
+        if line.startswith("VM_GLOBAL") and "+=" in line:
+            objects += [f"{name}.o" for name in line.split("+=")[1].split()]
+    return objects
+
+
+def keep_runtime(kind, build, objects, start):
+    folder = runtime_dir(kind)
+    os.makedirs(folder)
+    for name in objects:
+        shutil.copyfile(os.path.join(build, name), os.path.join(folder, name))
+    say(f"runtime: {' '.join(objects)} kept for {kind} builds after {time.time() - start:.0f} s")
+
+
+def prepare_unit(rows, timeout):
+    """Verilate one unmutated unit bench and compile its run-time objects once.
+
+    Every unit build then copies these objects instead of compiling its own.
+    A failure here only costs time, as the builds then compile their own.
+    """
+    start = time.time()
+    shutil.rmtree(runtime_dir("unit"), ignore_errors=True)
+    benches = [parse_test(row["test"]) for row in rows]
+    benches = [(items[0], options) for kind, items, options, _ in benches if kind == "unit"]
+    if not benches:
+        return
+    bench, options = benches[0]
+    target = os.path.join(OUT, "base")
+    build = os.path.join(target, "build", "unit", bench)
+    command = unit_make(target, bench, options)
+    command[-1:] = [f"BENCH={bench}", os.path.join(build, "Vtop.mk")]
+    log = os.path.join(OUT, "runtime-unit.log")
+    status = execute(command, target, log, timeout)
+    objects = global_objects(build) if status == 0 else []
+    if objects:
+        status = execute(["make", "-C", build, "-f", "Vtop.mk", "-j", str(len(objects))] + objects,
+                         target, log, timeout)
+    if status != 0 or not objects:
+        say(f"runtime: unit builds compile their own run-time objects, see {os.path.relpath(log, REPO)}")
+        return
+    keep_runtime("unit", build, objects, start)
+
+
+def prepare_top(rows, timeout, jobs, ready):
+    """Build the unmutated top-level models that the mutant builds share blocks with."""
+    try:
+        start = time.time()
+        shutil.rmtree(runtime_dir("top"), ignore_errors=True)
+        sizes = set()
+        for row in rows:
+            kind, items, _, _ = parse_test(row["test"])
+            if kind == "top":
+                sizes.update(item.split(":")[1] for item in items)
+        if not sizes:
+            return
+        target = os.path.join(OUT, "base")
+        root = os.path.join(target, "build", "top")
+        items = [f"test_smoke:{ports}" for ports in sorted(sizes, key=int)]
+        say(f"runtime: building the unmutated {' and '.join(sorted(sizes, key=int))}-port models")
+        log = os.path.join(OUT, "runtime-top.log")
+        command = [sys.executable, "dv/env/run.py", "--build-root", root, "--build-only",
+                   "--jobs", str(jobs)] + items
+        status = execute(command, target, log, timeout)
+        build = os.path.join(root, f"p{min(sizes, key=int)}")
+        objects = global_objects(build) if status == 0 else []
+        if not objects:
+            say(f"runtime: top-level builds compile alone, see {os.path.relpath(log, REPO)}")
+            return
+        keep_runtime("top", build, objects, start)
+    finally:
+        ready.set()
 
 
 def drop_rows(gone):
@@ -577,21 +779,28 @@ def run(args):
     others = sorted((row for row in rows if row not in proved), key=cost_rank)
     groups = baseline_jobs(rows)
     sync_tree(os.path.join(OUT, "base"), {})
+    prepare_unit(rows, args.timeout)
+    ready = threading.Event()
+    builder = threading.Thread(target=prepare_top,
+                               args=(rows, args.timeout, max(jobs, BUILD_JOBS), ready))
+    builder.start()
     say(f"running {len(rows)} mutants and {len(groups)} unmutated test groups, {jobs} at a time")
     outcomes = {}
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, row, args.timeout, waivers): row for row in proved}
+        futures = {pool.submit(run_one, row, args.timeout, waivers, args.proof_jobs, ready): row
+                   for row in proved}
         for key, job in groups.items():
-            futures[pool.submit(run_baseline, key, job, args.timeout)] = key
+            futures[pool.submit(run_baseline, key, job, args.timeout, ready)] = key
         for row in others:
-            futures[pool.submit(run_one, row, args.timeout, waivers)] = row
+            futures[pool.submit(run_one, row, args.timeout, waivers, 1, ready)] = row
         for future in concurrent.futures.as_completed(futures):
             item = futures[future]
             if isinstance(item, tuple):
                 result = future.result()
                 baselines[item] = result
-                failed = [test for test in groups[item][1] if test not in result["passed"]]
+                failed = [test for test in groups[item][1]
+                          if not result["cases"].get(test) or not all(result["cases"][test].values())]
                 state = f"failing {' '.join(failed)}, {result['log']}" if failed else "passing"
                 say(f"base: {' '.join(groups[item][1])} {state} in {result['seconds']:.0f} s")
                 continue
@@ -600,6 +809,7 @@ def run(args):
             note = f", {outcome['note']}" if outcome["note"] else ""
             say(f"[{len(outcomes):2}/{len(rows)}] {item['id']}: {outcome['result']} "
                 f"in {outcome['seconds']:.0f} s{note}")
+    builder.join()
 
     # Void the kills of tests that fail on the unmutated tree
     for row in rows:
@@ -652,6 +862,7 @@ def main():
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
     run_parser.add_argument("--jobs", type=int, default=MAX_JOBS)
+    run_parser.add_argument("--proof-jobs", type=int, default=1, help="eqy jobs of each proof")
     run_parser.add_argument("ids", nargs="*")
     prove_parser = commands.add_parser("prove", help="rerun the eqy proofs of equivalent rows")
     prove_parser.add_argument("--jobs", type=int, default=MAX_JOBS)
