@@ -27,3 +27,10 @@ depth 2
 [match mcq_stats]
 gold-nomatch u_uncorr.group
 gold-nomatch u_uncorr.total_group
+
+# Match only the ports, the nets of mcq_stats itself and the registers of
+# its submodules. Every matched net is proved alone, in a yosys run of its
+# own, so the wires inside the submodules are folded into the cones of the
+# registers they feed. This cuts the proof from over 2,000 partitions to
+# about 700, and every register and output is still compared.
+gold-nomatch /.+\..+(?<!_reg)/
