@@ -666,11 +666,11 @@ def prepare_unit(rows, timeout):
     A failure here only costs time, as the builds then compile their own.
     """
     start = time.time()
-    shutil.rmtree(runtime_dir("unit"), ignore_errors=True)
     benches = [parse_test(row["test"]) for row in rows]
     benches = [(items[0], options) for kind, items, options, _ in benches if kind == "unit"]
     if not benches:
         return
+    shutil.rmtree(runtime_dir("unit"), ignore_errors=True)
     bench, options = benches[0]
     target = os.path.join(OUT, "base")
     build = os.path.join(target, "build", "unit", bench)
@@ -692,7 +692,6 @@ def prepare_top(rows, timeout, jobs, ready):
     """Build the unmutated top-level models that the mutant builds share blocks with."""
     try:
         start = time.time()
-        shutil.rmtree(runtime_dir("top"), ignore_errors=True)
         sizes = set()
         for row in rows:
             kind, items, _, _ = parse_test(row["test"])
@@ -700,6 +699,7 @@ def prepare_top(rows, timeout, jobs, ready):
                 sizes.update(item.split(":")[1] for item in items)
         if not sizes:
             return
+        shutil.rmtree(runtime_dir("top"), ignore_errors=True)
         target = os.path.join(OUT, "base")
         root = os.path.join(target, "build", "top")
         items = [f"test_smoke:{ports}" for ports in sorted(sizes, key=int)]
