@@ -62,6 +62,8 @@ def share_blocks(build_dir, other):
         if not os.path.isdir(theirs) or generated(mine) != generated(theirs):
             continue
         products = [name for name in os.listdir(theirs) if name.endswith(SHARED_PRODUCTS)]
+        if not products:
+            continue
         for name in products:
             shutil.copyfile(os.path.join(theirs, name), os.path.join(mine, name))
         print(f"run: {folder or 'top'} shares {len(products)} compiled files with {other}",
