@@ -76,7 +76,9 @@ MEASURE_TESTS ?= \
 
 .PHONY: test unit top measure mutants
 
-test: unit top
+# Run the unit benches while the top-level models build
+test:
+	$(MAKE) -j2 unit top
 
 # Run the unit tests, which must exist
 unit:
