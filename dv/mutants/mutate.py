@@ -393,7 +393,8 @@ def test_commands(kind, items, options, test_filter, target):
             verilate[-1:] = [f"BENCH={bench}", os.path.join(build, "Vtop.mk")]
             commands.append(verilate)
             commands.append(("runtime", kind, build))
-            extra = [f"COCOTB_TEST_FILTER={test_filter}"] if test_filter else []
+            # Quote the pattern, as the cocotb makefile hands it to a shell
+            extra = [f"COCOTB_TEST_FILTER='{test_filter}'"] if test_filter else []
             commands.append(unit_make(target, bench, options + extra))
         return commands
     root = os.path.join(target, "build", "top")
@@ -568,9 +569,8 @@ def cost_rank(row):
 def baseline_jobs(rows):
     """Group the tests of the rows into runs on the unmutated tree, one per build.
 
-    A unit bench runs whole, as a make variable cannot carry a pattern that
-    joins several filters. A top-level build runs the modules and test
-    functions that the rows name, with the filters joined.
+    Each run covers the benches or modules that the rows name, with their
+    test filters joined.
     """
     jobs = {}
     filters = {}
@@ -579,6 +579,7 @@ def baseline_jobs(rows):
         if kind == "unit":
             for bench in items:
                 jobs[("unit", bench)] = ("unit", [bench], options, None)
+                filters.setdefault(("unit", bench), set()).add(test_filter)
             continue
         for item in items:
             ports = item.split(":")[1]
@@ -590,7 +591,7 @@ def baseline_jobs(rows):
         if None in found:
             continue
         kind, items, options, _ = jobs[key]
-        joined = "|".join(f"(?:{pattern})" for pattern in sorted(found))
+        joined = "|".join(sorted(found))
         jobs[key] = (kind, items, options, joined)
     return jobs
 
