@@ -97,7 +97,9 @@ COVER_DATA := $(foreach bench,$(UNIT_BENCHES),$(UNIT_COVER_BUILD)/$(bench)/cover
 
 .PHONY: test unit top measure mutants coverage
 
-test: unit top
+# Run the unit benches while the top-level models build
+test:
+	$(MAKE) -j2 unit top
 
 # Run the unit tests, which must exist
 unit:

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -31,7 +32,46 @@ def expand(path, sources, includes):
                 sources.append(os.path.join(ROOT, line))
 
 
-def build(size, build_root, jobs, coverage=False):
+# Build products that a model copies from an identical block of another build
+SHARED_PRODUCTS = (".o", ".a", ".d", ".gch")
+
+
+def generated(folder):
+    """Return {name: content} of the C++ that Verilator wrote into folder."""
+    found = {}
+    for name in os.listdir(folder):
+        if name.endswith((".cpp", ".h")):
+            with open(os.path.join(folder, name), "rb") as handle:
+                found[name] = handle.read()
+    return found
+
+
+def share_blocks(build_dir, other):
+    """Copy the compiled blocks of another build whose C++ is identical to this one's.
+
+    The top and each hierarchical block are compared alone, so a change in
+    one block leaves the others shared. The copies are newer than the C++,
+    so make does not compile them again.
+    """
+    folders = [""] + sorted(name for name in os.listdir(build_dir)
+                            if os.path.isdir(os.path.join(build_dir, name, ""))
+                            and name.startswith("V"))
+    for folder in folders:
+        mine = os.path.join(build_dir, folder)
+        theirs = os.path.join(other, folder)
+        if not os.path.isdir(theirs) or generated(mine) != generated(theirs):
+            continue
+        products = [name for name in os.listdir(theirs) if name.endswith(SHARED_PRODUCTS)]
+        if not products:
+            continue
+        for name in products:
+            shutil.copyfile(os.path.join(theirs, name), os.path.join(mine, name))
+        print(f"run: {folder or 'top'} shares {len(products)} compiled files with {other}",
+              flush=True)
+
+
+def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=False,
+          share_from=None):
     # A size ending in m builds the RAM wrapper with the register-file macros
     ports = int(size.rstrip("m"))
     macros = ["+define+MCQ_RAM_MACROS"] if size.endswith("m") else []
@@ -54,12 +94,14 @@ def build(size, build_root, jobs, coverage=False):
         print(f"run: model for {describe(size)} is up to date in {build_dir}", flush=True)
         return build_dir
     # Build without --public-flat-rw, so only the harness signals stay visible
-    # and Verilator can optimize the design itself.
+    # and Verilator can optimize the design itself. Sources are named relative
+    # to the repository, so two copies of the tree generate identical C++.
     share = cocotb_tools.config.share_dir
     libs = cocotb_tools.config.libs_dir
     os.makedirs(build_dir, exist_ok=True)
     verilate = [
-        "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", build_dir, "--top-module", TOPLEVEL,
+        "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", os.path.relpath(build_dir, ROOT),
+        "--top-module", TOPLEVEL,
         "--vpi", "--prefix", "Vtop", "-o", TOPLEVEL,
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
@@ -68,16 +110,31 @@ def build(size, build_root, jobs, coverage=False):
         "--unroll-count", "256",
         f"+define+MCQ_NUM_PORTS={ports}",
     ] + macros + (["--coverage-line", "--coverage-user"] if coverage else []) + [
-        f"+incdir+{path}" for path in includes] + [
-        os.path.join(DV, "tb", "mcq_tb.vlt"),
-        os.path.join(DV, "tb", "mcq_hier.vlt"),
+        f"+incdir+{os.path.relpath(path, ROOT)}" for path in includes] + [
+        os.path.relpath(os.path.join(DV, "tb", "mcq_tb.vlt"), ROOT),
+        os.path.relpath(os.path.join(DV, "tb", "mcq_hier.vlt"), ROOT),
         os.path.join(str(share), "lib", "verilator", "verilator.cpp"),
-    ] + sources
+    ] + [os.path.relpath(path, ROOT) for path in sources]
     print(f"run: building the model for {describe(size)} in {build_dir}", flush=True)
     start = time.time()
-    subprocess.run(verilate, check=True, cwd=ROOT)
+    makefile = os.path.join(build_dir, "Vtop.mk")
+    if os.path.exists(makefile) and os.path.getmtime(makefile) > newest:
+        print("run: the verilated model is up to date", flush=True)
+    else:
+        subprocess.run(verilate, check=True, cwd=ROOT)
     middle = time.time()
     print(f"run: verilated in {middle - start:.0f} s", flush=True)
+    if verilate_only:
+        return build_dir
+
+    # Reuse what another build compiled
+    if share_from:
+        share_blocks(build_dir, os.path.join(share_from, os.path.basename(build_dir)))
+    if runtime and os.path.isdir(runtime):
+        for name in sorted(os.listdir(runtime)):
+            if name.endswith(".o"):
+                shutil.copyfile(os.path.join(runtime, name), os.path.join(build_dir, name))
+        print(f"run: run-time objects copied from {runtime}", flush=True)
     subprocess.run(["make", "-j", str(jobs), "-C", build_dir, "-f", "Vtop.mk"], check=True,
                    stdout=subprocess.DEVNULL)
     print(f"run: built the model for {describe(size)} in {time.time() - start:.0f} s "
@@ -104,7 +161,7 @@ def results(path):
     return passed, failed, xfail
 
 
-def run_one(module, size, build_dir, seed, logs):
+def run_one(module, size, build_dir, seed, logs, test_filter=None):
     """Run one test module in this process and leave its results file."""
     test_dir = os.path.join(build_dir, logs, module)
     sim = cocotb_runner.get_runner("verilator")
@@ -118,6 +175,7 @@ def run_one(module, size, build_dir, seed, logs):
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={"MCQ_NUM_PORTS": size.rstrip("m")},
+        test_filter=test_filter,
     )
 
 
@@ -132,6 +190,11 @@ def main():
     parser.add_argument("--logs", default="run", help="folder of the logs in each build")
     parser.add_argument("--coverage", default="", metavar="PORTS,...",
                         help="port counts built with line and cover-point coverage")
+    parser.add_argument("-k", "--filter", help="run only the test functions this regex matches")
+    parser.add_argument("--runtime", help="folder of prebuilt Verilator run-time objects")
+    parser.add_argument("--verilate-only", action="store_true", help="verilate and stop")
+    parser.add_argument("--build-only", action="store_true", help="build the models and stop")
+    parser.add_argument("--share-from", help="build root whose identical compiled blocks are reused")
     parser.add_argument("--one", action="store_true", help=argparse.SUPPRESS)
     parser.add_argument("--build-dir", help=argparse.SUPPRESS)
     args = parser.parse_args()
@@ -148,7 +211,7 @@ def main():
 
     if args.one:
         module, ports = plan[0]
-        run_one(module, ports, args.build_dir, args.seed, args.logs)
+        run_one(module, ports, args.build_dir, args.seed, args.logs, args.filter)
         return 0
 
     from expected_failures import EXPECTED_FAILURES
@@ -158,7 +221,10 @@ def main():
     builds = {}
     for _, ports in plan:
         if ports not in builds:
-            builds[ports] = build(ports, args.build_root, args.jobs, ports in covered)
+            builds[ports] = build(ports, args.build_root, args.jobs, ports in covered,
+                                  args.runtime, args.verilate_only, args.share_from)
+    if args.verilate_only or args.build_only:
+        return 0
 
     # Start the modules, each in its own process with its own log
     began = time.time()
@@ -180,6 +246,8 @@ def main():
             command = [sys.executable, os.path.abspath(__file__), "--one", "--build-dir",
                        builds[ports], "--seed", str(args.seed), "--logs", args.logs,
                        f"{module}:{ports}"]
+            if args.filter:
+                command += ["--filter", args.filter]
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
             print(f"run: {module} at {describe(ports)}, seed {args.seed}, log in "
                   f"{os.path.relpath(log_path, ROOT)}", flush=True)
