@@ -3,7 +3,7 @@
 PYTHON ?= python3
 export PYTHON
 
-.PHONY: lint elab test measure model synth pnr mutants clean
+.PHONY: lint elab test measure seeds model synth pnr mutants clean
 
 # Run Verilator -Wall and slang on the 32-port and 4-port builds
 lint:
@@ -20,6 +20,10 @@ test:
 # Measure the README figures on full windows at 32 ports (outside CI)
 measure:
 	$(MAKE) -C dv measure
+
+# Rerun the random top-level tests at 4 ports on ten more seeds (outside CI)
+seeds:
+	$(MAKE) -C dv seeds
 
 # Model-check the credit protocol and the column pipeline
 model:

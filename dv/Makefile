@@ -64,7 +64,9 @@ TOP_TESTS ?= \
 	test_contain:4 \
 	test_ecc:4
 
-# Modules whose figures are in the README, and the folder of their logs
+# Modules whose figures are in the README, and the folder of their logs. The
+# containment tests run whole at 32 ports here, with the output held for 10,000
+# link cycles, and the one-word bursts send 128 packets from every input.
 MEASURE_LOGS ?= measure
 MEASURE_TESTS ?= \
 	test_classes \
@@ -72,9 +74,16 @@ MEASURE_TESTS ?= \
 	test_permutation \
 	test_credit \
 	test_latency \
-	test_drain
+	test_drain \
+	test_contain \
+	test_back_to_back
 
-.PHONY: test unit top measure mutants
+# Random top-level modules rerun on further seeds, and the folder of their logs
+SEEDS ?= 2,3,4,5,6,7,8,9,10,11
+SEED_TESTS ?= test_uniform:4 test_classes:4 test_drain:4 test_contain:4
+SEED_LOGS ?= seeds
+
+.PHONY: test unit top measure seeds mutants
 
 test: unit top
 
@@ -88,9 +97,16 @@ top:
 
 # Run the measured figures on full windows, outside CI
 measure:
-	$(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
+	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=4000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
+	  MCQ_BURST_PACKETS=128 \
+	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
 	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000
+
+# Rerun the random modules at 4 ports on further seeds, one result line per seed and module
+seeds:
+	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seeds $(SEEDS) --jobs $(JOBS) \
+	  --parallel $(PARALLEL) --logs $(SEED_LOGS) $(SEED_TESTS)
 
 mutants:
 	$(MAKE) -C mutants run

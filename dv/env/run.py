@@ -96,9 +96,13 @@ def results(path):
     return passed, failed, xfail
 
 
-def run_one(module, ports, build_dir, seed, logs):
+def log_folder(module, seed, default_seed):
+    return module if seed == default_seed else f"{module}-seed{seed}"
+
+
+def run_one(module, ports, build_dir, seed, logs, folder):
     """Run one test module in this process and leave its results file."""
-    test_dir = os.path.join(build_dir, logs, module)
+    test_dir = os.path.join(build_dir, logs, folder)
     sim = cocotb_runner.get_runner("verilator")
     sim.test(
         test_module=module,
@@ -115,36 +119,45 @@ def run_one(module, ports, build_dir, seed, logs):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("tests", nargs="+", help="module or module:ports")
+    parser.add_argument("tests", nargs="+", help="module, module:ports or module:ports:seed")
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--ports", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", default="", help="comma-separated seeds, each run on every "
+                        "module without a seed of its own")
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs")
     parser.add_argument("--parallel", type=int, default=1, help="test modules run at once")
     parser.add_argument("--logs", default="run", help="folder of the logs in each build")
     parser.add_argument("--one", action="store_true", help=argparse.SUPPRESS)
+    parser.add_argument("--folder", default=None, help=argparse.SUPPRESS)
     args = parser.parse_args()
     args.build_root = os.path.abspath(args.build_root)
 
+    # Expand each entry to (module, ports, seed)
+    seeds = [int(seed) for seed in args.seeds.split(",") if seed] or [args.seed]
     plan = []
     for item in args.tests:
-        module, _, ports = item.partition(":")
-        plan.append((module, int(ports) if ports else args.ports))
+        module, _, rest = item.partition(":")
+        ports, _, seed = rest.partition(":")
+        ports = int(ports) if ports else args.ports
+        for run_seed in [int(seed)] if seed else seeds:
+            plan.append((module, ports, run_seed))
 
     os.environ["PYTHONPATH"] = os.pathsep.join(
         [os.path.join(DV, "env"), os.path.join(DV, "tests")] + sys.path[1:])
     sys.path[0:0] = [os.path.join(DV, "env"), os.path.join(DV, "tests")]
 
     if args.one:
-        module, ports = plan[0]
-        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed, args.logs)
+        module, ports, seed = plan[0]
+        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), seed, args.logs,
+                args.folder or module)
         return 0
 
     from expected_failures import EXPECTED_FAILURES
 
     # Build each size once
     builds = {}
-    for _, ports in plan:
+    for _, ports, _ in plan:
         if ports not in builds:
             builds[ports] = build(ports, args.build_root, args.jobs)
 
@@ -155,8 +168,9 @@ def main():
     finished = []
     while pending or running:
         while pending and len(running) < args.parallel:
-            module, ports = pending.pop(0)
-            test_dir = os.path.join(builds[ports], args.logs, module)
+            module, ports, seed = pending.pop(0)
+            folder = log_folder(module, seed, args.seed)
+            test_dir = os.path.join(builds[ports], args.logs, folder)
             os.makedirs(test_dir, exist_ok=True)
             xml = os.path.join(test_dir, "results.xml")
             if os.path.exists(xml):
@@ -164,15 +178,15 @@ def main():
             log_path = os.path.join(test_dir, "log.txt")
             log = open(log_path, "w")
             command = [sys.executable, os.path.abspath(__file__), "--one", "--build-root",
-                       args.build_root, "--seed", str(args.seed), "--logs", args.logs,
-                       f"{module}:{ports}"]
+                       args.build_root, "--seed", str(seed), "--logs", args.logs,
+                       "--folder", folder, f"{module}:{ports}"]
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
-            print(f"run: {module} at {ports} ports, seed {args.seed}, log in "
+            print(f"run: {module} at {ports} ports, seed {seed}, log in "
                   f"{os.path.relpath(log_path, ROOT)}", flush=True)
-            running.append((process, module, ports, xml, log, time.time()))
+            running.append((process, module, ports, seed, xml, log, time.time()))
         time.sleep(1)
         for entry in list(running):
-            process, module, ports, xml, log, start = entry
+            process, module, ports, seed, xml, log, start = entry
             if process.poll() is None:
                 continue
             log.close()
@@ -180,16 +194,25 @@ def main():
             good, bad, _ = results(xml)
             if not good and not bad:
                 bad = [f"{module} (no results, exit {process.returncode})"]
-            finished.append((module, ports, good, bad))
-            print(f"run: {module} at {ports} ports took {time.time() - start:.0f} s, "
+            finished.append((module, ports, seed, good, bad))
+            print(f"run: {module} at {ports} ports, seed {seed}, took {time.time() - start:.0f} s, "
                   f"{len(good)} passed, {len(bad)} failed", flush=True)
 
     passed, failed, xfail = [], [], []
-    for module, ports, good, bad in finished:
+    for module, ports, seed, good, bad in finished:
+        where = f"@{ports}" if seed == args.seed else f"@{ports}/seed{seed}"
         for name in good:
             short = name.split(".")[-1]
-            (xfail if short in EXPECTED_FAILURES else passed).append(f"{name}@{ports}")
-        failed.extend(f"{name}@{ports}" for name in bad)
+            (xfail if short in EXPECTED_FAILURES else passed).append(f"{name}{where}")
+        failed.extend(f"{name}{where}" for name in bad)
+
+    # List one line per module and seed when several seeds ran
+    if len(seeds) > 1:
+        print("run: ---- modules by seed ----")
+        for module, ports, seed, good, bad in sorted(finished, key=lambda item: (item[2], item[0])):
+            verdict = "FAIL" if bad else "PASS"
+            print(f"run: seed {seed:<6} {module}:{ports:<3} {verdict}  {len(good)} passed, "
+                  f"{len(bad)} failed")
 
     print("run: ---- top-level results ----")
     for name in passed:
