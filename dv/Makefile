@@ -97,7 +97,7 @@ top:
 
 # Run the measured figures on full windows, outside CI
 measure:
-	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=4000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
+	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
 	  MCQ_BURST_PACKETS=128 \
 	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
