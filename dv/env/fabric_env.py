@@ -23,6 +23,9 @@ CORE_PERIOD_PS = 2222
 LINK_PERIOD_PS = 2560
 COUNTER_BITS = (1 << D["STAT_W"]) - 1
 
+# Run seed that leaves every test on its own fixed seed
+DEFAULT_RUN_SEED = 1
+
 
 class WatchdogError(Exception):
     pass
@@ -40,6 +43,10 @@ class FabricEnv:
         self.dut = dut
         self.log = logging.getLogger("cocotb.env")
         self.num_ports = int(os.environ.get("MCQ_NUM_PORTS", "32"))
+        # Fold any other run seed into the test's own, so make seeds varies the traffic
+        if cocotb.RANDOM_SEED != DEFAULT_RUN_SEED:
+            seed = seed * 1000003 + cocotb.RANDOM_SEED
+            self.log.info("run seed %d gives test seed %d", cocotb.RANDOM_SEED, seed)
         self.rng = random.Random(seed)
         self.seed = seed
         self.mode = mode
@@ -87,6 +94,7 @@ class FabricEnv:
         self.stats_failed = set()
         self.stats_checked_at = None
         self.stats_checks = 0
+        self.stats_every_port = False
         self.core_rst_seen = 1
 
         # Hold both resets before the drivers start, so a stream left running by
@@ -368,7 +376,7 @@ class FabricEnv:
             return False
         return self.scoreboard.outstanding() == 0
 
-    async def drain(self, limit=6000):
+    async def drain(self, limit=6000, statistics=True):
         start = self.cycle
         while not self.quiet():
             if self.cycle - start > limit:
@@ -385,7 +393,8 @@ class FabricEnv:
                 return False
             await RisingEdge(self.dut.link_clk)
         self.log.info("drained at link cycle %d", self.cycle)
-        await self.check_statistics()
+        if statistics:
+            await self.check_statistics()
         return True
 
     # Compare the counters and causes with the model while the switch is idle
@@ -404,7 +413,7 @@ class FabricEnv:
         wanted |= self.stats_failed
         wanted |= {D["REG_ECC_CORR"], D["REG_ECC_UNCORR"], D["REG_CREDIT_VIOL"],
                    D["REG_PROTO_ERRORS"]}
-        if ports <= knob("MCQ_STATS_FULL_PORTS", 4):
+        if self.stats_every_port or ports <= knob("MCQ_STATS_FULL_PORTS", 4):
             whole = list(range(ports))
         else:
             whole = [(self.seed + self.stats_checks) % ports]
@@ -462,6 +471,9 @@ class FabricEnv:
         self.stats_checked_at = self.scoreboard.sent
         self.stats_checks += 1
         free = sum(1 for want in causes.values() if want is None)
+        if len(whole) == ports:
+            self.log.info("statistics: every counter of all %d ports read, %d wrong", ports,
+                          len(failed))
         self.log.info("statistics: %d counters and %d residence times read in %d link cycles, "
                       "%d wrong, INT_STATUS %#04x with %d cause(s) left free by timing",
                       len(wanted), len(residence), self.cycle - start, len(failed), status, free)
