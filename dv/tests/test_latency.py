@@ -23,13 +23,17 @@ async def permutation_rounds(env, monitor, rounds):
     """One 10-word packet from every input per round, each round a permutation."""
     ports = env.num_ports
     samples = []
-    for shift in shifts(ports, rounds):
+    offsets = shifts(ports, rounds)
+    for index, shift in enumerate(offsets):
         packets = []
         for src in range(ports):
             packet = env.new_packet(src, 1 << ((src + shift) % ports), 0, MAX_BYTES)
             env.offer(packet)
             packets.append(packet)
-        await env.drain(limit=2000)
+
+        # Compare the counters after the last round only, because a read of them at
+        # 32 ports takes longer than a round
+        await env.drain(limit=2000, statistics=index == len(offsets) - 1)
 
         # Time every pair of the round
         for packet in packets:
@@ -44,14 +48,19 @@ async def permutation_rounds(env, monitor, rounds):
 
 @cocotb.test()
 async def test_cut_through_pairs(dut):
-    # Size the watchdog by the rounds, each of which ends with a drain and a
-    # statistics read of about 700 link cycles
+    # Size the watchdog by the rounds, each of which ends with a drain, and the
+    # last of each setting with a statistics read of about 700 link cycles
     rounds = knob("MCQ_LATENCY_ROUNDS", 32)
     env = FabricEnv(dut, seed=601, credit_delay=8, cycle_limit=20000 + 3000 * rounds)
     await env.start()
     monitor = LatencyMonitor(env)
     settings = [("threshold 1", 1), (f"threshold {LARGEST_THRESHOLD}", LARGEST_THRESHOLD),
                 ("store-and-forward", None)]
+
+    # Run one setting alone when asked, by its position in the list
+    only = knob("MCQ_LATENCY_SETTING", -1)
+    if only >= 0:
+        settings = settings[only:only + 1]
     worst = {}
 
     for name, threshold in settings:
