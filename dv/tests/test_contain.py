@@ -9,10 +9,10 @@ from contain import (DISABLE_SETTLE, ENABLE_RACE, HeldSink, classify_disable, co
                      everyone, settle_held_output, write_enable)
 from drain import drain_row
 from fabric_env import CORE_PERIOD_PS, FabricEnv, WatchdogError, knob
-from mcq_defs import D, MAX_BYTES, MIN_BYTES, XP_DEPTH
+from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_TWO, XP_DEPTH
 from model import CREDIT_REFUSED, DELIVER, DROP_DISABLED, DROP_ERROR
 from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
-from traffic import stream
+from traffic import flush_queues, stream
 
 TICK = D["TIMEOUT_TICK"]
 SMALL_PORTS = 4
@@ -94,6 +94,9 @@ async def test_output_disable_live(dut):
     await env.cycles(ENABLE_RACE + 16)
     for src in range(ports):
         env.offer(env.new_packet(src, 1 << column, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
+
+    # Read every counter of every port at the end of the full run
+    env.stats_every_port = bool(knob("MCQ_CONTAIN_FULL", 0))
     await env.drain(limit=8000)
     discarded = sum(1 for packet in env.scoreboard.packets.values()
                     if column in packet.discard and column not in packet.delivered)
@@ -402,12 +405,22 @@ async def test_multicast_held_output(dut):
                   f"while output {column} was held, target {THROUGHPUT_TARGET}")
 
     # Release the output and expect every copy once and in order
+    released = env.cycle
     sink.pause = False
     await env.drain(limit=30000)
     missing = [packet.ident for packet in env.scoreboard.packets.values()
                if packet.mask == everyone(env) and set(packet.delivered) != set(range(ports))]
     if missing:
         env.error(f"multicast packets {missing[:8]} not delivered at every output")
+    early = [packet.ident for packet in multicast
+             if packet.delivered.get(column, released) < released]
+    if early:
+        env.error(f"multicast packets {early[:8]} left held output {column} before its release")
+    held_copies = sum(1 for packet in multicast if column in packet.delivered)
+    env.log.info("held multicast: %d multicast packets, each delivered at all %d outputs, %d at "
+                 "output %d within %d link cycles of its release", len(multicast), ports,
+                 held_copies, column, max((packet.delivered.get(column, released) - released
+                                           for packet in multicast), default=0))
     end_check(env, "held multicast")
     env.finish()
 
@@ -475,16 +488,30 @@ async def test_one_word_burst_late_error(dut):
     await env.drain(limit=20000)
 
     # Flag the last word of a long packet after cut-through began, one row at a time
-    rows = env.rng.sample(range(ports), min(ports, 4))
+    # Every row is tried in the full run, four otherwise.
+    rows = env.rng.sample(range(ports), ports if knob("MCQ_CONTAIN_FULL", 0) else min(ports, 4))
+    words = D["MAX_WORDS"]
+    leads = []
     for row in rows:
-        packet = env.new_packet(row, 1 << column, 0, MAX_BYTES, tuser_word=D["MAX_WORDS"] - 1)
+        packet = env.new_packet(row, 1 << column, 0, MAX_BYTES, tuser_word=words - 1)
         env.offer(packet)
-        await env.drain(limit=2000)
+        await env.drain(limit=2000, statistics=False)
         if column not in packet.delivered or column not in packet.poisoned:
             env.error(f"packet {packet.ident} from input {row} with a link error on its last "
                       f"word not sent with tuser on output {column}")
-        else:
-            env.log.info("late error: packet %d from input %d sent with tuser", packet.ident, row)
+            continue
+
+        # Time the first word, which a 10-word packet cannot send before its last word is in
+        first_out = packet.delivered[column] - words + 1
+        first_in = packet.in_cycle - words + 1
+        leads.append((first_out - first_in) * CORE_PER_LINK)
+    env.log.info("late error: %d of %d packets sent with tuser on the last word, first word in "
+                 "to first word out %.1f to %.1f core cycles", len(leads), len(rows),
+                 min(leads, default=0), max(leads, default=0))
+
+    # Read every counter of every port in the full run
+    env.stats_every_port = bool(knob("MCQ_CONTAIN_FULL", 0))
+    await env.check_statistics()
     end_check(env, "late error")
     env.finish()
 
@@ -621,4 +648,104 @@ async def test_credit_violation_stats(dut):
         env.offer(env.new_packet(row, 1 << out, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
     await env.drain(limit=8000)
     end_check(env, "credit violation")
+    env.finish()
+
+
+# Timeout discard limit L of the specification (Head-of-line timeout), in core
+# cycles past T x 1,024, and what each other discard of the column adds to it
+TIMEOUT_LATE_LIMIT = 192
+TIMEOUT_PER_DISCARD = 16
+
+# Link cycles of the switch's share of the credit loop, the specification's
+# budget for the ingress-to-write and free-to-sideband delays together
+SWITCH_SHARE = 24
+
+# Link cycles from a sideband word at the port to its count in the adapter model
+MONITOR_SLACK = 4
+
+# Least share of link cycles in which the saturated output must move a word
+SATURATED = 0.99
+
+
+@contain_test()
+async def test_hol_timeout_saturated(dut):
+    env = FabricEnv(dut, seed=2110, mode=MODE_TWO, region_sizes=[64, 64], credit_delay=0,
+                    cycle_limit=400000)
+    await env.start()
+    ports = env.num_ports
+    ticks = 2
+    heads_per_row = knob("MCQ_TIMEOUT_HEADS", 3)
+    column = env.rng.randrange(ports)
+    loaders = env.rng.sample(range(ports), 2)
+    waiting = [row for row in range(ports) if row not in loaders][:8]
+    floor_core = (ticks - 1) * TICK
+    allowance = (SWITCH_SHARE + MONITOR_SLACK) * CORE_PER_LINK
+    await set_timeout(env, ticks)
+    env.log.info("saturated timeout: HOL_TIMEOUT %d ticks, class 0 from inputs %s saturates "
+                 "output %d, class 1 heads from inputs %s", ticks, loaders, column, waiting)
+
+    # Saturate the output with class 0 from two inputs, 120% of its rate together
+    start = env.cycle
+    for row in loaders:
+        env.attach(row, stream(env, env.rng, row, [column], "max", load=0.6, start=start))
+    env.trace_egress.add(column)
+    await env.cycles(300)
+
+    # Send one class 1 head at a time from each waiting input, at random tick phases
+    ages = []
+
+    async def send_heads(row):
+        for _ in range(heads_per_row):
+            await env.cycles(env.rng.randrange(link_cycles(TICK)))
+            packet = env.new_packet(row, 1 << column, 1,
+                                    env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4))
+            packet.discard[column] = (TIMEOUT, True)
+            env.offer(packet)
+            sizes = env.adapters[row].sizes[column][1]
+            while packet.in_cycle is None or sizes:
+                await RisingEdge(dut.link_clk)
+            ages.append(((env.cycle - packet.in_cycle) * CORE_PER_LINK, packet.ident, row,
+                         packet.in_cycle, env.cycle))
+    began = env.cycle
+    senders = [cocotb.start_soon(send_heads(row)) for row in waiting]
+    for sender in senders:
+        await sender
+    ended = env.cycle
+
+    # Expect the output busy with class 0 throughout
+    moved = sum(1 for cycle in env.egress_cycles.get(column, []) if began <= cycle < ended)
+    busy = moved / max(1, ended - began)
+    env.log.info("saturated timeout: output %d moved a word in %d of %d link cycles (%.4f)",
+                 column, moved, ended - began, busy)
+    if busy < SATURATED:
+        env.error(f"output {column} moved a word in only {busy:.4f} of the link cycles, so "
+                  f"class 0 did not saturate it")
+
+    # Check every head's age at its count against the floor and the limit
+    # The limit grows by the other discards of the column counted back between
+    # the head's timeout and its own count.
+    late = []
+    for age, ident, row, arrived, returned in ages:
+        due = arrived + link_cycles(ticks * TICK) - SWITCH_SHARE - MONITOR_SLACK
+        others = sum(1 for other in ages if other[1] != ident and due <= other[4] <= returned)
+        limit_core = ticks * TICK + TIMEOUT_LATE_LIMIT + TIMEOUT_PER_DISCARD * others
+        late.append(age - ticks * TICK)
+        if age > limit_core + allowance:
+            env.error(f"class 1 head {ident} from input {row} returned its count {age:.0f} core "
+                      f"cycles after its last word, limit {limit_core} with {others} other "
+                      f"discards, plus {allowance:.0f}")
+        if age < floor_core:
+            env.error(f"class 1 head {ident} from input {row} returned its count {age:.0f} core "
+                      f"cycles after its last word, below the floor of {floor_core}")
+
+    env.log.info("saturated timeout: %d heads discarded, count back %.0f to %.0f core cycles "
+                 "after T x 1,024 from the last word in, L %d plus %d per other discard, plus "
+                 "%.0f for the credit path", len(ages), min(late), max(late), TIMEOUT_LATE_LIMIT,
+                 TIMEOUT_PER_DISCARD, allowance)
+
+    # Stop the class 0 load and check the counters
+    flush_queues(env, loaders)
+    await env.drain(limit=20000)
+    await set_timeout(env, 0)
+    end_check(env, "saturated timeout")
     env.finish()
