@@ -133,15 +133,18 @@ def main():
     args = parser.parse_args()
     args.build_root = os.path.abspath(args.build_root)
 
-    # Expand each entry to (module, ports, seed)
+    # Expand each entry to (module, ports, seed), one seed after another
     seeds = [int(seed) for seed in args.seeds.split(",") if seed] or [args.seed]
     plan = []
-    for item in args.tests:
-        module, _, rest = item.partition(":")
-        ports, _, seed = rest.partition(":")
-        ports = int(ports) if ports else args.ports
-        for run_seed in [int(seed)] if seed else seeds:
-            plan.append((module, ports, run_seed))
+    for run_seed in seeds:
+        for item in args.tests:
+            module, _, rest = item.partition(":")
+            ports, _, seed = rest.partition(":")
+            ports = int(ports) if ports else args.ports
+            if not seed:
+                plan.append((module, ports, run_seed))
+            elif run_seed == seeds[0]:
+                plan.append((module, ports, int(seed)))
 
     os.environ["PYTHONPATH"] = os.pathsep.join(
         [os.path.join(DV, "env"), os.path.join(DV, "tests")] + sys.path[1:])
