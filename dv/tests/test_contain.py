@@ -509,8 +509,6 @@ async def test_one_word_burst_late_error(dut):
                  "to first word out %.1f to %.1f core cycles", len(leads), len(rows),
                  min(leads, default=0), max(leads, default=0))
 
-    # Read every counter of every port in the full run
-    env.stats_every_port = bool(knob("MCQ_CONTAIN_FULL", 0))
     await env.check_statistics()
     end_check(env, "late error")
     env.finish()
