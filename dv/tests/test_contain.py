@@ -457,6 +457,11 @@ async def test_link_loss_under_load(dut):
         if packet.delivered:
             env.error(f"packet {packet.ident} closed by a filler word reached outputs "
                       f"{sorted(packet.delivered)} of store-and-forward columns")
+    env.log.info("link loss: %d packets closed by a filler word, %d of them sent, %d other "
+                 "packets delivered under load", len(broken),
+                 sum(1 for packet in broken if packet.delivered),
+                 sum(1 for packet in env.scoreboard.packets.values()
+                     if packet.delivered and packet not in broken))
     end_check(env, "link loss")
     env.finish()
 
