@@ -43,10 +43,13 @@ class FabricEnv:
         self.dut = dut
         self.log = logging.getLogger("cocotb.env")
         self.num_ports = int(os.environ.get("MCQ_NUM_PORTS", "32"))
-        # Fold any other run seed into the test's own, so make seeds varies the traffic
-        if cocotb.RANDOM_SEED != DEFAULT_RUN_SEED:
-            seed = seed * 1000003 + cocotb.RANDOM_SEED
-            self.log.info("run seed %d gives test seed %d", cocotb.RANDOM_SEED, seed)
+        # Fold any other run seed into the test's own, so make seeds varies the traffic.
+        # The run seed is read from the environment, because cocotb derives a
+        # different seed for each test from it.
+        run_seed = int(os.environ.get("COCOTB_RANDOM_SEED", DEFAULT_RUN_SEED))
+        if run_seed != DEFAULT_RUN_SEED:
+            seed = seed * 1000003 + run_seed
+            self.log.info("run seed %d gives test seed %d", run_seed, seed)
         self.rng = random.Random(seed)
         self.seed = seed
         self.mode = mode
