@@ -145,8 +145,18 @@ module mcq_tb (
   logic [NUM_PORTS-1:0] egress_open;
   logic [NUM_PORTS-1:0] egress_stalled;
   logic                 ports_in_reset;
+  logic                 reset_seen;
 
   assign ports_in_reset = !core_rst_n || !link_rst_n;
+
+  // Hold the checks off until the first reset, because the framing flops and
+  // the reset inputs start from random values and can meet a clock edge at
+  // time 0 before cocotb drives the resets.
+  initial reset_seen = 1'b0;
+
+  always_ff @(posedge link_clk) begin
+    if (ports_in_reset) reset_seen <= 1'b1;
+  end
 
   always_ff @(posedge link_clk) begin
     if (ports_in_reset) begin
@@ -161,19 +171,19 @@ module mcq_tb (
 
   // Check the no-gap rule and the hold of a stalled word at every egress port
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_egress_check
-    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+    assert property (@(posedge link_clk) disable iff (ports_in_reset || !reset_seen)
         egress_open[port] |-> m_axis_tvalid[port])
     else $error("egress port %0d: tvalid low inside a packet", port);
 
-    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+    assert property (@(posedge link_clk) disable iff (ports_in_reset || !reset_seen)
         egress_stalled[port] |-> m_axis_tvalid[port])
     else $error("egress port %0d: tvalid dropped before the word moved", port);
 
-    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+    assert property (@(posedge link_clk) disable iff (ports_in_reset || !reset_seen)
         egress_stalled[port] |-> $stable(m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]))
     else $error("egress port %0d: stalled word changed before it moved", port);
 
-    assert property (@(posedge link_clk) disable iff (ports_in_reset)
+    assert property (@(posedge link_clk) disable iff (ports_in_reset || !reset_seen)
         m_axis_tvalid[port] && m_axis_tuser[port] |-> m_axis_tlast[port])
     else $error("egress port %0d: tuser high on a word that is not last", port);
   end
