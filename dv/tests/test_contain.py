@@ -496,7 +496,7 @@ async def test_one_word_burst_late_error(dut):
     # Every row is tried in the full run, four otherwise.
     rows = env.rng.sample(range(ports), ports if knob("MCQ_CONTAIN_FULL", 0) else min(ports, 4))
     words = D["MAX_WORDS"]
-    leads = []
+    delays = []
     for row in rows:
         packet = env.new_packet(row, 1 << column, 0, MAX_BYTES, tuser_word=words - 1)
         env.offer(packet)
@@ -509,10 +509,10 @@ async def test_one_word_burst_late_error(dut):
         # Time the first word, which a 10-word packet cannot send before its last word is in
         first_out = packet.delivered[column] - words + 1
         first_in = packet.in_cycle - words + 1
-        leads.append((first_out - first_in) * CORE_PER_LINK)
+        delays.append((first_out - first_in) * CORE_PER_LINK)
     env.log.info("late error: %d of %d packets sent with tuser on the last word, first word in "
-                 "to first word out %.1f to %.1f core cycles", len(leads), len(rows),
-                 min(leads, default=0), max(leads, default=0))
+                 "to first word out %.1f to %.1f core cycles", len(delays), len(rows),
+                 min(delays, default=0), max(delays, default=0))
 
     await env.check_statistics()
     end_check(env, "late error")
