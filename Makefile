@@ -3,7 +3,7 @@
 PYTHON ?= python3
 export PYTHON
 
-.PHONY: lint elab test measure model synth pnr mutants clean
+.PHONY: lint elab test coverage measure seeds model formal synth pnr gate mutants clean
 
 # Run Verilator -Wall and slang on the 32-port and 4-port builds
 lint:
@@ -17,17 +17,37 @@ elab:
 test:
 	$(MAKE) -C dv test
 
+# Run the tests of make test on coverage builds and check the coverage
+coverage:
+	$(MAKE) -C dv coverage
+
 # Measure the README figures on full windows at 32 ports (outside CI)
 measure:
 	$(MAKE) -C dv measure
+
+# Rerun the random top-level tests at 4 ports on ten more seeds (outside CI)
+seeds:
+	$(MAKE) -C dv seeds
 
 # Model-check the credit protocol and the column pipeline
 model:
 	$(MAKE) -C model
 
+# Prove the column invariants with SymbiYosys at 4 ports, the proofs in parallel
+formal:
+	$(PYTHON) dv/formal/run.py
+
 # Synthesize the full-size design with the RAM macros and time every unit
 synth:
 	$(MAKE) -C syn synth
+
+# Lay out every leaf unit at 4 ports and check routing and timing at both corners
+pnr:
+	$(MAKE) -C syn pnr
+
+# Simulate the synthesized 4-port netlist from an unknown state
+gate:
+	$(MAKE) -C syn gate
 
 # Apply the mutant table to copies and run each against its test
 mutants:

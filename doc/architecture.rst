@@ -699,6 +699,53 @@ one per link cycle), about 47 core cycles against the target of 52. A deeper
 egress FIFO would break this bound, and so would a push channel that makes
 class 0 wait behind other classes.
 
+Progress bound
+~~~~~~~~~~~~~~
+
+A head packet starts when the scheduler issues its first read or discard
+command. While the output is enabled and ``m_axis_tready`` stays high, a
+complete class 0 packet at the head of its crosspoint starts within
+
+.. math::
+
+   B_0 = 8 + (N + 1)\,(\lceil W R \rceil + 2) + \lceil E R \rceil
+
+core cycles after its last word is written. N is the port count, W the
+largest packet in words (10), R the core to link clock ratio rounded up to
+5/4, and E the egress words queued when the wait began. E is 16, because
+the core fills the egress FIFO faster than the link drains it, and it is 0
+only when the link runs at the core rate with ``tready`` high since reset,
+as in the proofs. The 8 cycles cover the descriptor
+read after the last word, the push register, the window, both arbiter
+stages and the command register, 5 cycles unloaded, with margin. Ahead of
+the head are at most the packet in progress, the class 0 candidate in the
+next register and one packet of every other row through the round robin of
+stage one, N + 1 packets in all. Each takes at most W words at the link rate, which the egress
+credit enforces, plus two cycles for a discard slot or an arbitration bubble.
+At 32 ports the bound is 523 core cycles and at 4 ports 103. The class 0
+target of 52 cycles concerns load from classes 1 to 3 only, where the round
+robin term drops to the one packet in progress.
+
+A head of class 1 to 3 has the same bound while class 0 carries no traffic
+and only its own class is loaded. With several of classes 1 to 3 loaded,
+each other class j can hold the output for one byte-deficit turn between two
+packets of the head's class, and the head can need N turns of its own class.
+A turn of class j starts with at most 128 rounds of its quantum ``q_j`` (in
+4-byte units) and overshoots by less than one packet, so it sends at most
+16 q_j + W packets of at least one word. With T_j = (16 q_j + W)(⌈W R⌉ + 2)
+core cycles per turn, the head of class k starts within
+
+.. math::
+
+   B_k = 8 + N\,(\lceil W R \rceil + 2 + \textstyle\sum_{j \ne k} T_j) + \lceil E R \rceil
+
+core cycles while class 0 is idle. With every quantum at 8 (one word per
+round) at 4 ports this is about 16,600 cycles. This bound with several
+loaded classes is not proved and not checked in simulation.
+
+The progress proofs run at N = 2 with packets of at most 2 words and the
+link clock at the core rate, where the bound is 8 + 3 x 4 = 20 core cycles.
+
 Switch share of the credit round trip (free to sideband word, plus ingress
 port to crosspoint write):
 
@@ -873,7 +920,8 @@ and the netlists are linked by instance name:
      - Contains
    * - ``mcq_top``
      - 1
-     - ``mcq_column``, ``mcq_port``, ``mcq_cfg`` and the reset logic
+     - ``mcq_column``, ``mcq_port``, ``mcq_cfg``, ``mcq_contain``,
+       ``mcq_stats`` and the reset logic
    * - ``mcq_column``
      - 32
      - ``mcq_xpoint``, ``mcq_osched``, ``mcq_colread``
@@ -886,16 +934,17 @@ and the netlists are linked by instance name:
    * - ``mcq_osched``, ``mcq_colread``, ``mcq_ingress``, ``mcq_credit``
      - 32 each
      - No other unit
-   * - ``mcq_cfg``
-     - 1
+   * - ``mcq_cfg``, ``mcq_contain``, ``mcq_stats``
+     - 1 each
      - No other unit
-
-``mcq_contain`` and ``mcq_stats`` join the list when their RTL exists.
 
 Each unit is timed alone, with the netlists of the units it contains. The
 column and the port also write a timing model of their ports at each corner,
-and the top is timed with these models. A column netlist takes about 1 GB in
-OpenSTA, so the top would not fit in memory with 32 of them.
+and the top is timed with these models and the netlists of ``mcq_cfg``,
+``mcq_contain`` and ``mcq_stats``. A column netlist takes about 1 GB in
+OpenSTA, so the top would not fit in memory with 32 of them. A unit is
+synthesized again only when the files of its own folder, of the units it
+contains, of ``rtl/common`` or the include file change.
 
 RAM macros
 ~~~~~~~~~~
@@ -908,15 +957,40 @@ descriptor RAM. The descriptor RAM (2,688 bits) is below the flow's limit of
 2.75 Mbit. Both macro clocks take the core clock, the write mask is tied
 high, and the spare bits of the last slice are written with zeros.
 
-Simulation leaves the define unset and uses the behavioral array, which the
-RAM checker reads. ``rtl/common/fakeregfile_128x64.v`` is a model of the
-macro with the name and pins of the PDK cell, so that a netlist simulates
-against it. The platform's own Verilog model has other pins than its Liberty
-view and cannot be used. The model writes the masked bits and holds its
-output between reads. Its result for a read of the row being written in the
-same cycle (the old contents) is not stated by the Liberty view, and the
-crosspoint never makes such an access. The 4-port build for place and route
-has 16 crosspoints and 96 macros.
+Simulation normally leaves the define unset and uses the behavioral array.
+``rtl/common/fakeregfile_128x64.v`` is a model of the macro with the name and
+pins of the PDK cell, so that a netlist simulates against it. The platform's
+own Verilog model has other pins than its Liberty view and cannot be used.
+The model writes the masked bits and holds its output between reads. Its
+result for a read of the row being written in the same cycle (the old
+contents, as the wrapper defines it) is not stated by the Liberty view, and
+the crosspoint never makes such an access. The 4-port build for place and
+route has 16 crosspoints and 96 macros.
+
+The macro path is simulated with the model in three places, each built with
+the define:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Bench
+     - What it checks
+   * - ``make -C dv/unit ram_data_macros ram_desc_macros``
+     - The wrapper at 320 and 21 bits against a Python model of a 1R1W RAM:
+       random writes and reads, a read of the row written in the same cycle,
+       the slice order, and the 43 spare bits of the descriptor slice, which
+       must hold zeros and never reach the read data. ``ram_data`` and
+       ``ram_desc`` run the same tests on the behavioral array.
+   * - ``make -C dv/unit xpoint_macros``
+     - The crosspoint tests of ``xpoint`` with their model, reading and
+       corrupting the RAM rows through the macro models.
+   * - ``test_smoke:4m`` in ``make test``
+     - The 4-port smoke test, built by ``dv/env/run.py`` with the define.
+
+In the behavioral build the RAM checker is bound to the wrapper and reads its
+array. In the macro build it is bound to every macro model instead, with the
+read clock as its clock, because the rows are kept inside the models.
 
 Constraints
 ~~~~~~~~~~~
@@ -944,6 +1018,8 @@ Constraints
      - SS, 0.63 V, 100 C
    * - Fast corner
      - FF, 0.77 V, 25 C
+   * - RAM macro view at both corners
+     - TT, 0.7 V, 25 C (the only view in the PDK)
 
 Every path between the clocks ends in a two-flop synchronizer, or is async
 FIFO data that is held until its Gray pointer has been synchronized. The
@@ -951,8 +1027,102 @@ constraints therefore replace the cycle checks on these paths with one core
 period of data path delay, which keeps the skew between the bits of a pointer
 below one destination cycle.
 
+Every port other than a clock is given both delays, the top's APB and
+interrupt ports included. ``syn/sta.tcl`` writes the constraints back out of
+OpenSTA and stops the run when any port lacks a minimum or a maximum delay on
+either edge.
+
 Before placement the clocks are ideal, wires have no load and the reset nets
 are left out of timing, because each reset is a single unbuffered net to
 thousands of flops. The slack figures are therefore optimistic and show the
-margin that placement can use. The macro Liberty file has a single typical
-corner, and it is used at both corners.
+margin that placement can use.
+
+The PDK has one Liberty view of ``fakeregfile_128x64``, for the typical corner
+(operating conditions ``tt_1.0_25.0``: process 1, 0.7 V, 25 C), and the flow
+uses it at both the slow and the fast corner. Its delays do not depend on
+slew or load (218 ps from the read clock to the data, 50 ps of setup and
+hold), so the macro paths are timed alike at both corners.
+
+Place and route
+~~~~~~~~~~~~~~~
+
+``make pnr`` lays out the 4-port build with the OpenROAD flow scripts, from
+the same ``syn/config.mk`` and ``syn/constraint.sdc`` as synthesis. It runs
+outside CI. After synthesis the 4-port design has about 423,000 cells and 96
+macros, ten times the 40,000 cells that the project lays out as one block, so
+every leaf unit is laid out on its own: ``mcq_xpoint`` with its six macros,
+``mcq_osched``, ``mcq_colread``, ``mcq_ingress``, ``mcq_credit``,
+``mcq_cfg``, ``mcq_contain`` and ``mcq_stats``. ``DESIGN_NAME`` selects the
+unit and its settings. The column, the port and the top only join units, and
+are not laid out. The common wrappers (RAM, FIFO, synchronizers) are part of
+every unit that uses them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Value
+   * - Core utilization
+     - 40% for ``mcq_xpoint``, whose macros take two thirds of its area, and
+       50% for the other units
+   * - Placement density
+     - The flow's lower bound plus 0.10
+   * - Macro halo
+     - 2 um on each side
+   * - Corners
+     - ``WC`` (slow, sign-off for setup) and ``BC`` (fast, sign-off for hold)
+   * - Hold repair margin
+     - 20 ps at both corners
+   * - Resizer buffer limit
+     - 40% of the instances for ``mcq_xpoint``, the flow's 20% elsewhere
+
+The hold margin leaves room for the routed parasitics, which the repair
+before routing only estimates. The crosspoint needs the larger buffer limit
+because every macro input has a 50 ps hold time. At the fast corner each of
+its several hundred write data and address pins, driven straight from a
+flop, takes a few hold buffers, and the repair stops at the flow's limit
+with hold still failing. ``syn/pnr_repair.tcl`` raises the limit in the clock
+tree and global route steps of this unit only.
+
+The constraints add no exception to those of synthesis. The paths between the
+clocks keep their maximum delay of one core period and have no hold check,
+for the reason given above. Unlike the timing after synthesis, the reset nets
+are timed, because placement has buffered them.
+
+The flow's final report gives the worst slack over both corners together, so
+``syn/pnr_sta.tcl`` reads the routed database and its extracted parasitics
+again and reports the worst setup and hold slack at each corner. It also
+counts the signal nets that have no wire. ``syn/pnr_summary.py`` then reads
+these figures, the cell count, area and utilization of the final report log,
+and the router's violation count, and prints one row per unit. It fails on a
+negative slack, a router violation, an unrouted net, and on any report or
+figure that is missing. ``NUM_CORES`` sets the threads of the flow and
+defaults to the number of processors. Every output is written below
+``build/pnr``.
+
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+``make gate`` reads the unit netlists of ``make synth`` at 4 ports together,
+with the ASAP7 RVT cell models of the flow scripts and the macro model, and
+simulates them in Icarus Verilog through cocotb. The harness
+``dv/tb/mcq_gate_tb.v`` has the signal names of the RTL harness, without its
+concurrent assertions, which Icarus does not run. Two tests run in one
+simulation:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Check
+   * - ``test_gate_reset``
+     - From time zero, with no initial values, both resets are held for 16
+       link cycles and released. For 200 link cycles after the release,
+       ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``,
+       ``m_credit_tvalid``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``
+       must all be known.
+   * - ``test_smoke``
+     - The top-level smoke test, with the packets checked against the
+       reference model

@@ -10,8 +10,403 @@ reference model, the adapter models and the tests are written from
 Test plan and cover points
 --------------------------
 
+``make coverage`` runs every test of ``make test`` on builds instrumented for
+Verilator line, branch and user coverage, with assertions on, and then
+merges the data with ``verilator_coverage``. CI runs it in place of
+``make test``. The unit benches (``COVERAGE=1`` in ``dv/unit/Makefile``) and
+the 4-port top-level modules (``run.py --coverage 4``) are instrumented. The
+32-port modules run in the same target on the plain 32-port build, because
+an instrumented 32-port model adds build and run time for the few lines that
+only a 32-port build elaborates. ``make test`` still builds and runs
+everything without instrumentation.
+
+The report covers the shipped RTL under ``rtl/``, less the bound checkers in
+``rtl/check`` and the macro model ``rtl/common/fakeregfile_128x64.v``. It
+prints the lines and branches of each unit (a folder of ``rtl/``) for each
+data file and then merged, followed by the lines of every remaining hole.
+The annotated sources are written to ``build/coverage/annotate``. The target
+fails when the merged lines or branches fall below 90%, when a test fails,
+when a data file is missing or a line of it or of the ``verilator_coverage``
+output cannot be read, or when a cover point below is never hit. Note that
+Verilator puts no line point on a continuous assignment, so the line
+figures measure procedural code.
+
+Every exclusion is listed with its reason in ``dv/coverage/exclusions.txt``.
+An exclusion names the text of a source line, so it follows the line when
+the file changes, and one that matches nothing fails the report. The file
+also names any cover point that may stay unhit as a known issue.
+
+Each cover point is a ``cover property`` in a checker bound from
+``rtl/check/*_cover.sv``. Verilator 5.052 counts these under
+``--coverage-user``, and the report reads the counts from the merged data by
+name. The two sideband events have no RTL signal, so the lossy sideband tap
+of the testbench counts them (``testbench_events.txt`` in the test folder).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Cover point
+     - Where
+     - Tests that hit it
+   * - ``c_mode_one_class0``, ``c_mode_two_class0`` and ``c_mode_two_class1``,
+       ``c_mode_four_class0`` to ``c_mode_four_class3``: a packet written in
+       each row mode and class
+     - ``mcq_ingress_cover``
+     - ``test_classes``, ``test_review``, ``test_drain_basic``
+   * - ``c_hdr_crc``, ``c_hdr_class``, ``c_hdr_len_zero``, ``c_hdr_len_max``,
+       ``c_hdr_mask_empty``, ``c_hdr_mask_range``: each condition of header
+       rule 2 on a first word
+     - ``mcq_ingress_cover``
+     - ``test_errors`` (``c_hdr_crc`` and ``c_hdr_class`` also
+       ``test_review``)
+   * - ``c_hdr_len_unit``, ``c_hdr_len_min``, ``c_hdr_out_disabled``: each
+       condition of header rule 3
+     - ``mcq_ingress_cover``
+     - ``test_errors``, ``test_contain``
+   * - ``c_hdr_beats``: a length that disagrees with the beats
+     - ``mcq_ingress_cover``
+     - ``test_errors``, ``test_cut_through``
+   * - ``c_drop_protocol``, ``c_drop_disabled``, ``c_drop_marked``,
+       ``c_drop_link_loss``, ``c_drop_length``, ``c_drop_credit_viol``: each
+       input drop reason
+     - ``mcq_stats_cover``
+     - statistics bench, ``test_errors``, ``test_contain``,
+       ``test_drain_basic``, ``test_drain_cases``
+   * - ``c_discard_marked``, ``c_discard_errored``, ``c_discard_disabled``,
+       ``c_discard_drain``, ``c_discard_timeout``, ``c_out_poisoned``: each
+       output discard reason and a poisoned packet
+     - ``mcq_stats_cover``
+     - statistics bench, ``test_errors``, ``test_contain``, ``test_drain``,
+       ``test_drain_basic``, ``test_ecc``
+   * - ``c_cut_through_start``, ``c_store_forward_start``: a read started
+       before and after the last word is written
+     - ``mcq_osched_cover``
+     - scheduler bench, ``test_cut_through``, ``test_classes``
+   * - ``c_ct_on_under_load``, ``c_ct_off_under_load``: cut-through turned on
+       and off with a packet in progress
+     - ``mcq_osched_cover``
+     - ``test_drain_cases``
+   * - ``c_window_full``: a scheduler window of 8 packets full
+     - ``mcq_osched_window_cover``
+     - scheduler bench, ``test_classes``, ``test_contain``
+   * - ``c_xpoint_full``: a class region in use with less room than a
+       320-byte packet
+     - ``mcq_xpoint_cover``
+     - crosspoint bench, ``test_classes``, ``test_cut_through``
+   * - ``c_egress_credit_zero``: a packet in progress with no egress credit
+     - ``mcq_osched_cover``
+     - scheduler bench, most top-level tests
+   * - ``c_egress_stuck``, ``c_stuck_filler``: the stuck-egress rule and its
+       filler word
+     - ``mcq_osched_cover``
+     - scheduler bench, ``test_contain``, ``test_review``
+   * - ``c_refill_one_round``, ``c_refill_many_rounds``: deficit refills of one
+       round and of more than one
+     - ``mcq_osched_class_cover``
+     - scheduler bench, ``test_classes``, ``test_review``
+   * - ``c_drain_discard``, ``c_drain_keep``: a row drain that ends with and
+       without discard
+     - ``mcq_contain_cover``
+     - ``test_drain``, ``test_ecc``, ``test_drain_basic``,
+       ``test_drain_cases``
+   * - ``c_drain_back_to_wait``: a word seen in the confirm window, so the
+       drain goes back to waiting
+     - ``mcq_contain_cover``
+     - ``test_drain_basic``
+   * - ``c_commit_refused_row``, ``c_commit_refused_index``,
+       ``c_commit_refused_column``: a row commit that fails its checks, a
+       command to a port at ``NUM_PORTS`` or above, a column commit with a
+       zero quantum
+     - ``mcq_cfg_cover``
+     - ``test_drain_basic``, ``test_drain_cases``
+   * - ``c_timeout_window_head``, ``c_timeout_next_register``: a head-of-line
+       timeout discard from a window head and from a next register
+     - ``mcq_osched_cover``
+     - scheduler bench, ``test_coverage_timeout``, ``test_contain``,
+       ``test_drain_basic``
+   * - ``c_inject_data``, ``c_inject_side``, ``c_inject_desc``: an injection
+       into each target, with ``c_ecc_data_corrected``,
+       ``c_ecc_data_uncorrected``, ``c_ecc_desc_corrected`` and
+       ``c_ecc_desc_uncorrected``
+     - ``mcq_stats_cover``
+     - statistics bench, ``test_ecc``
+   * - ``c_core_reset_mid_input``, ``c_core_reset_mid_output``,
+       ``c_link_reset_mid_input``, ``c_link_reset_mid_output``: each reset
+       asserted inside an ingress and an egress packet
+     - ``mcq_top_cover``
+     - ``test_resets``, ``test_contain``, ``test_drain_cases``
+   * - ``tb_credit_word_dropped``, ``tb_credit_word_corrupted``: a sideband
+       word dropped and one corrupted
+     - testbench (``credit_tap.py``)
+     - ``test_classes`` at 4 ports, ``test_credit`` at 32 ports
+
+Unless the table says otherwise, the top-level tests named are the 4-port
+runs. The scheduler, crosspoint and statistics benches reach some points
+with random stimulus, and the top-level tests reach them through the ports.
+
 Formal proofs
 -------------
 
+``make formal`` proves the block's invariants with SymbiYosys on one column:
+the real ``mcq_column`` with its ``mcq_xpoint`` units, its ``mcq_osched`` and
+its ``mcq_colread``. The harness is ``dv/formal/mcq_formal_column.sv``, the
+tasks are in ``dv/formal/column.sby``, and ``dv/formal/run.py`` runs them in
+parallel, one per core. It prints one line per property and size with
+proved, bounded to depth N or failed, the wall time and the CPU time, and it
+exits non-zero when any proof fails, is undecided, times out or cannot run.
+Each task has a budget of 540 seconds of wall time (``--timeout``). Logs and
+counterexample traces are in ``build/formal``.
+
+The last full run of ``make formal`` took 522 seconds of wall time with the
+six proofs in parallel on a shared and heavily loaded machine, and no proof
+took more than 302 seconds of CPU time.
+
+Every proof is bounded model checking with ``abc bmc3`` from reset. A
+bounded proof shows that no trace of that many core cycles after reset
+breaks the property. The unbounded engine ``abc pdr`` was tried on the
+exactly-once and cut-through tasks at 4 ports and was still at its sixth
+frame after 5 minutes, so it is not used.
+
+Harness and size
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Setting
+   * - Ports
+     - 4 (``MCQ_NUM_PORTS=4``) for exactly once and cut-through. 2 for
+       order, progress and the egress gap, because a word needs about 12
+       cycles from its row to ``m_axis`` and a 4-port column cannot be
+       unrolled that far within the budget
+   * - Classes
+     - Two-class mode, 8 words per class region
+   * - Packets
+     - 1 to 3 words at 4 ports and 1 to 2 words at 2 ports
+       (``MCQ_FORMAL_MAX_WORDS``)
+   * - Data RAM
+     - 16 rows of 72 bits, the first SECDED lane (``MCQ_RAM_KEEP_ROWS=16``,
+       ``MCQ_RAM_KEEP_W=72``). The other bits read as zero. The descriptor
+       RAM (21 bits) is kept whole
+   * - Clocks
+     - The link clock is the core clock. All three resets are asserted for
+       the first two cycles, and every other register starts at any value
+   * - Free inputs
+     - Row words and gaps, headers, marks, link errors and packets cut
+       short, the cut-through mode and threshold, quanta, output enable,
+       drain with discard, head-of-line ticks and a timeout of 0 to 3,
+       ``m_axis_tready``
+   * - Held off
+     - Row apply (repartition), error injection and credit violations
+
+The size reduction is made by defines that the product also builds with. The
+RAM wrapper stores only the first ``MCQ_RAM_KEEP_W`` bits of the first
+``MCQ_RAM_KEEP_ROWS`` rows, and the harness keeps its regions inside them.
+Only data lane 0 is driven, and only its bits 0 and 1, which mark the two
+tracked packets. The other data bits, the arrival stamp, the side error flag
+and the side parity are abstracted as zero, so ``m_axis_tuser``, the
+residence time and the ECC and output events are not checked by the proofs.
+None of them steers a command or the egress framing.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - A row keeps its header fields (class, words, units, mark, select)
+       for the whole packet, and a packet ends on its declared word or
+       earlier with the error flag set
+     - The row bus rules of the ingress (*Length against beats* and *Link
+       loss* in ``interface.rst``)
+   * - A first word asks for no more words than its class has free,
+       counted as words written minus words freed
+     - The adapter never exceeds its credit
+   * - Only classes 0 and 1 are sent
+     - Two-class mode, classes 2 and 3 have no region
+   * - The cut-through threshold is 1 to the largest packet, and the
+       settings stay constant after reset
+     - Settings change only through a commit at a safe point
+   * - For the egress gap and progress proofs, the words of a packet arrive
+       on consecutive cycles
+     - At equal clocks the ingress delivers one word per cycle
+   * - For progress, the output is enabled, ``m_axis_tready`` is high, no
+       row drains and no head-of-line tick comes. For class 1, no class 0
+       packet is sent
+     - The conditions of the bound in ``architecture.rst``. Class 0 is
+       strict and can hold class 1 off without bound
+
+Properties
+~~~~~~~~~~
+
+Two packets of one row and class are tracked, picked by the solver: the
+first and any later one. Their words carry marker bits 0 and 1 in the data.
+The harness follows the first through its crosspoint by counting the older
+packets of its class ahead of it, so every read, discard and departure of the
+first is known.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 20 26
+
+   * - Property
+     - Assertions
+     - Result
+     - SVA twin
+   * - Order
+     - ``a_order``: a word of the second packet leaves ``m_axis`` only after
+       the first packet's last word has left or the first was discarded.
+       ``a_first_leaves_once``: no word of the first leaves after that
+     - Bounded to depth 22 at 2 ports, 197 s CPU
+     - ``mcq_xpoint_ledger_check`` ``a_order``: the first word read after a
+       departure carries the arrival stamp of the oldest packet
+   * - Exactly once
+     - ``a_occupancy``: every class's used words equal the words written
+       minus the words freed on the command bus. ``a_no_double_free``,
+       ``a_departure_once`` (every departure has a complete packet not yet
+       departed), ``a_read_or_discard``, ``a_words_freed_once`` and
+       ``a_words_freed_all`` (the first tracked packet frees exactly its own
+       words, by reads or by one discard, at its departure)
+     - Bounded to depth 13 at 4 ports, 231 s CPU
+     - ``mcq_xpoint_ledger_check``, same names, with a queue of every
+       written packet
+   * - Cut-through
+     - ``a_read_written``: a read finds a word that is written and not
+       freed. ``a_read_behind_write``: each read of the first tracked packet
+       names a word written in an earlier cycle. Cut-through and
+       store-and-forward are both open to the solver
+     - Bounded to depth 13 at 4 ports, 100 s CPU
+     - ``mcq_xpoint_ledger_check`` ``a_read_behind_write``
+   * - Progress
+     - ``a_progress``: a complete head of the class waits less than the
+       bound of ``architecture.rst`` (20 core cycles at this size) for its
+       first command. Run for class 0, and for class 1 with class 0 idle
+     - Bounded to depth 30 at 2 ports, class 0 302 s CPU, class 1 70 s CPU
+     - ``mcq_xpoint_progress_check`` ``a_progress`` for class 0, with the
+       bound for the build's port count
+   * - Egress gap
+     - ``a_no_gap``: inside a packet, ``m_axis_tvalid`` stays high while
+       ``m_axis_tready`` has stayed high since the packet's first word
+     - Bounded to depth 26 at 2 ports, 70 s CPU
+     - ``mcq_egress_gap_check`` ``a_no_gap``
+
+Every twin is concurrent SVA in ``rtl/check``, bound to the real unit and
+listed in ``rtl/check/check.f``, so it runs in every Verilator build of
+``make test`` and in ``make lint``.
+
+The exactly-once and cut-through proofs found one fault. A cut-through packet
+that a row drain or a disabled output discarded in the cycle its early close
+arrived was discarded with the declared words of its push, so the crosspoint
+freed words of the next packet. The scheduler now takes the final words of
+a candidate that closes in the cycle it starts.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A bounded proof holds only up to its depth after reset. A head can wait 20
+cycles at the earliest from about cycle 5, so the progress proofs at depth
+30 cover only the heads completed in the first few cycles after reset. The
+link clock runs at the core rate, so the clock ratio and the crossing jitter
+of the egress FIFO are left to simulation (``test_cut_through`` and the
+egress checkers in every test). The proofs at 2 ports leave out round robin
+among more than two rows and packets of 3 words, which the 4-port proofs of
+exactly once and cut-through still cover to their smaller depth. Four-class
+mode, the byte-deficit bound with several loaded classes, repartition,
+descriptor and data ECC errors, credit violations and packets longer than 3
+words are not covered.
+
 Corner cases and seeds
 ----------------------
+
+The corner cases of the requirements run against the reference model and the
+statistics model at both sizes. ``make test`` runs them on short windows, at
+4 ports or on short 32-port windows, to keep CI short, and ``make measure``
+runs them whole at 32 ports. The table names the test of each case and the
+size that each target runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 25 25
+
+   * - Corner case
+     - Test
+     - ``make test``
+     - ``make measure``
+   * - One-word packets from all 32 inputs to one output, back to back
+     - ``test_one_word_burst``, ``test_one_word_burst_late_error``
+     - 32 ports, 20 packets per input, and 4 ports
+     - 32 ports, 128 packets per input
+   * - Link error on the last word after cut-through began
+     - ``test_one_word_burst_late_error``, ``test_ct_link_error``
+     - 4 ports, four rows
+     - 32 ports, every row
+   * - Multicast to all outputs with one egress held off
+     - ``test_multicast_held_output``
+     - 4 ports for 10,000 link cycles, 32 ports for 1,000
+     - 32 ports for 10,000 link cycles
+   * - Input link lost mid-packet under full load
+     - ``test_link_loss_under_load``
+     - 4 ports
+     - 32 ports, 1,000 link cycles of load
+   * - Output disabled under load
+     - ``test_output_disable_live``
+     - 4 ports, and 32 ports for 400 link cycles
+     - 32 ports, 1,000 link cycles of load
+   * - One row repartitioned while the others run at load
+     - ``test_repartition_load``
+     - 32 ports, 1,500 link cycles
+     - 32 ports, 4,000 link cycles
+   * - Head-of-line timeout while class 0 saturates the output
+     - ``test_hol_timeout_saturated``
+     - 4 ports
+     - 32 ports
+
+``make measure`` sets ``MCQ_CONTAIN_FULL=1``, ``MCQ_CONTAIN_CYCLES=1000``,
+``MCQ_HOLD_CYCLES=10000``, ``MCQ_TIMEOUT_TICKS=2`` and
+``MCQ_BURST_PACKETS=128`` for these runs. You can give the same variables to
+``make -C dv top`` to run one case whole.
+
+Timeout limit
+~~~~~~~~~~~~~
+
+``test_hol_timeout_saturated`` puts two-class rows on the switch and lets
+class 0 from two inputs, at 60% load each, saturate one output while
+``m_axis_tready`` stays high. Other inputs then send one class 1 packet at a
+time to that output, at random phases of the timeout tick, with
+``HOL_TIMEOUT`` at 2. Class 0 is served first, so every class 1 head waits
+until it times out. The test times each head from its last word at the
+ingress port to its count at the adapter model and expects that time to lie
+between (T - 1) x 1,024 core cycles and T x 1,024 + L core cycles plus the
+switch's 24-link-cycle share of the credit loop. L is the timeout discard
+limit of the specification (Head-of-line timeout), 192 core cycles plus 16
+for every other discard of the column in that time. The test also checks
+that the output moved a word in at least 99% of the link cycles.
+
+Full statistics read
+~~~~~~~~~~~~~~~~~~~~
+
+The statistics check normally reads every counter that the model expects to
+be nonzero, the switch-wide counters and one whole port in turn at 32 ports.
+A test can set ``stats_every_port`` on the environment to read every counter
+of every port, including the upper words of the byte counters and
+``MAX_RES``, so that a counter that moves where the model expects zero is
+caught. At 32 ports that read takes about 4,600 link cycles, so only
+``test_output_disable_live`` does it, and only in ``make measure``. At 4
+ports every check reads every port.
+
+Seeds
+~~~~~
+
+``make test`` runs each test on its own fixed seed. ``make seeds`` reruns
+``test_uniform``, ``test_classes``, ``test_drain`` and ``test_contain`` at 4
+ports on the seeds in ``SEEDS`` (2 to 11 unless you set it). A run seed other
+than 1 is folded into the seed of every test and into the random initial
+state of the model, and ``run.py`` prints one result line per seed and
+module. A seed that fails can be kept in ``make test`` as a ``TOP_TESTS``
+entry of the form ``test_drain:4:7`` (module, ports, seed).

@@ -6,6 +6,8 @@ SEED ?= 1
 CORES := $(shell nproc)
 JOBS ?= $(CORES)
 PARALLEL ?= $(CORES)
+comma := ,
+space := $(subst ,, )
 LOGS ?= run
 
 # Short windows for regression. make measure sets the full windows behind the
@@ -37,9 +39,11 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # easier to follow. The review and cut-through tests are directed cases on a
 # few ports, so they run at 4 ports only to keep the suite short. The drain
 # tests run at 32 ports, because the repartition of one row is measured
-# against 31 loaded rows. The containment tests run at both sizes,
-# and the ECC tests at 4 ports, because an injected error behaves the same in
-# every crosspoint.
+# against 31 loaded rows, and at 4 ports for coverage of the drain with
+# discard. The containment tests run at both sizes, and the ECC tests at 4
+# ports, because an injected error behaves the same in every crosspoint. The
+# coverage tests run at 4 ports. The smoke test also runs at 4 ports with the
+# RAM wrapper built on the register-file macros (a size ending in m).
 TOP_TESTS ?= \
 	test_uniform \
 	test_permutation \
@@ -62,9 +66,15 @@ TOP_TESTS ?= \
 	test_drain_basic:4 \
 	test_cut_through:4 \
 	test_contain:4 \
-	test_ecc:4
+	test_ecc:4 \
+	test_drain:4 \
+	test_coverage_timeout:4 \
+	test_coverage_apb:4 \
+	test_smoke:4m
 
-# Modules whose figures are in the README, and the folder of their logs
+# Modules whose figures are in the README, and the folder of their logs. The
+# containment tests run whole at 32 ports here, with the output held for 10,000
+# link cycles, and the one-word bursts send 128 packets from every input.
 MEASURE_LOGS ?= measure
 MEASURE_TESTS ?= \
 	test_classes \
@@ -72,11 +82,34 @@ MEASURE_TESTS ?= \
 	test_permutation \
 	test_credit \
 	test_latency \
-	test_drain
+	test_drain \
+	test_contain \
+	test_back_to_back
 
-.PHONY: test unit top measure mutants
+# Coverage takes the unit benches and the 4-port modules on instrumented
+# builds and runs the 32-port modules on the plain build, because the
+# instrumented 32-port model costs more build and run time than its
+# NUM_PORTS-only lines are worth
+COVER_SIZES ?= 4
+COVER_LOGS ?= cover
+COVER_DIR ?= $(abspath ../build/coverage)
+UNIT_COVER_BUILD := $(abspath ../build/unit_cov)
+UNIT_BENCHES := $(shell sed -n "s/^BENCHES := //p" unit/Makefile)
+COVER_DATA := $(foreach bench,$(UNIT_BENCHES),$(UNIT_COVER_BUILD)/$(bench)/coverage.dat) \
+	$(foreach size,$(COVER_SIZES),$(foreach module,$(patsubst %:$(size),%,$(filter %:$(size),$(TOP_TESTS))),\
+	$(BUILD_DIR)/p$(size)_cov/$(COVER_LOGS)/$(module)/coverage.dat))
 
-test: unit top
+# Random top-level modules rerun on further seeds, and the folder of their logs
+SEEDS ?= 2,3,4,5,6,7,8,9,10,11
+SEED_TESTS ?= test_uniform:4 test_classes:4 test_drain:4 test_contain:4
+SEED_LOGS ?= seeds
+
+
+.PHONY: test unit top measure mutants coverage
+
+# Run the unit benches while the top-level models build
+test:
+	$(MAKE) -j2 unit top
 
 # Run the unit tests, which must exist
 unit:
@@ -88,9 +121,30 @@ top:
 
 # Run the measured figures on full windows, outside CI
 measure:
-	$(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
+	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
+	  MCQ_BURST_PACKETS=128 \
+	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
 	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000
 
+# Rerun the random modules at 4 ports on further seeds, one result line per seed and module
+seeds:
+	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seeds $(SEEDS) --jobs $(JOBS) \
+	  --parallel $(PARALLEL) --logs $(SEED_LOGS) $(SEED_TESTS)
+
 mutants:
 	$(MAKE) -C mutants run
+
+# Run every test of make test, the covered sizes instrumented, then report
+# and fail on any failed test, a coverage figure under the limit or a missed
+# cover point
+coverage:
+	@rm -f $(COVER_DATA); status=0; \
+	$(MAKE) -C unit -j $(CORES) test COVERAGE=1 BUILD=$(UNIT_COVER_BUILD) || status=1; \
+	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) \
+	  --parallel $(PARALLEL) --logs $(COVER_LOGS) --coverage $(subst $(space),$(comma),$(COVER_SIZES)) \
+	  $(TOP_TESTS) || status=1; \
+	$(PYTHON) coverage/report.py --out $(COVER_DIR) --data $(COVER_DATA) \
+	  --events $(BUILD_DIR)/p*/$(COVER_LOGS)/*/testbench_events.txt || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: a test or the report failed"; fi; \
+	exit $$status

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import shutil
 import subprocess
 import sys
 import time
@@ -31,7 +32,49 @@ def expand(path, sources, includes):
                 sources.append(os.path.join(ROOT, line))
 
 
-def build(ports, build_root, jobs):
+# Build products that a model copies from an identical block of another build
+SHARED_PRODUCTS = (".o", ".a", ".d", ".gch")
+
+
+def generated(folder):
+    """Return {name: content} of the C++ that Verilator wrote into folder."""
+    found = {}
+    for name in os.listdir(folder):
+        if name.endswith((".cpp", ".h")):
+            with open(os.path.join(folder, name), "rb") as handle:
+                found[name] = handle.read()
+    return found
+
+
+def share_blocks(build_dir, other):
+    """Copy the compiled blocks of another build whose C++ is identical to this one's.
+
+    The top and each hierarchical block are compared alone, so a change in
+    one block leaves the others shared. The copies are newer than the C++,
+    so make does not compile them again.
+    """
+    folders = [""] + sorted(name for name in os.listdir(build_dir)
+                            if os.path.isdir(os.path.join(build_dir, name, ""))
+                            and name.startswith("V"))
+    for folder in folders:
+        mine = os.path.join(build_dir, folder)
+        theirs = os.path.join(other, folder)
+        if not os.path.isdir(theirs) or generated(mine) != generated(theirs):
+            continue
+        products = [name for name in os.listdir(theirs) if name.endswith(SHARED_PRODUCTS)]
+        if not products:
+            continue
+        for name in products:
+            shutil.copyfile(os.path.join(theirs, name), os.path.join(mine, name))
+        print(f"run: {folder or 'top'} shares {len(products)} compiled files with {other}",
+              flush=True)
+
+
+def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=False,
+          share_from=None):
+    # A size ending in m builds the RAM wrapper with the register-file macros
+    ports = int(size.rstrip("m"))
+    macros = ["+define+MCQ_RAM_MACROS"] if size.endswith("m") else []
     sources = []
     includes = []
     expand("rtl/mcq.f", sources, includes)
@@ -42,21 +85,23 @@ def build(ports, build_root, jobs):
     if missing:
         raise SystemExit("run: file lists name missing files")
     sources.append(os.path.join(DV, "tb", "mcq_tb.sv"))
-    build_dir = os.path.join(build_root, f"p{ports}")
+    build_dir = os.path.join(build_root, f"p{size}" + ("_cov" if coverage else ""))
     binary = os.path.join(build_dir, TOPLEVEL)
     inputs = sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh"),
                         os.path.join(DV, "tb", "mcq_tb.vlt"), os.path.join(DV, "tb", "mcq_hier.vlt")]
     newest = max(os.path.getmtime(path) for path in inputs)
     if os.path.exists(binary) and os.path.getmtime(binary) > newest:
-        print(f"run: model for {ports} ports is up to date in {build_dir}", flush=True)
+        print(f"run: model for {describe(size)} is up to date in {build_dir}", flush=True)
         return build_dir
     # Build without --public-flat-rw, so only the harness signals stay visible
-    # and Verilator can optimize the design itself.
+    # and Verilator can optimize the design itself. Sources are named relative
+    # to the repository, so two copies of the tree generate identical C++.
     share = cocotb_tools.config.share_dir
     libs = cocotb_tools.config.libs_dir
     os.makedirs(build_dir, exist_ok=True)
     verilate = [
-        "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", build_dir, "--top-module", TOPLEVEL,
+        "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", os.path.relpath(build_dir, ROOT),
+        "--top-module", TOPLEVEL,
         "--vpi", "--prefix", "Vtop", "-o", TOPLEVEL,
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
@@ -64,21 +109,41 @@ def build(ports, build_root, jobs):
         "-CFLAGS", "-O1", "--output-split", "20000", "--timescale", "1ns/1ps",
         "--unroll-count", "256",
         f"+define+MCQ_NUM_PORTS={ports}",
-    ] + [f"+incdir+{path}" for path in includes] + [
-        os.path.join(DV, "tb", "mcq_tb.vlt"),
-        os.path.join(DV, "tb", "mcq_hier.vlt"),
+    ] + macros + (["--coverage-line", "--coverage-user"] if coverage else []) + [
+        f"+incdir+{os.path.relpath(path, ROOT)}" for path in includes] + [
+        os.path.relpath(os.path.join(DV, "tb", "mcq_tb.vlt"), ROOT),
+        os.path.relpath(os.path.join(DV, "tb", "mcq_hier.vlt"), ROOT),
         os.path.join(str(share), "lib", "verilator", "verilator.cpp"),
-    ] + sources
-    print(f"run: building the {ports}-port model in {build_dir}", flush=True)
+    ] + [os.path.relpath(path, ROOT) for path in sources]
+    print(f"run: building the model for {describe(size)} in {build_dir}", flush=True)
     start = time.time()
-    subprocess.run(verilate, check=True, cwd=ROOT)
+    makefile = os.path.join(build_dir, "Vtop.mk")
+    if os.path.exists(makefile) and os.path.getmtime(makefile) > newest:
+        print("run: the verilated model is up to date", flush=True)
+    else:
+        subprocess.run(verilate, check=True, cwd=ROOT)
     middle = time.time()
     print(f"run: verilated in {middle - start:.0f} s", flush=True)
+    if verilate_only:
+        return build_dir
+
+    # Reuse what another build compiled
+    if share_from:
+        share_blocks(build_dir, os.path.join(share_from, os.path.basename(build_dir)))
+    if runtime and os.path.isdir(runtime):
+        for name in sorted(os.listdir(runtime)):
+            if name.endswith(".o"):
+                shutil.copyfile(os.path.join(runtime, name), os.path.join(build_dir, name))
+        print(f"run: run-time objects copied from {runtime}", flush=True)
     subprocess.run(["make", "-j", str(jobs), "-C", build_dir, "-f", "Vtop.mk"], check=True,
                    stdout=subprocess.DEVNULL)
-    print(f"run: built the {ports}-port model in {time.time() - start:.0f} s "
+    print(f"run: built the model for {describe(size)} in {time.time() - start:.0f} s "
           f"(C++ {time.time() - middle:.0f} s)", flush=True)
     return build_dir
+
+
+def describe(size):
+    return f"{size[:-1]} ports with the RAM macros" if size.endswith("m") else f"{size} ports"
 
 
 def results(path):
@@ -96,9 +161,13 @@ def results(path):
     return passed, failed, xfail
 
 
-def run_one(module, ports, build_dir, seed, logs):
+def log_folder(module, seed, default_seed):
+    return module if seed == default_seed else f"{module}-seed{seed}"
+
+
+def run_one(module, size, build_dir, seed, logs, folder, test_filter=None):
     """Run one test module in this process and leave its results file."""
-    test_dir = os.path.join(build_dir, logs, module)
+    test_dir = os.path.join(build_dir, logs, folder)
     sim = cocotb_runner.get_runner("verilator")
     sim.test(
         test_module=module,
@@ -109,44 +178,69 @@ def run_one(module, ports, build_dir, seed, logs):
         results_xml=os.path.join(test_dir, "results.xml"),
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={"MCQ_NUM_PORTS": str(ports)},
+        extra_env={"MCQ_NUM_PORTS": size.rstrip("m")},
+        test_filter=test_filter,
     )
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("tests", nargs="+", help="module or module:ports")
+    parser.add_argument("tests", nargs="+",
+                        help="module, module:ports or module:ports:seed, ports with m for the RAM macros")
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "dv"))
     parser.add_argument("--ports", type=int, default=32)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seeds", default="", help="comma-separated seeds, each run on every "
+                        "module without a seed of its own")
     parser.add_argument("--jobs", type=int, default=2, help="compile jobs")
     parser.add_argument("--parallel", type=int, default=1, help="test modules run at once")
     parser.add_argument("--logs", default="run", help="folder of the logs in each build")
+    parser.add_argument("--coverage", default="", metavar="PORTS,...",
+                        help="port counts built with line and cover-point coverage")
+    parser.add_argument("-k", "--filter", help="run only the test functions this regex matches")
+    parser.add_argument("--runtime", help="folder of prebuilt Verilator run-time objects")
+    parser.add_argument("--verilate-only", action="store_true", help="verilate and stop")
+    parser.add_argument("--build-only", action="store_true", help="build the models and stop")
+    parser.add_argument("--share-from", help="build root whose identical compiled blocks are reused")
     parser.add_argument("--one", action="store_true", help=argparse.SUPPRESS)
+    parser.add_argument("--build-dir", help=argparse.SUPPRESS)
+    parser.add_argument("--folder", default=None, help=argparse.SUPPRESS)
     args = parser.parse_args()
     args.build_root = os.path.abspath(args.build_root)
 
+    # Expand each entry to (module, ports, seed), one seed after another
+    seeds = [int(seed) for seed in args.seeds.split(",") if seed] or [args.seed]
     plan = []
-    for item in args.tests:
-        module, _, ports = item.partition(":")
-        plan.append((module, int(ports) if ports else args.ports))
+    for run_seed in seeds:
+        for item in args.tests:
+            module, _, rest = item.partition(":")
+            ports, _, seed = rest.partition(":")
+            ports = ports or str(args.ports)
+            if not seed:
+                plan.append((module, ports, run_seed))
+            elif run_seed == seeds[0]:
+                plan.append((module, ports, int(seed)))
 
     os.environ["PYTHONPATH"] = os.pathsep.join(
         [os.path.join(DV, "env"), os.path.join(DV, "tests")] + sys.path[1:])
     sys.path[0:0] = [os.path.join(DV, "env"), os.path.join(DV, "tests")]
 
     if args.one:
-        module, ports = plan[0]
-        run_one(module, ports, os.path.join(args.build_root, f"p{ports}"), args.seed, args.logs)
+        module, ports, seed = plan[0]
+        run_one(module, ports, args.build_dir, seed, args.logs, args.folder or module, args.filter)
         return 0
 
     from expected_failures import EXPECTED_FAILURES
 
     # Build each size once
+    covered = {size for size in args.coverage.split(",") if size}
     builds = {}
-    for _, ports in plan:
+    for _, ports, _ in plan:
         if ports not in builds:
-            builds[ports] = build(ports, args.build_root, args.jobs)
+            builds[ports] = build(ports, args.build_root, args.jobs, ports in covered,
+                                  args.runtime, args.verilate_only, args.share_from)
+    if args.verilate_only or args.build_only:
+        return 0
 
     # Start the modules, each in its own process with its own log
     began = time.time()
@@ -155,24 +249,29 @@ def main():
     finished = []
     while pending or running:
         while pending and len(running) < args.parallel:
-            module, ports = pending.pop(0)
-            test_dir = os.path.join(builds[ports], args.logs, module)
+            module, ports, seed = pending.pop(0)
+            folder = log_folder(module, seed, args.seed)
+            test_dir = os.path.join(builds[ports], args.logs, folder)
             os.makedirs(test_dir, exist_ok=True)
             xml = os.path.join(test_dir, "results.xml")
-            if os.path.exists(xml):
-                os.remove(xml)
+            for stale in (xml, os.path.join(test_dir, "coverage.dat"),
+                          os.path.join(test_dir, "testbench_events.txt")):
+                if os.path.exists(stale):
+                    os.remove(stale)
             log_path = os.path.join(test_dir, "log.txt")
             log = open(log_path, "w")
-            command = [sys.executable, os.path.abspath(__file__), "--one", "--build-root",
-                       args.build_root, "--seed", str(args.seed), "--logs", args.logs,
-                       f"{module}:{ports}"]
+            command = [sys.executable, os.path.abspath(__file__), "--one", "--build-dir",
+                       builds[ports], "--seed", str(seed), "--logs", args.logs,
+                       "--folder", folder, f"{module}:{ports}"]
+            if args.filter:
+                command += ["--filter", args.filter]
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=ROOT)
-            print(f"run: {module} at {ports} ports, seed {args.seed}, log in "
+            print(f"run: {module} at {describe(ports)}, seed {seed}, log in "
                   f"{os.path.relpath(log_path, ROOT)}", flush=True)
-            running.append((process, module, ports, xml, log, time.time()))
+            running.append((process, module, ports, seed, xml, log, time.time()))
         time.sleep(1)
         for entry in list(running):
-            process, module, ports, xml, log, start = entry
+            process, module, ports, seed, xml, log, start = entry
             if process.poll() is None:
                 continue
             log.close()
@@ -180,16 +279,25 @@ def main():
             good, bad, _ = results(xml)
             if not good and not bad:
                 bad = [f"{module} (no results, exit {process.returncode})"]
-            finished.append((module, ports, good, bad))
-            print(f"run: {module} at {ports} ports took {time.time() - start:.0f} s, "
+            finished.append((module, ports, seed, good, bad))
+            print(f"run: {module} at {describe(ports)}, seed {seed}, took {time.time() - start:.0f} s, "
                   f"{len(good)} passed, {len(bad)} failed", flush=True)
 
     passed, failed, xfail = [], [], []
-    for module, ports, good, bad in finished:
+    for module, ports, seed, good, bad in finished:
+        where = f"@{ports}" if seed == args.seed else f"@{ports}/seed{seed}"
         for name in good:
             short = name.split(".")[-1]
-            (xfail if short in EXPECTED_FAILURES else passed).append(f"{name}@{ports}")
-        failed.extend(f"{name}@{ports}" for name in bad)
+            (xfail if short in EXPECTED_FAILURES else passed).append(f"{name}{where}")
+        failed.extend(f"{name}{where}" for name in bad)
+
+    # List one line per module and seed when several seeds ran
+    if len(seeds) > 1:
+        print("run: ---- modules by seed ----")
+        for module, ports, seed, good, bad in sorted(finished, key=lambda item: (item[2], item[0])):
+            verdict = "FAIL" if bad else "PASS"
+            print(f"run: seed {seed:<6} {module}:{ports:<3} {verdict}  {len(good)} passed, "
+                  f"{len(bad)} failed")
 
     print("run: ---- top-level results ----")
     for name in passed:

@@ -1,18 +1,43 @@
-# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats and mcq_contain
+# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain and the RAM wrapper
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
-BUILD ?= $(REPO)/build/unit
 SEED ?= 7
+
+# COVERAGE=1 builds every bench with line and cover-point coverage in its own
+# folder, and each run leaves coverage.dat there
+COVERAGE ?= 0
+RTL_COVERAGE := $(COVERAGE)
+
+# Keep cocotb's Python coverage off, because cocotb reads COVERAGE as its
+# switch
+override COVERAGE :=
+export COCOTB_USER_COVERAGE := 0
+
+ifeq ($(RTL_COVERAGE),1)
+BUILD ?= $(REPO)/build/unit_cov
+else
+BUILD ?= $(REPO)/build/unit
+endif
 
 ifeq ($(BENCH),)
 
-.PHONY: test xpoint osched stats stats4 contain clean
+BENCHES := xpoint xpoint_macros osched stats stats4 contain ram_data ram_desc ram_data_macros ram_desc_macros
 
-test: xpoint osched stats stats4 contain
+.PHONY: test list $(BENCHES) clean
 
-xpoint osched stats stats4 contain:
-	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED)
+test: $(BENCHES)
+
+list:
+	@echo $(BENCHES)
+
+# Remove the last results first, because cocotb's sim target removes them
+# alongside the run under -j, and a results file that is still there then
+# counts as up to date and the bench is skipped
+$(BENCHES):
+	rm -f $(BUILD)/$@/results.xml
+	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED) \
+	  COVERAGE=$(RTL_COVERAGE)
 
 clean:
 	rm -rf $(BUILD)
@@ -24,15 +49,18 @@ flist = $(addprefix $(REPO)/,$(filter %.v %.sv,$(shell cat $(1))))
 
 SOURCES_xpoint := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/xpoint/xpoint.f)
-CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv
+CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv \
+	mcq_xpoint_cover.sv
 SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/osched/osched.f)
 CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv mcq_osched_side_check.sv \
-	mcq_osched_cmd_check.sv
+	mcq_osched_cmd_check.sv mcq_osched_cover.sv mcq_osched_class_cover.sv \
+	mcq_osched_window_cover.sv
 SOURCES_stats := $(call flist,$(REPO)/rtl/stats/stats.f)
-CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv
+CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv \
+	mcq_stats_cover.sv
 SOURCES_contain := $(call flist,$(REPO)/rtl/contain/contain.f)
-CHECKERS_contain := mcq_check_arm.sv mcq_contain_check.sv
+CHECKERS_contain := mcq_check_arm.sv mcq_contain_check.sv mcq_contain_cover.sv
 PORTS_contain := 4
 
 # The statistics bench runs at the full size and at the small one, where
@@ -40,9 +68,34 @@ PORTS_contain := 4
 UNIT_stats4 := stats
 PORTS_stats := 32
 PORTS_stats4 := 4
+# The RAM wrapper runs at the widths of the crosspoint's data and descriptor
+# RAMs. The macro benches build the wrapper and the crosspoint with the
+# register-file macros and the project's model of them.
+SOURCES_ram_1r1w := $(REPO)/rtl/common/mcq_ram_1r1w.v $(REPO)/rtl/common/fakeregfile_128x64.v
+CHECKERS_ram_1r1w := mcq_ram_1r1w_check.sv
+UNIT_xpoint_macros := xpoint
+UNIT_ram_data := ram_1r1w
+UNIT_ram_desc := ram_1r1w
+UNIT_ram_data_macros := ram_1r1w
+UNIT_ram_desc_macros := ram_1r1w
+define_value = $(shell sed -n 's/^`define MCQ_$(1)  *\([0-9]*\).*/\1/p' $(REPO)/rtl/include/mcq_defs.vh)
+WIDTH_ram_data := $(call define_value,RAM_W)
+WIDTH_ram_desc := $(shell echo $$(($(call define_value,DESC_W) + $(call define_value,TAG_W))))
+WIDTH_ram_data_macros := $(WIDTH_ram_data)
+WIDTH_ram_desc_macros := $(WIDTH_ram_desc)
+
 UNIT := $(or $(UNIT_$(BENCH)),$(BENCH))
 ifneq ($(PORTS_$(BENCH)),)
 COMPILE_ARGS += -GNUM_PORTS=$(PORTS_$(BENCH))
+endif
+ifneq ($(WIDTH_$(BENCH)),)
+COMPILE_ARGS += -GWIDTH=$(WIDTH_$(BENCH)) -GDEPTH=128 -GADDR_W=7
+endif
+ifneq ($(filter %_macros,$(BENCH)),)
+COMPILE_ARGS += +define+MCQ_RAM_MACROS
+export MCQ_RAM_BUILD := macros
+else
+export MCQ_RAM_BUILD := behavioral
 endif
 
 # Bind every checker of the bench; a missing one fails the build
@@ -63,6 +116,10 @@ export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
 COMPILE_ARGS += --assert -Wno-fatal -j 2
 COMPILE_ARGS += --x-assign unique --x-initial unique
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+ifeq ($(RTL_COVERAGE),1)
+COMPILE_ARGS += --coverage-line --coverage-user
+COCOTB_PLUSARGS += +verilator+coverage+file+$(SIM_BUILD)/coverage.dat
+endif
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
