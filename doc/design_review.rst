@@ -7,7 +7,9 @@ mid-operation. Every fault below was shown with its failing case. Rows 1 to 15
 changed the plan before the RTL was written. Rows 16 to 21 came from a second
 reading of the plan and the requirements, and all six cases held. Rows 26 to
 34 came from a review of the containment and statistics additions, and each
-fix is now in the specification and the RTL.
+fix is now in the specification and the RTL. Row 35 was found by the
+exactly-once proof and row 36 by reading the timeout rule against the egress
+credit, and both fixes are in the specification and the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +361,23 @@ crosspoint and scheduler RTL was final.
      - ``test_read_only_writes``, ``test_counter_writes_ignored``,
        ``test_drain_idle_commit``, ``test_drain_end_race``,
        ``xp_timeout_turned_off``, ``test_core_reset_forwarded_access``
+   * - 35
+     - A cut-through packet of a drained row or a disabled output is cut
+       short by link loss, and its close arrives in the cycle in which the
+       scheduler starts to discard it. The discard carried the declared words
+       of the early push, so the crosspoint freed words of the next packet.
+     - Corruption, credit leak
+     - A discard that starts in the cycle of the close takes the final
+       length of the close, as a read that starts in that cycle already did.
+     - Exactly-once proof of ``make formal``, ``mcq_xpoint_ledger_check``
+   * - 36
+     - A column that reads a word in every core cycle leaves no idle command
+       slot, and a timed-out head waited for one without a stated limit.
+     - Unverifiable
+     - Reads need egress credit, which returns at the link rate, so a free
+       slot comes within 137 core cycles. *Head-of-line timeout* states the
+       limit L of 192 core cycles plus 16 for every other discard.
+     - ``os_timeout_limit``, ``test_hol_timeout_saturated``
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound
