@@ -12,12 +12,12 @@ Test plan and cover points
 
 ``make coverage`` runs every test of ``make test`` on builds instrumented for
 Verilator line, branch and user coverage, with assertions on, and then
-merges the data with ``verilator_coverage``. CI runs it in place of
+merges the data with ``verilator_coverage``, so CI can run it in place of
 ``make test``. The unit benches (``COVERAGE=1`` in ``dv/unit/Makefile``) and
 the 4-port top-level modules (``run.py --coverage 4``) are instrumented. The
-32-port modules run in the same target on the plain 32-port build, because
-an instrumented 32-port model adds build and run time for the few lines that
-only a 32-port build elaborates. ``make test`` still builds and runs
+32-port modules run in the same target on the plain 32-port build, which
+already takes the longest to build and run, so lines that only a 32-port
+build elaborates are not measured. ``make test`` still builds and runs
 everything without instrumentation.
 
 The report covers the shipped RTL under ``rtl/``, less the bound checkers in
