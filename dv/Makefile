@@ -81,9 +81,8 @@ MEASURE_TESTS ?= \
 	test_drain
 
 # Coverage takes the unit benches and the 4-port modules on instrumented
-# builds and runs the 32-port modules on the plain build, because the
-# instrumented 32-port model costs more build and run time than its
-# NUM_PORTS-only lines are worth
+# builds and runs the 32-port modules on the plain build, which already takes
+# the longest to build and run
 COVER_SIZES ?= 4
 COVER_LOGS ?= cover
 COVER_DIR ?= $(abspath ../build/coverage)
