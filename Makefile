@@ -2,6 +2,8 @@
 
 PYTHON ?= python3
 export PYTHON
+JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= $(JOBS)
 
 .PHONY: lint elab test coverage measure seeds model formal synth pnr gate mutants clean
 
@@ -35,7 +37,7 @@ model:
 
 # Prove the column invariants with SymbiYosys at 4 ports, the proofs in parallel
 formal:
-	$(PYTHON) dv/formal/run.py
+	$(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS)
 
 # Synthesize the full-size design with the RAM macros and time every unit
 synth:

@@ -15,12 +15,12 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 FORMAL = os.path.join(ROOT, "dv", "formal")
 SBY_FILE = "column.sby"
 
-# Property and size, sby task
+# Property and size, sby task, the longest first so that few cores finish soonest
 PROPERTIES = [
-    ("order, 2 ports", "order"),
-    ("exactly once, 4 ports", "once"),
-    ("cut-through, 4 ports", "cut_through"),
     ("progress class 0, 2 ports", "progress0"),
+    ("exactly once, 4 ports", "once"),
+    ("order, 2 ports", "order"),
+    ("cut-through, 4 ports", "cut_through"),
     ("progress class 1, 2 ports", "progress1"),
     ("egress gap, 2 ports", "gap"),
 ]
@@ -87,7 +87,7 @@ def run_task(task, build, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=8, help="proofs run at once")
-    parser.add_argument("--timeout", type=int, default=540, help="seconds per proof")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per proof")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("tasks", nargs="*", help="run only these sby tasks")
     args = parser.parse_args()
