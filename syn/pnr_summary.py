@@ -89,14 +89,16 @@ def read_drc(reports, logs):
 
 
 def read_finish(report):
-    """Return the worst slacks of the flow's own final report, over both corners."""
+    """Return the worst setup slack and the violation counts of the flow's final report.
+
+    The flow takes the worst over both corners and reports no worst hold slack.
+    """
     text = read_text(report)
     figures = {}
-    for check in ("max", "min"):
-        match = re.search(rf"^worst slack {check} (\S+)", text, re.M)
-        if not match:
-            raise Missing(f"{report}: no worst {check} slack")
-        figures[check] = float(match.group(1))
+    match = re.search(r"^worst slack max (\S+)", text, re.M)
+    if not match:
+        raise Missing(f"{report}: no worst setup slack")
+    figures["max"] = float(match.group(1))
     for check in ("setup", "hold"):
         match = re.search(rf"^{check} violation count (\d+)", text, re.M)
         if not match:
@@ -143,7 +145,7 @@ def main():
             misses.append(f"{unit}: {drc} router DRC violations")
         if figures["unrouted"]:
             misses.append(f"{unit}: {figures['unrouted']} nets with no wire")
-        if finish["setup"] or finish["hold"] or finish["max"] < 0 or finish["min"] < 0:
+        if finish["setup"] or finish["hold"] or finish["max"] < 0:
             misses.append(f"{unit}: the flow's final report has {finish['setup']} setup and "
                           f"{finish['hold']} hold violations")
 
