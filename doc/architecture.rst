@@ -349,7 +349,9 @@ its open packet, because the open packet is always the youngest and an open
 packet being read holds no more than its own words. The age returns to zero
 when a command for the head arrives and stays there until the head leaves.
 Once the age reaches a nonzero ``cfg_hol_timeout`` and the head has been
-pushed, the class requests a timeout. Each class drives its own bit of
+pushed, the class requests a timeout. Each column registers the limit from
+``mcq_cfg`` once before its crosspoints, so that no single register drives
+all 1,024 crosspoints and the compare starts from a register in the column. Each class drives its own bit of
 ``m_tmo_valid`` and its front tag in ``m_tmo_tag``, so a request that stands
 for a chosen packet never hides the request of another class. A request
 stands until a command for the head arrives. Ticks come every 1,024 cycles, so a head complete for

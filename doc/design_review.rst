@@ -356,8 +356,8 @@ crosspoint and scheduler RTL was final.
      - Unverifiable
      - *Requests that meet* gives each outcome. The write is ignored with no
        side effect, the go gets ``s_apb_pslverr``, the ``COMMIT_ERROR`` bit
-       stays set, no discard is issued after the cycle that follows the
-       commit, and the access is lost and completes with no error.
+       stays set, no discard is issued after the second cycle that follows
+       the commit, and the access is lost and completes with no error.
      - ``test_read_only_writes``, ``test_counter_writes_ignored``,
        ``test_drain_idle_commit``, ``test_drain_end_race``,
        ``xp_timeout_turned_off``, ``test_core_reset_forwarded_access``

@@ -959,7 +959,7 @@ written while one is pending is merged with it.
        Packets already eligible keep their mode
    * - ``HOL_TIMEOUT``
      - Global
-     - At once
+     - In every column one core cycle after the commit
    * - ``IN_ENABLE``, ``OUT_ENABLE``
      - None
      - At once. Each ingress and column acts on a port enable at its next
@@ -1161,10 +1161,12 @@ Requests that meet
        ``core_rst_n`` falls, once the synchronized reset reaches the
        register block, while the reset may still be asserted
    * - ``HOL_TIMEOUT`` committed to 0 while a timeout request stands
-     - Requests stop in the core cycle after the ``GLOBAL_COMMIT`` write
-       completes. A head-of-line discard decided in the cycle of the write
-       still leaves in that next cycle, so ``OUT_DISC_TIMEOUT`` of a column
-       can advance once more. No head-of-line discard is issued later
+     - Requests stop in the second core cycle after the ``GLOBAL_COMMIT``
+       write completes, because every column takes its own copy of the
+       limit one cycle after the register block. A head-of-line discard
+       decided in the cycle of the write or in the cycle after it still
+       leaves, so ``OUT_DISC_TIMEOUT`` of a column can advance up to twice
+       more. No head-of-line discard is issued later
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens

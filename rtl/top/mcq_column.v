@@ -113,6 +113,21 @@ module mcq_column (
 
   genvar row;
 
+  // Copy the timeout limit into the column
+  // One register in the register block would drive every crosspoint of the
+  // switch, and the crosspoints compare the limit with their head ages on the
+  // way to the scheduler's discard pick. A copy per column cuts that net and
+  // that path, and the limit takes effect one core cycle later.
+  reg [`MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      hol_timeout_reg <= {`MCQ_TIMEOUT_W{1'b0}};
+    end else begin
+      hol_timeout_reg <= cfg_hol_timeout;
+    end
+  end
+
   // Place the crosspoints of this column
   generate
     for (row = 0; row < NUM_PORTS; row = row + 1) begin : g_row
@@ -138,7 +153,7 @@ module mcq_column (
           .s_apply            (cfg_row_apply[row]),
           .s_drain_discard    (ctl_row_discard[row]),
           .s_hol_tick         (ctl_hol_tick),
-          .cfg_hol_timeout    (cfg_hol_timeout),
+          .cfg_hol_timeout    (hol_timeout_reg),
           .s_inject_arm       (cfg_inject_arm && cfg_inject_row == row),
           .s_inject_target    (cfg_inject_target),
           .s_inject_lane      (cfg_inject_lane),
