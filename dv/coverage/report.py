@@ -23,7 +23,8 @@ def fail(message):
 
 
 def run(command):
-    result = subprocess.run(command, capture_output=True, text=True)
+    # Run from the repository, which the source names in the data are relative to
+    result = subprocess.run(command, capture_output=True, text=True, cwd=ROOT)
     if result.returncode != 0:
         print(result.stdout + result.stderr)
         fail(f"{' '.join(command[:2])} returned {result.returncode}")
@@ -165,7 +166,7 @@ def print_units(title, units):
 def rtl_only(files):
     kept = {}
     for path, data in files.items():
-        relative = os.path.relpath(os.path.abspath(path), ROOT)
+        relative = os.path.relpath(os.path.join(ROOT, path), ROOT)
         if relative.startswith("rtl/") and not relative.startswith(LEFT_OUT):
             lines, branches = kept.setdefault(relative, ({}, {}))
             for line, hits in data[0].items():
