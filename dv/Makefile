@@ -45,18 +45,18 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # coverage tests run at 4 ports. The smoke test also runs at 4 ports with the
 # RAM wrapper built on the register-file macros (a size ending in m).
 TOP_TESTS ?= \
-	test_uniform \
-	test_permutation \
-	test_credit \
-	test_latency \
 	test_drain \
+	test_latency \
+	test_uniform \
 	test_traffic_set \
+	test_permutation \
+	test_contain \
+	test_credit \
 	test_multicast \
 	test_resets \
-	test_back_to_back \
 	test_errors \
+	test_back_to_back \
 	test_smoke \
-	test_contain \
 	test_classes:4 \
 	test_smoke:4 \
 	test_errors:4 \
@@ -104,7 +104,7 @@ SEED_TESTS ?= test_uniform:4 test_classes:4 test_drain:4 test_contain:4
 SEED_LOGS ?= seeds
 
 
-.PHONY: test unit top measure mutants coverage
+.PHONY: test unit top measure mutants coverage cover_unit cover_top
 
 # Run the unit benches while the top-level models build
 test:
@@ -134,15 +134,21 @@ seeds:
 mutants:
 	$(MAKE) -C mutants run
 
+# Run the instrumented unit benches while the top-level models build
+cover_unit:
+	$(MAKE) -C unit -j $(CORES) test COVERAGE=1 BUILD=$(UNIT_COVER_BUILD)
+
+cover_top:
+	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) \
+	  --parallel $(PARALLEL) --logs $(COVER_LOGS) --coverage $(subst $(space),$(comma),$(COVER_SIZES)) \
+	  $(TOP_TESTS)
+
 # Run every test of make test, the covered sizes instrumented, then report
 # and fail on any failed test, a coverage figure under the limit or a missed
 # cover point
 coverage:
 	@rm -f $(COVER_DATA); status=0; \
-	$(MAKE) -C unit -j $(CORES) test COVERAGE=1 BUILD=$(UNIT_COVER_BUILD) || status=1; \
-	$(PYTHON) env/run.py --build-root $(BUILD_DIR) --seed $(SEED) --jobs $(JOBS) \
-	  --parallel $(PARALLEL) --logs $(COVER_LOGS) --coverage $(subst $(space),$(comma),$(COVER_SIZES)) \
-	  $(TOP_TESTS) || status=1; \
+	$(MAKE) -j2 cover_unit cover_top || status=1; \
 	$(PYTHON) coverage/report.py --out $(COVER_DIR) --data $(COVER_DATA) \
 	  --events $(BUILD_DIR)/p*/$(COVER_LOGS)/*/testbench_events.txt || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: a test or the report failed"; fi; \

@@ -8,6 +8,7 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
 
 import cocotb_tools.config
 from cocotb_tools import runner as cocotb_runner
@@ -234,11 +235,17 @@ def main():
 
     # Build each size once
     covered = {size for size in args.coverage.split(",") if size}
-    builds = {}
+    # Build the sizes side by side, so that the small models are ready while
+    # the 32-port model compiles
+    sizes = []
     for _, ports, _ in plan:
-        if ports not in builds:
-            builds[ports] = build(ports, args.build_root, args.jobs, ports in covered,
-                                  args.runtime, args.verilate_only, args.share_from)
+        if ports not in sizes:
+            sizes.append(ports)
+    with ThreadPoolExecutor(max_workers=len(sizes)) as pool:
+        futures = {ports: pool.submit(build, ports, args.build_root, args.jobs, ports in covered,
+                                      args.runtime, args.verilate_only, args.share_from)
+                   for ports in sizes}
+        builds = {ports: future.result() for ports, future in futures.items()}
     if args.verilate_only or args.build_only:
         return 0
 
