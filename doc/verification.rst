@@ -155,7 +155,7 @@ tasks are in ``dv/formal/column.sby``, and ``dv/formal/run.py`` runs them in
 parallel, one per core. It prints one line per property and size with
 proved, bounded to depth N or failed, the wall time and the CPU time, and it
 exits non-zero when any proof fails, is undecided, times out or cannot run.
-Each task has a budget of 540 seconds of wall time (``--timeout``). Logs and
+Each task has a budget of 900 seconds of wall time (``--timeout``). Logs and
 counterexample traces are in ``build/formal``.
 
 The last full run of ``make formal`` took 522 seconds of wall time with the
