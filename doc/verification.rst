@@ -158,9 +158,9 @@ exits non-zero when any proof fails, is undecided, times out or cannot run.
 Each task has a budget of 900 seconds of wall time (``--timeout``). Logs and
 counterexample traces are in ``build/formal``.
 
-The last full run of ``make formal`` took 522 seconds of wall time with the
-six proofs in parallel on a shared and heavily loaded machine, and no proof
-took more than 302 seconds of CPU time.
+In the last run of ``.ci/run`` on a clean clone, ``make formal`` ran two
+proofs at a time and took 435 seconds on an 8-core machine that also ran the
+other CI targets. No proof took more than 251 seconds of CPU time.
 
 Every proof is bounded model checking with ``abc bmc3`` from reset. A
 bounded proof shows that no trace of that many core cycles after reset

@@ -39,6 +39,16 @@ registers, statistics, containment, resets) and `doc/architecture.rst`
 (units, buses, pipelines, RAMs, budgets, synthesis). The review of the plan is
 in `doc/design_review.rst`. Software includes `sw/mcq_regs.h`.
 
+## State
+
+Every feature of the requirements is in the RTL, wired into `mcq_top` and
+run by top-level tests against the reference model at 32 ports, 4 ports or
+both, and no known data corruption or hang is open. The block is not
+released: its layout (`make pnr`) has finished for one of its eight leaf
+units so far, and the top has not been timed on the current RTL. The known
+issues at the end list each check that is weaker than asked for and each
+target that is missed or measured only in part, with its reason.
+
 ## Features
 
 | Feature | State |
@@ -54,46 +64,73 @@ in `doc/design_review.rst`. Software includes `sw/mcq_regs.h`.
 | Shadow registers with row, column and global commit and the commit checks | Built and tested |
 | Row drain with repartition, discard and recovery, `ROW_EPOCH` | Built and tested at 32 and 4 ports |
 | Output drain of a disabled output with the stuck-egress rule, input disable | Built and tested at 32 and 4 ports |
-| Head-of-line timeout | Built and tested at 4 ports and in the unit tests |
+| Head-of-line timeout with a stated discard limit | Built and tested at 32 and 4 ports and in the unit tests |
 | Statistics per port and class, drops by reason, ECC counts, maximum residence, interrupt aggregation | Built, compared with the model at the end of every top-level test |
 | `ECC_INJECT` error injection into the data lanes, side bits and descriptors | Built and tested at 4 ports |
 | Core and link resets, each alone and together, in mid-traffic | Built and tested |
-| ASAP7 register-file macros behind the RAM wrapper, `make synth` with OpenSTA | Built, see Synthesis and timing |
+| ASAP7 register-file macros behind the RAM wrapper | Built, simulated in the unit tests and one top-level test, and synthesized |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 4 for the small build).
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible, rumur,
-the OpenROAD flow scripts with the ASAP7 platform, OpenSTA, and Python 3 with
-cocotb 2.1, cocotbext-axi and cocotbext-apb. `.ci/run` installs the Debian and
-Python packages into `build/`, checks the EDA tools on the path, runs the test
-command below and then `make mutants`.
-
-The test command is:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys,
+eqy, Verible, rumur, the OpenROAD flow scripts with the ASAP7 platform,
+OpenSTA, Icarus Verilog, and Python 3 with cocotb 2.1, cocotbext-axi and
+cocotbext-apb. `.ci/run` installs the Debian and Python packages into
+`build/`, checks the EDA tools on the path and runs the test command:
 
 ```
-make lint test elab
+make lint elab coverage formal mutants
 ```
+
+`make coverage` runs every test of `make test` on instrumented builds, with
+assertions on, so CI runs it in place of `make test`. `.ci/run` runs the
+targets side by side: lint and elaboration on one core each, the proofs on
+two, the tests on three quarters of the cores and the mutants on half,
+within a budget a quarter above the core count, and a target starts when
+enough of the budget is free. Each target logs to
+`build/ci/<target>.log`, and the run ends with each target's time and a line
+such as `ci: 5 passed, 0 failed`. `CI_TARGETS` and `CI_CORES` override the
+targets and the cores.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, again with the bound checkers, and slang on the 32-port build with the RAM macros |
-| `make test` | Unit tests of `mcq_xpoint`, `mcq_osched`, `mcq_stats` and `mcq_contain`, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
+| `make test` | Unit tests of `mcq_xpoint` (also on the RAM macros), `mcq_osched`, `mcq_stats`, `mcq_contain` and the RAM wrapper, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
+| `make coverage` | The tests of `make test`, the unit benches and 4-port modules instrumented, merged line, branch and cover-point coverage, failing under 90% or on an unhit cover point |
+| `make formal` | The SymbiYosys proofs of one column, in parallel |
+| `make mutants` | The mutant table applied to copies of the RTL, each run against the test that kills it |
 | `make measure` | The top-level tests behind the measured results, at 32 ports on full windows (outside CI) |
-| `make synth` | Synthesis of every unit on ASAP7 and OpenSTA at the slow and fast corners (outside CI) |
-| `make model` | The two Murphi models of the credit protocol (outside CI) |
-| `make mutants` | The mutant table applied to copies of the RTL, each run against its test |
+| `make seeds` | The random top-level modules at 4 ports on seeds 2 to 11 (outside CI) |
+| `make synth` | Synthesis of every unit at 32 ports on ASAP7 and OpenSTA at the slow and fast corners (outside CI) |
+| `make pnr` | Place and route of every leaf unit at 4 ports on ASAP7, with the routed timing at both corners (outside CI) |
+| `make gate` | The synthesized 4-port netlist in Icarus Verilog: the reset check from an unknown state and the smoke test (outside CI) |
+| `make model` | The two Murphi models of the credit protocol and the column pipeline (outside CI) |
 
-`make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports. `make
-test` runs the 32-port throughput, latency, drain and credit-loss tests on
-short windows and the class tests at 4 ports, to keep CI short. `make
-measure` runs them at 32 ports on windows of 20,000 link cycles (4,000 for
-the drain under load), with all 1,024 input-output pairs for the cut-through
-latency and 1,000 class 0 probes. `dv/Makefile` sets every window, and you can
-override any of them on the command line (`WINDOW=20000`, for example).
+`make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports, and
+`test_smoke:4m` runs it on the RAM macros. `make test` runs the 32-port
+throughput, latency, drain and credit-loss tests on short windows and the
+class tests at 4 ports, to keep CI short. `make measure` runs them at 32
+ports on windows of 20,000 link cycles (4,000 for the drain under load),
+with all 1,024 input-output pairs for the cut-through latency, 1,000 class 0
+probes, and the containment tests whole. `dv/Makefile` sets every window, and
+you can override any of them on the command line (`WINDOW=20000`, for
+example).
+
+`bash .ci/run` on a clean clone with an empty HOME passed in 21 minutes 53
+seconds on this 8-core machine on 2026-12-21, against the aim of 30 minutes,
+while one OpenSTA run of `make synth` shared the machine:
+
+| Target | Cores | Time |
+|---|---|---|
+| `make lint` | 1 | 10:04 |
+| `make elab` | 1 | 8:35 |
+| `make coverage` (109 top-level tests and 10 unit benches) | 6 | 21:32 |
+| `make formal` | 2 | 7:15 |
+| `make mutants` | 4 | 7:51 |
 
 ## Measured results
 
@@ -101,21 +138,24 @@ Figures below are at 32 ports with seed 1 unless the row says otherwise, and
 the last column names the make target that measured each one. `make measure`
 uses a throughput and byte-share window of 20,000 link cycles after 2,000 of
 warm-up, 6,000 link cycles of credit loss, all 1,024 input-output pairs for
-the latency, 1,000 class 0 probes, and a window of 4,000 link cycles after
-1,000 of warm-up for the drain under load. The row marked *earlier RTL* was
-measured by `make measure` before the last two scheduler changes (the
-byte-deficit refill and the timeout rule for a stalled output). On the
-current RTL the store-and-forward phase of `test_cut_through_pairs` ran into
-the test's cycle watchdog, which the statistics reads had outgrown, so that
-test failed in `make measure` after its first two phases had passed. The
-watchdog is now sized by the rounds, and the full-size run has not been
-repeated.
+the latency, 1,000 class 0 probes, a window of 4,000 link cycles after 1,000
+of warm-up for the drain under load, and the containment tests whole (the
+held output for 10,000 link cycles, 128 one-word packets from every input).
+The three latency rows and the two one-word rows were measured on the current
+RTL. The other `make measure` figures were taken before the last changes to
+the scheduler (the window-head discard picked one cycle ahead, the class pick
+that no longer reads the push inputs, and the final length of a discard that
+meets its close) and before each column took its own copy of the timeout
+limit. `make test` runs each of these checks on the current RTL, on short
+windows or at 4 ports, and they pass. The containment rows were measured one test at a time
+with the settings of `make measure`, also on the RTL before those changes. The
+last row is from the scheduler bench on the current RTL.
 
 | Figure | Target | Measured | Test | Make |
 |---|---|---|---|---|
-| Unloaded cut-through latency, first word in to first word out, every one of the 1,024 pairs, 10-word packets, threshold 1 | at most 30 core cycles | worst 26.5 core cycles, mean 25.6 (832 pairs at 25, 192 at 26) | `test_cut_through_pairs` | `make measure` |
+| Unloaded cut-through latency, first word in to first word out, every one of the 1,024 pairs, 10-word packets, threshold 1 | at most 30 core cycles | worst 26.5 core cycles, mean 26.0 (480 pairs at 25, 544 at 26) | `test_cut_through_pairs` | `make measure` |
 | The same at threshold 15, where the packet is complete first | none | worst 35.7, mean 35.7 core cycles | `test_cut_through_pairs` | `make measure` |
-| The same in store-and-forward | none | worst 35.7, mean 35.7 core cycles (earlier RTL) | `test_cut_through_pairs` | `make measure` |
+| The same in store-and-forward | none | worst 36.9, mean 36.0 core cycles (768 pairs at 35, 256 at 36) | `test_cut_through_pairs` | `make measure` |
 | Class 0, first word in to first word out, classes 1 to 3 at full load from every input to every output, egress ready | at most 52 core cycles | worst 48.4 core cycles over 1,000 probes, mean 37.6 | `test_class0_bound` | `make measure` |
 | Byte shares of classes 1 to 3 overloading one output, quanta 20, 40 and 80 (80 to 320 bytes), random sizes | each within 3% of 1:2:4 | 1.0003, 1.0007 and 0.9996 times the quantum share | `test_byte_shares` | `make measure` |
 | Byte shares, quanta 60, 120 and 240 | each within 3% of 1:2:4 | 1.0002, 1.0005 and 0.9997 times the quantum share | `test_byte_shares_large` | `make measure` |
@@ -128,49 +168,103 @@ repeated.
 | Uniform random unicast at 95% load, one class, worst output | at least 99% of offered load | 99.93% (19,088 of 19,102 words), mean 100.0% | `test_uniform` | `make measure` |
 | Lost credit word healed, one word in 500 dropped or corrupted, one class | within 64 link cycles | worst 13 link cycles (421 words lost), 12 for a count lost twice, no bad count accepted | `test_credit_loss` | `make measure` |
 | Switch share of the credit loop | at most 24 link cycles | worst 23.5 link cycles | `test_credit_loop` | `make measure` |
-| One-word packets from all 32 inputs to one output | no idle egress cycle while packets wait | 0 idle cycles | `test_one_word_burst` | `make test` |
-| One crosspoint streaming one-word packets | back-to-back egress | 0 idle cycles | `test_one_xp_stream` | `make test` |
+| One-word packets, 128 from each of the 32 inputs to one output, back to back | no idle egress cycle while packets wait | 4,096 words out, 0 idle cycles | `test_one_word_burst` | `make measure` |
+| One crosspoint per output streaming 400 one-word packets | back-to-back egress | 0 idle cycles on the worst output | `test_one_xp_stream` | `make measure` |
+| Link error on the last word after cut-through began, every row | sent with `tuser` on the last word, counts returned | 32 of 32 packets sent errored with `tuser` on the last word, first word out 26.5 to 27.6 core cycles after the first word in | `test_one_word_burst_late_error` | `make measure` |
+| Multicast to all 32 outputs, one output held for 10,000 link cycles | every copy once, the other outputs at least 99% of offered load | 384 packets at all 32 outputs, worst other output 99.56%, the held output's 384 copies within 2,198 link cycles of its release | `test_multicast_held_output` | `make measure` |
+| Input link lost inside a unicast and a multicast packet at 100% load | packet closed by a filler word, counts returned | both closed and sent nowhere, 5,091 other packets delivered, counts returned | `test_link_loss_under_load` | `make measure` |
+| Output disabled at 95% load | nothing new after the boundary, counts returned | 10 packets discarded in its column, every counter of every port read and equal to the model | `test_output_disable_live` | `make measure` |
+| Timed-out class 1 heads while class 0 saturates the output | discarded within T x 1,024 + L core cycles | 24 heads, each count back 58 to 842 core cycles before T x 1,024 after its last word in, output busy in every link cycle | `test_hol_timeout_saturated` | `make measure` |
+| The same in the scheduler alone, class 0 reading at link rate | within L (192 core cycles, plus 16 per other discard) | single requests in 4 to 9 core cycles, 88 at once in 667 (limit 1,584) | `os_timeout_limit` | `make test` |
+
+## Verification
+
+`doc/verification.rst` gives the test plan, the cover points, the proofs,
+the corner cases and the seeds.
+
+| Check | Target | Result | Make |
+|---|---|---|---|
+| Line coverage of the RTL, unit benches and 4-port top-level tests merged | at least 90% | 99.9% (1,605 of 1,607) | `make coverage` |
+| Branch coverage, the same | at least 90% | 99.6% (539 of 541) | `make coverage` |
+| Cover points of the test plan | every point hit | 61 of 61 (59 in the RTL, 2 sideband events in the testbench) | `make coverage` |
+| Order of packets per input, output and class, 2 ports | proved | bounded to depth 22 | `make formal` |
+| Exactly once: each packet frees its words and advances its count once, 4 ports | proved | bounded to depth 13 | `make formal` |
+| Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 13 | `make formal` |
+| Progress of a class 0 head, and of a class 1 head with class 0 idle, 2 ports | within the stated bound | bounded to depth 30 | `make formal` |
+| No egress gap inside a packet while `m_axis_tready` is high, 2 ports | proved | bounded to depth 26 | `make formal` |
+| Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs pass, on the RTL before the last scheduler changes | `make seeds` |
+
+Coverage by unit (`make coverage` in the last `.ci/run`, lines and branches
+after the exclusions in `dv/coverage/exclusions.txt`):
+
+| Unit | Lines | Branches |
+|---|---|---|
+| cfg | 157 of 157 | 62 of 62 |
+| colread | 133 of 135 | 37 of 37 |
+| common | 63 of 63 | 25 of 25 |
+| contain | 68 of 68 | 20 of 20 |
+| credit | 104 of 104 | 40 of 40 |
+| ingress | 151 of 151 | 26 of 26 |
+| osched | 420 of 420 | 155 of 157 |
+| stats | 236 of 236 | 83 of 83 |
+| top | 25 of 25 | 4 of 4 |
+| xpoint | 248 of 248 | 87 of 87 |
+
+Every proof runs the real `mcq_column` (crosspoints, scheduler and column
+reader) with the data RAM cut to one SECDED lane of 16 rows by defines that
+the product also builds with. Each property is also a concurrent assertion
+in a bound checker (`mcq_xpoint_ledger_check`, `mcq_xpoint_progress_check`,
+`mcq_egress_gap_check`) that runs in every Verilator build. The exactly-once
+proof found a fault that simulation had not: a cut-through packet of a
+drained row or a disabled output, cut short by link loss in the cycle its
+discard started, freed words of the next packet. It is fixed (review row
+35).
 
 ## Mutants
 
 `make mutants` applies the 30 rows of `dv/mutants/mutants.tsv`, deliberate
-test bugs, each to a copy of the RTL and runs its test. Rows m15, m17, m18,
-m21 and m12 left the table because their lines are gone, and m31 to m35 were
-drawn in the statistics and drain units. 15 rows are in control logic and 15
-elsewhere. In the last runs of each row, 25 are killed, 3 are proved
-equivalent by eqy at 4 ports (m24 on the row-bus fields qualified by their
-valid bit, m33 and m34 in `mcq_stats`, configs in `dv/mutants/eqy/`), and 2
+test bugs, each to a copy of the RTL and runs the one test function that
+kills it, on the unit bench where there is one and on the 4-port model
+otherwise (m26 runs at 8 ports, the smallest size with a second credit group
+in a one-class row). The unmutated tree runs the same tests, so a test that
+fails anyway is not a kill. Rows m15, m17, m18, m21 and m12 left the table
+because their lines are gone, and m31 to m35 were drawn in the statistics and
+drain units. 15 rows are in control logic and 15 elsewhere. In the last
+run of all 30 rows together, in `.ci/run` on a clean clone of the current
+RTL (7 minutes 51 seconds on four cores), 25 rows are killed, 3 are proved equivalent by eqy at 4 ports (m24 on the
+row-bus fields qualified by their valid bit, m33 and m34 in `mcq_stats`,
+comparing every output and register, configs in `dv/mutants/eqy/`), and 2
 are waived with their reasons in `dv/mutants/waivers.tsv`: m23, a
-credit-return width that could only matter if the link clock were faster than
-the core clock, and m14, a fourth step of the class search that the pointer's
-reachable values make redundant and that eqy could not prove. The 30 rows
-were not run together again after the last fixes (see known issues).
+credit-return width that could only matter if the link clock were faster
+than the core clock, and m14, a fourth step of the class search that the
+pointer's reachable values make redundant and that eqy could not prove.
 
 ## Synthesis and timing
 
 `make synth` synthesizes the 32-port design on ASAP7 (RVT cells) with the
 crosspoint RAMs as `fakeregfile_128x64` macros, and times every unit with
 OpenSTA at the slow corner (SS, 0.63 V, 100 C) and the fast corner (FF,
-0.77 V, 25 C), with a 450 MHz core clock and a 390.625 MHz link clock.
-Each unit is synthesized once and timed alone with the units it contains.
-The top is timed with timing models of the column and the port.
-`doc/architecture.rst` (Synthesis and timing) gives the method and the
-constraints. A full run takes about an hour on three cores.
+0.77 V, 25 C), with a 450 MHz core clock and a 390.625 MHz link clock, and
+a minimum and a maximum delay on every port of every unit (`syn/sta.tcl`
+stops on a port without them). Each unit is synthesized once and timed
+alone with the units it contains. The top is timed with timing models of
+the column and the port. `doc/architecture.rst` (Synthesis and timing) gives
+the method and the constraints. A whole run took about 2 hours 15 minutes
+with two jobs on a loaded 8-core machine.
 
 The tables list the cells, flops and macros of each unit without the units
 it contains, and the worst slack of each unit with the units it contains.
 Setup slack is at the slow corner and hold slack at the fast corner.
 Crossing is the worst slack of the paths between the two clocks, which are
 bounded at one core period. The timing is taken before placement, with ideal
-clocks, no wire load and no reset paths, so every slack is an upper bound.
+clocks, no wire load and no reset paths.
 
-Leaf units of the current RTL (`make synth TIMED_UNITS="mcq_osched mcq_xpoint
-mcq_colread mcq_ingress mcq_credit mcq_cfg mcq_contain mcq_stats"`):
+Leaf units (`make synth`):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
 | mcq_xpoint | 1024 | 6516 | 583 | 6 | 2454 | 777 | - | - | 27 | - |
-| mcq_osched | 32 | 139661 | 21587 | 0 | 18308 | -66 (29 failing) | - | - | 48 | - |
+| mcq_osched | 32 | 132308 | 19957 | 0 | 17234 | 373 | - | - | 48 | - |
 | mcq_colread | 32 | 28043 | 8183 | 0 | 4903 | 1513 | 1651 | 1602 | 37 | 49 |
 | mcq_ingress | 32 | 22535 | 6325 | 0 | 3869 | 977 | 1624 | 1053 | 37 | 49 |
 | mcq_credit | 32 | 11121 | 2024 | 0 | 1633 | 1402 | 1721 | 1445 | 37 | 49 |
@@ -178,120 +272,158 @@ mcq_colread mcq_ingress mcq_credit mcq_cfg mcq_contain mcq_stats"`):
 | mcq_contain | 1 | 3825 | 683 | 0 | 541 | 1389 | - | - | 46 | - |
 | mcq_stats | 1 | 324197 | 46801 | 0 | 44067 | 1055 | - | - | 47 | - |
 
-The scheduler misses the core clock at the slow corner by 66 ps, on the path
-from the progress input `s_prog_open_tag` to the round-robin mask of the
-side-discard arbiter (see known issues). The descriptor windows of the
-scheduler (8 entries per crosspoint and class, 128 windows per column) hold
-20,224 of its 21,587 flops.
-
-The column, the port and the top were last synthesized and timed on the RTL
-before `mcq_contain` and `mcq_stats` were added, with these figures:
+Units that contain others (`make synth`):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mcq_top | 1 | 249 | 11 | 0 | 28 | 1167 | 1554 | - | 37 | 37 |
-| mcq_column | 32 | 38 | 5 | 0 | 5 | 917 | 1646 | 1503 | 19 | 49 |
-| mcq_port | 32 | 0 | 0 | 0 | 0 | 1050 | 1602 | 1122 | 37 | 49 |
+| mcq_column | 32 | 370 | 146 | 0 | 73 | 342 | 1651 | 1602 | 27 | 49 |
+| mcq_port | 32 | 0 | 0 | 0 | 0 | 977 | 1624 | 1053 | 37 | 49 |
+| mcq_top, before the column's copy of the timeout limit | 1 | 249 | 11 | 0 | 28 | -6818 (724 failing) | 1572 | 2057 | 37 | 37 |
 
-At that point the whole design had 10.3 million cells, 1.40 million flops
-and 6,144 macros, in 3.06 mm2 of cell and macro area, and the windows held
-15,104 flops per column: 43% of the column's flops but about 6% of its area,
-most of which is the crosspoint macros.
+Every unit other than the top meets both clocks at both corners with at
+least a tenth of the period as setup slack (222 ps core, 256 ps link). The
+top has not been timed on the current RTL (see known issues). The
+scheduler's worst path runs from the quanta input through the refill compare
+of the class pick (373 ps). It missed the core clock by 66 ps before its
+window-head discard pick was registered one cycle ahead. The column's worst
+path runs from its copy of the timeout limit through a crosspoint's age
+compare to the class pick (342 ps). Before the column took that copy, the
+limit came straight from `mcq_cfg` and the column missed the core clock by
+397 ps. The scheduler's descriptor windows (8 entries per crosspoint and
+class, 128 windows per column) hold 18,432 of its 19,957 flops.
+
+Summed over the instances, the whole design has 13,254,823 cells, 1,823,659
+flops and 6,144 macros in 3.45 mm2 (3,449,388 um2) of cell and macro area
+(`make synth`).
+
+## Place and route
+
+`make pnr` lays out the 4-port build with the OpenROAD flow scripts, from the
+same `syn/config.mk` and `syn/constraint.sdc` as synthesis, and
+`syn/pnr_summary.py` prints one row per unit from the flow's reports and a
+timing run of `syn/pnr_sta.tcl` at both corners on the routed database. It
+fails on any negative slack, router violation, unrouted net, or missing
+report or figure. After synthesis the 4-port design has 422,623 cells and 96
+macros, past the 40,000 cells that the flow takes as one block, so every
+leaf unit is laid out on its own, selected by `DESIGN_NAME`: `mcq_xpoint`
+(6,516 cells and its six macros), `mcq_osched` (19,608), `mcq_colread`
+(22,766), `mcq_ingress` (22,338), `mcq_credit` (3,065), `mcq_cfg` (4,737),
+`mcq_contain` (460) and `mcq_stats` (37,927). The column, the port and the
+top only join units.
+
+| Unit | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Make |
+|---|---|---|---|---|---|---|---|---|---|---|
+| mcq_contain | 479 | 70 | 54% | 1493 | 40 | 1642 | 47 | 0 | 0 | `make pnr` |
+
+The other seven units have not finished the flow (see known issues), so
+`make pnr` fails today.
+
+## Gate-level check
+
+`make gate` reads the 4-port unit netlists of the synthesis flow together,
+with the ASAP7 RVT cell models of the flow scripts and the project's macro
+model, and simulates them in Icarus Verilog through cocotb (`dv/tb/mcq_gate_tb.v`).
+`test_gate_reset` starts from unknown values with both resets held for 16
+link cycles and checks that `s_axis_tready`, `m_axis_tvalid`,
+`m_axis_tlast`, `m_credit_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq`
+are known in every one of the 200 link cycles after the release.
+`test_smoke` then sends its packets and checks them and the statistics
+against the reference model. Both passed: every control output was known
+after reset, and 16 of 16 packets and 132 counters agreed with the model.
 
 ## Credit-protocol models
 
 `make model` runs two Murphi models with rumur (C compiled with `-O2
--mcx16`), each in under two minutes. `doc/architecture.rst` (Protocol models)
-lists their sizes, checks, findings and decisions.
+-mcx16`, two threads), each limited to five minutes of CPU time.
+`doc/architecture.rst` (Protocol models) lists their sizes, checks,
+findings and decisions.
 
-| Model | What it checks | Result |
-|---|---|---|
-| `model/credit_protocol.m` | One adapter, one crosspoint with two classes, lossy sideband, drains: no overfill, no free of space that is not free, agreement when quiet, no count aliasing, no deadlock | No violation |
-| `model/column_pipeline.m` | Crosspoint push, tags, progress export, scheduler windows, commands, egress credits and timeout requests, cycle by cycle: no read past the write pointer, no packet both read and discarded, in-order frees, no deadlock | No violation (two configurations) |
+| Model | What it checks | States | CPU time | Result |
+|---|---|---|---|---|
+| `model/credit_protocol.m` | One adapter, one crosspoint with two classes, lossy sideband, drains with the epoch toggled at every end: no overfill, no free of space that is not free, agreement when quiet, no count aliasing, no deadlock | 2,867,696 | 144 s | No violation |
+| `model/column_pipeline.m`, one crosspoint with two classes | Push, tags, progress export, windows, next registers, class pick, commands, egress credits, standing timeout requests and next-register side discards, cycle by cycle: no read past the write pointer, no packet both read and discarded, every discard marked or expired, in-order frees, no open packet discarded, no deadlock | 414,119 | 201 s | No violation |
+| `model/column_pipeline.m`, two crosspoints sharing class 1 | The same, with the window-head pick registered one cycle ahead | 231,986 | 118 s | No violation |
 
-The models leave out the credit unit's group choice and sweep, four classes,
-multicast, byte-deficit arbitration, store-and-forward columns, descriptor
-ECC, the read tree and egress timing, truncation inside a packet of more than
-two words, and two rows with two classes each (the last two did not finish
-within five minutes).
+The models were run by `make model` on the scheduler rules before the
+column took its own copy of the timeout limit, which the models do not
+contain.
 
 ## Known issues
 
-Each line is a feature not built yet, a target not met or not measured, a
-test that fails, or a weakness found by a test, a review, a model or by
-reading.
+Each line is a feature not finished, a target not met or not measured, a
+test that fails, or a weakness found by a test, a review, a model, a proof
+or by reading.
 
-- `mcq_osched` misses the 450 MHz core clock at the slow corner by 66 ps (29
-  endpoints), from the progress input `s_prog_open_tag` through the tag
-  compare to the mask register of the side-discard arbiter. The same path had
-  479 ps of slack before the timeout rule for a stalled output added the next
-  registers to the side discards. One synthesis run was made on the current
-  RTL. The fix (registering the side-discard requests and qualifying them
-  again in the grant cycle) is not built.
-- The column, the port and the top have not been synthesized and timed with
-  `mcq_contain` and `mcq_stats` in the design, and `make synth` has not been
-  run whole on the current RTL. The macro Liberty view has one corner and is
-  used at both. Simulation never runs the wrapper's macro path, and the macro
-  model `rtl/common/fakeregfile_128x64.v` carries the PDK cell's name, outside
-  the `mcq_` prefix rule, so that a netlist simulates against it.
-- Coverage, the formal proofs (SymbiYosys), the gate-level reset check and
-  `make pnr` are not built.
-- Head-of-line timeout discards take a command slot that no read uses, so a
-  column that reads a word in every core cycle delays them past the T x 1,024
-  bound. A packet that is the next to start on an output with no packet in
-  progress counts as chosen, so a stalled output holds back at most one
-  packet per column from the timeout.
-- `make model` was not run after the drain, epoch and timeout changes. The
-  credit-protocol model toggles the epoch at every drain end, as the RTL now
-  does. The column-pipeline model honours a timeout request only at the
-  window head, while the RTL now also discards a timed-out packet from a
-  next register, so that rule has no model check. The models also leave out
-  two rows with two classes each and truncation inside a packet of more than
-  two words (each ran past five minutes).
-- At 32 ports `test_contain` runs only `test_output_disable_live` (400 link
-  cycles of load) and `test_multicast_held_output` (a hold of 1,000 link
-  cycles), and `test_resets` runs the core and link resets with 600 link
-  cycles of traffic and leaves out the register sweep of
-  `test_core_reset_forwarded_access`. The other containment tests (stuck
-  egress, input disable, head-of-line timeout, link loss, one-word burst,
-  both resets and the credit-violation counters) and the 99% target of the
-  held multicast run in CI at 4 ports only. `MCQ_CONTAIN_FULL=1
-  MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2` and
-  `MCQ_RESET_FULL=1 MCQ_RESET_CYCLES=1500` give the full runs at 32 ports.
-  Of these, only the both-resets, head-of-line timeout and credit-violation
-  tests were run at 32 ports on the current testbench, and they passed. The 99% target for the other
-  outputs of the held multicast is checked only over a full hold, because
-  over a short hold one packet at the edge of the window moves the figure by
-  about 1%.
-- `make test` runs the drain under load at 32 ports on a window of 1,500
-  link cycles after 500 of warm-up. The 99% figure for the other rows is
-  measured by `make measure` only.
-- At 32 ports the statistics check reads every counter that the model
-  expects to be nonzero, the switch-wide counters and one whole port in turn,
-  so a counter that moves where the model expects zero is caught only through
-  the switch-wide counters or when its port is read whole.
+- `make pnr` is built but has laid out only `mcq_contain` (routed, no DRC
+  violation, every slack positive at both corners). The crosspoint's first
+  run stopped in clock-tree synthesis on the flow's limit of hold buffers,
+  which `syn/pnr_repair.tcl` now raises for that unit. Its second run
+  reached +642 ps of setup slack and no hold violation after global route,
+  and was stopped during detailed route with 1,339 violations left. The
+  scheduler reached +332 ps after clock-tree synthesis and no violation
+  after the repair at global route, and was stopped during global route.
+  `mcq_colread`, `mcq_ingress`, `mcq_credit`, `mcq_cfg` and `mcq_stats`
+  have not been laid out. The block is therefore not released.
+- `make gate` passed on the RTL before the scheduler's timing change, and
+  again with the netlist of the changed scheduler, but not on the current
+  RTL, where each column also registers its copy of the timeout limit. It is
+  not part of `make test`.
+- `mcq_top` has not been timed on the current RTL, so the top row of the
+  synthesis table is from the RTL before each column took its own copy of
+  the timeout limit. That run missed the core clock by 6,818 ps at the slow
+  corner on the limit's register in `mcq_cfg`, which drove the 1,024
+  crosspoints with no buffer before placement and fed the crosspoints' age
+  compare straight into the scheduler. The copy in each column
+  removes both, and the column now meets the clock with 342 ps of slack,
+  but the top's figure with the copy has not been measured.
+- The macro Liberty view of `fakeregfile_128x64` exists at the typical
+  corner only (0.7 V, 25 C) and is used at both corners. The macro model
+  `rtl/common/fakeregfile_128x64.v` carries the PDK cell's name, outside the
+  `mcq_` prefix rule, so that a netlist simulates against it.
+- Every proof of `make formal` is bounded, at the depths in the table above.
+  The progress proofs at depth 30 cover only heads that are complete within
+  the first few cycles after reset. The bound for classes 1 to 3 with
+  several classes loaded is stated in `doc/architecture.rst` but not proved,
+  and the class 1 proof assumes class 0 idle. Order, progress and the
+  egress gap are proved at 2 ports, which leaves out round robin among more
+  than two rows and 3-word packets. The proofs run the link clock at the
+  core rate and leave out four-class mode, repartition, ECC errors and
+  credit violations. `abc pdr` did not converge on the exactly-once and
+  cut-through tasks.
+- `make coverage` runs the 32-port modules uninstrumented, so lines that
+  only a 32-port build elaborates are not measured. Verilator puts no line
+  point on a continuous assignment, so the line figures measure procedural
+  code. Three points are not hit: the idle state of the egress link side
+  seeing a word that is not a first word (`mcq_colread`), and the push and
+  progress-export race branches in `mcq_osched` and `mcq_osched_tracker`.
+- The column-pipeline model leaves out output disable, the row drain with
+  discard, the round robin of the window-head pick and time, so the timeout
+  discard limit is not model-checked. It also leaves out two rows with two
+  classes each and truncation inside a packet of more than two words, which
+  ran past five minutes when last tried. The credit-protocol model leaves
+  out a drain cancelled by a resume and a go to a held row. `make model`
+  needs the Debian package rumur, which `.ci/run` does not install, because
+  the models run outside CI.
+- The head-of-line timeout limit is measured at the top level with at most
+  8 timed-out heads in a column. The scheduler bench measures 88 at once.
+- At 32 ports `make test` runs `test_contain` only in part and on short
+  windows. Under `make measure` the stuck egress, input disable,
+  head-of-line timeout, both-resets and credit-violation tests of
+  `test_contain` have not been run at 32 ports on the current testbench.
+  The full read of every statistics counter of every port runs in `make
+  measure` only, in `test_output_disable_live`; elsewhere at 32 ports the
+  check reads the counters the model expects to be nonzero, the switch-wide
+  counters and one whole port in turn.
 - In four-class mode a count whose healing word is lost as well can take up
   to 128 link cycles to arrive, the known limit of the specification (Credit
   sideband). The credit-loss tests hold such double losses to that limit and
   every single loss to 64 link cycles.
 - `test_drain_end_race` finds the drain end from reads of `DRAIN_STATUS`,
   which can disagree by two core cycles, and takes the earliest.
-- Mutants m23 and m14 are waived, the limit of two. The proofs of m33 and
-  m34 take about 10 minutes each, because eqy splits `mcq_stats` into about
-  3,900 partitions.
-- `mcq_osched.v` holds about 800 lines, past the split guideline of about
-  600 lines of logic.
-- `bash .ci/run` on a clean clone, run once at the end on this 8-core
-  machine while a `make measure` run and synthesis kept it at a load of 10
-  to 14, took 27 minutes for the setup, `make lint` and `make test` (the
-  top-level modules 15 minutes with 8 at once) and about 35 more for `make
-  mutants`, against the aims of ten and thirty minutes. That run failed: two
-  repartition tests failed on a drain window shortened to 1,500 link cycles,
-  since put back to 4,000, so `make elab` did not run in it, and the proofs of
-  mutants m14 and m24 no longer passed. After that run `make elab` passed
-  alone, `test_review` at 4 ports passed alone, `test_drain` at 32 ports had
-  passed with the 4,000-cycle window in `make measure`, the mutant rows m14,
-  m24 and m35 were rerun alone, and the whole `.ci/run` was not run again.
+- Mutants m23 and m14 are waived, the limit of two.
+- `make lint` at 32 ports needs about 6 GB for Verilator.
+- `.ci/run` was measured on 8 cores only. On a machine with two cores every
+  target gets one or two cores, and the run was not timed there.
 - The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level
   parameter, because Verilator 5.052 cannot compile a parameterized module
   as a hierarchical block, and the 32-port model does not build in useful
