@@ -45,7 +45,7 @@ Every feature of the requirements is in the RTL, wired into `mcq_top` and
 run by top-level tests against the reference model at 32 ports, 4 ports or
 both, and no known data corruption or hang is open. The block is not
 released: its layout (`make pnr`) has finished for one of its eight leaf
-units so far, and the top has not been timed on the current RTL. The known
+units so far, and the top misses the core clock in `make synth`. The known
 issues at the end list each check that is weaker than asked for and each
 target that is missed or measured only in part, with its reason.
 
@@ -278,11 +278,12 @@ Units that contain others (`make synth`):
 |---|---|---|---|---|---|---|---|---|---|---|
 | mcq_column | 32 | 370 | 146 | 0 | 73 | 342 | 1651 | 1602 | 27 | 49 |
 | mcq_port | 32 | 0 | 0 | 0 | 0 | 977 | 1624 | 1053 | 37 | 49 |
-| mcq_top, before the column's copy of the timeout limit | 1 | 249 | 11 | 0 | 28 | -6818 (724 failing) | 1572 | 2057 | 37 | 37 |
+| mcq_top | 1 | 249 | 11 | 0 | 28 | -4404 (200 failing) | 1572 | 2057 | 37 | 37 |
 
 Every unit other than the top meets both clocks at both corners with at
 least a tenth of the period as setup slack (222 ps core, 256 ps link). The
-top has not been timed on the current RTL (see known issues). The
+top misses the core clock by 4,404 ps at the slow corner and by 1,050 ps at
+the fast corner (see known issues). The
 scheduler's worst path runs from the quanta input through the refill compare
 of the class pick (373 ps). It missed the core clock by 66 ps before its
 window-head discard pick was registered one cycle ahead. The column's worst
@@ -368,14 +369,17 @@ or by reading.
   again with the netlist of the changed scheduler, but not on the current
   RTL, where each column also registers its copy of the timeout limit. It is
   not part of `make test`.
-- `mcq_top` has not been timed on the current RTL, so the top row of the
-  synthesis table is from the RTL before each column took its own copy of
-  the timeout limit. That run missed the core clock by 6,818 ps at the slow
-  corner on the limit's register in `mcq_cfg`, which drove the 1,024
-  crosspoints with no buffer before placement and fed the crosspoints' age
-  compare straight into the scheduler. The copy in each column
-  removes both, and the column now meets the clock with 342 ps of slack,
-  but the top's figure with the copy has not been measured.
+- `mcq_top` misses the core clock by 4,404 ps at the slow corner (200
+  failing endpoints) and by 1,050 ps at the fast corner (`make synth`). The
+  worst path is the head-of-line tick register of `mcq_contain`, which
+  drives every crosspoint of the switch (3.8 pF) with no buffer before
+  placement, while the columns themselves need only 367 ps of it. The first
+  run missed by 6,818 ps on the timeout limit register of `mcq_cfg`, which
+  drove every crosspoint in the same way, and each column now registers its
+  own copy of the limit, which brought the column from -397 ps to +342 ps.
+  After these two attempts the tick, and any other signal that one register
+  drives into all 32 columns, still needs a copy per column or a buffer tree
+  from placement. Only the 15 worst paths of the top were read.
 - The macro Liberty view of `fakeregfile_128x64` exists at the typical
   corner only (0.7 V, 25 C) and is used at both corners. The macro model
   `rtl/common/fakeregfile_128x64.v` carries the PDK cell's name, outside the
