@@ -141,15 +141,18 @@ warm-up, 6,000 link cycles of credit loss, all 1,024 input-output pairs for
 the latency, 1,000 class 0 probes, a window of 4,000 link cycles after 1,000
 of warm-up for the drain under load, and the containment tests whole (the
 held output for 10,000 link cycles, 128 one-word packets from every input).
-The three latency rows and the two one-word rows were measured on the current
-RTL. The other `make measure` figures were taken before the last changes to
-the scheduler (the window-head discard picked one cycle ahead, the class pick
-that no longer reads the push inputs, and the final length of a discard that
-meets its close) and before each column took its own copy of the timeout
-limit. `make test` runs each of these checks on the current RTL, on short
-windows or at 4 ports, and they pass. The containment rows were measured one test at a time
-with the settings of `make measure`, also on the RTL before those changes. The
-last row is from the scheduler bench on the current RTL.
+The rows of `test_cut_through_pairs`, `test_class0_bound`, `test_byte_shares`,
+`test_byte_shares_large`, `test_one_word_burst`, `test_one_xp_stream` and
+`test_output_disable_live` were measured on the current RTL, by `make
+measure` runs of their modules that had not finished the other tests of
+`test_classes` and `test_contain` when these figures were taken. The other `make measure`
+figures were taken before the last changes to the scheduler (the window-head
+discard picked one cycle ahead, the class pick that no longer reads the push
+inputs, and the final length of a discard that meets its close) and before
+each column took its own copy of the timeout limit, the containment rows among
+them one test at a time with the settings of `make measure`. `make test` runs
+each of these checks on the current RTL, on short windows or at 4 ports, and
+they pass. The last row is from the scheduler bench on the current RTL.
 
 | Figure | Target | Measured | Test | Make |
 |---|---|---|---|---|
@@ -411,13 +414,14 @@ or by reading.
 - The head-of-line timeout limit is measured at the top level with at most
   8 timed-out heads in a column. The scheduler bench measures 88 at once.
 - At 32 ports `make test` runs `test_contain` only in part and on short
-  windows. Under `make measure` the stuck egress, input disable,
-  head-of-line timeout, both-resets and credit-violation tests of
-  `test_contain` have not been run at 32 ports on the current testbench.
-  The full read of every statistics counter of every port runs in `make
-  measure` only, in `test_output_disable_live`; elsewhere at 32 ports the
-  check reads the counters the model expects to be nonzero, the switch-wide
-  counters and one whole port in turn.
+  windows. Under `make measure` the stuck egress, input disable and
+  head-of-line timeout tests of `test_contain` passed at 32 ports on the
+  current RTL, and its both-resets and credit-violation tests have not been
+  run whole at 32 ports on the current testbench. The full read of every
+  statistics counter of every port runs in `make measure` only, in
+  `test_output_disable_live`. Elsewhere at 32 ports the check reads the
+  counters the model expects to be nonzero, the switch-wide counters and one
+  whole port in turn.
 - In four-class mode a count whose healing word is lost as well can take up
   to 128 link cycles to arrive, the known limit of the specification (Credit
   sideband). The credit-loss tests hold such double losses to that limit and
