@@ -7,6 +7,7 @@ module mcq_rr_arbiter #(
     input  wire             rst,
     input  wire [WIDTH-1:0] req,
     input  wire             advance,
+    input  wire [WIDTH-1:0] served,
     output wire [WIDTH-1:0] grant
 );
 
@@ -21,12 +22,15 @@ module mcq_rr_arbiter #(
   assign grant_any   = req & (~req + {{(WIDTH - 1) {1'b0}}, 1'b1});
   assign grant       = (req_above != {WIDTH{1'b0}}) ? grant_above : grant_any;
 
-  // Move the priority past the granted request
+  // Move the priority past the served request
+  // A user that serves its grant in the same cycle passes the grant back as
+  // served. A user that registers the grant and serves it a cycle later
+  // passes the registered grant.
   always @(posedge clk) begin
     if (rst) begin
       above_reg <= {WIDTH{1'b1}};
-    end else if (advance && grant != {WIDTH{1'b0}}) begin
-      above_reg <= ~((grant << 1) -{{(WIDTH - 1) {1'b0}}, 1'b1});
+    end else if (advance && served != {WIDTH{1'b0}}) begin
+      above_reg <= ~((served << 1) -{{(WIDTH - 1) {1'b0}}, 1'b1});
     end
   end
 

@@ -109,6 +109,7 @@ module mcq_osched_next #(
           .rst    (rst),
           .req    (request),
           .advance(fill[class_index]),
+          .served (grant),
           .grant  (grant)
       );
 

@@ -160,21 +160,23 @@ module mcq_osched_side #(
   reg  [WORDS_W-1:0] side_words_reg;
   reg                side_mark_reg;
   reg                side_errored_reg;
-  reg  [WINDOWS-1:0] side_above_reg;
   wire               side_ok;
   wire               side_fire;
   wire               side_hold;
 
   assign side_request = s_head_valid & s_head_stored & side_reason & side_free & ~side_grant_reg;
 
-  wire [WINDOWS-1:0] request_above;
-  wire [WINDOWS-1:0] grant_above;
-  wire [WINDOWS-1:0] grant_any;
-
-  assign request_above = side_request & side_above_reg;
-  assign grant_above = request_above & (~request_above + {{(WINDOWS - 1) {1'b0}}, 1'b1});
-  assign grant_any = side_request & (~side_request + {{(WINDOWS - 1) {1'b0}}, 1'b1});
-  assign side_grant = (request_above != {WINDOWS{1'b0}}) ? grant_above : grant_any;
+  // Pick by round robin, moving past each head that fires
+  mcq_rr_arbiter #(
+      .WIDTH(WINDOWS)
+  ) u_side_arbiter (
+      .clk    (clk),
+      .rst    (rst),
+      .req    (side_request),
+      .advance(side_fire),
+      .served (side_grant_reg),
+      .grant  (side_grant)
+  );
 
   assign side_ok = side_valid_reg && (side_grant_reg & side_reason & side_free) != {WINDOWS{1'b0}};
   assign side_fire = side_ok && s_slot_idle && !next_side_fire;
@@ -240,15 +242,6 @@ module mcq_osched_side #(
       side_words_reg   <= pick_words;
       side_mark_reg    <= pick_mark;
       side_errored_reg <= pick_errored;
-    end
-  end
-
-  // Move the priority past a head once it fires
-  always @(posedge clk) begin
-    if (rst) begin
-      side_above_reg <= {WINDOWS{1'b1}};
-    end else if (side_fire) begin
-      side_above_reg <= ~((side_grant_reg << 1) -{{(WINDOWS - 1) {1'b0}}, 1'b1});
     end
   end
 
