@@ -73,3 +73,13 @@ def send_first(env, packet):
     key = (packet.mask, packet.cls)
     order.remove(key)
     order.appendleft(key)
+
+
+async def wait_accepted(env, packets, limit=500):
+    """Wait until the ingress ports have taken every packet, and fail past the bound."""
+    start = env.cycle
+    while not all(packet.in_cycle is not None for packet in packets):
+        if env.cycle - start > limit:
+            env.error(f"{len(packets)} packets not accepted within {limit} link cycles")
+            return
+        await env.cycles(1)

@@ -5,15 +5,7 @@ import cocotb
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES
 from stats_model import TIMEOUT
-
-
-async def wait_accepted(env, packet, limit=500):
-    start = env.cycle
-    while packet.in_cycle is None:
-        if env.cycle - start > limit:
-            env.error(f"packet {packet.ident} not accepted within {limit} link cycles")
-            return
-        await env.cycles(1)
+from traffic import wait_accepted
 
 
 @cocotb.test()
@@ -40,7 +32,7 @@ async def test_hol_timeout_window_head(dut):
         packet = env.new_packet(src, 1 << out, 0, MAX_BYTES)
         packets.append(packet)
         env.offer(packet)
-        await wait_accepted(env, packet)
+        await wait_accepted(env, [packet])
         await env.cycles(gap)
     late = packets[2:]
     for packet in late:

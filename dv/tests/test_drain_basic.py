@@ -9,7 +9,7 @@ from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
 from model import DROP_DISABLED, DROP_ERROR, FabricModel
 from stats_model import TIMEOUT
-from traffic import stream
+from traffic import stream, wait_accepted
 
 DRAIN_LIMIT = 2000
 IDLE_DRAIN_CYCLES = 40
@@ -327,15 +327,6 @@ def send_uncharged(env, packet):
     env.inflight[packet.src].append(packet)
     env.sources[packet.src].send_nowait(AxiStreamFrame(tdata=list(packet.words),
                                                        tuser=list(packet.tuser)))
-
-
-async def wait_accepted(env, packets, limit=500):
-    start = env.cycle
-    while not all(packet.in_cycle is not None for packet in packets):
-        if env.cycle - start > limit:
-            env.error(f"{len(packets)} packets not accepted within {limit} link cycles")
-            return
-        await RisingEdge(env.dut.link_clk)
 
 
 @cocotb.test()
