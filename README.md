@@ -260,7 +260,9 @@ it contains, and the worst slack of each unit with the units it contains.
 Setup slack is at the slow corner and hold slack at the fast corner.
 Crossing is the worst slack of the paths between the two clocks, which are
 bounded at one core period. The timing is taken before placement, with ideal
-clocks, no wire load and no reset paths.
+clocks, no wire load and no reset paths. The scheduler and the column were timed
+just before the side-discard pick was moved onto the common round-robin
+arbiter, which keeps the same logic, and they have not been timed since.
 
 Leaf units (`make synth`):
 
