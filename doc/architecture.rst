@@ -12,7 +12,7 @@ Crossbar Switch Chip* (the crosspoint buffers, the output schedulers and the
 credit schedulers), with our own packet sizes, port rate and process.
 
 The ports, packet rules, credit protocol and registers are specified in
-``interface.rst``. This page describes how the RTL is built.
+*Memmingen-CICQ interface*. This page describes how the RTL is built.
 
 Sizes and clocks
 ----------------

@@ -5,7 +5,7 @@ The block is verified by simulation against a transaction-level reference
 model, by formal proofs of its invariants at a small size, by coverage of the
 RTL and of a list of cover points, and by deliberate test bugs (mutants). The
 reference model, the adapter models and the tests are written from
-``interface.rst``.
+*Memmingen-CICQ interface*.
 
 Test plan and cover points
 --------------------------
@@ -224,7 +224,7 @@ Assumptions
        for the whole packet, and a packet ends on its declared word or
        earlier with the error flag set
      - The row bus rules of the ingress (*Length against beats* and *Link
-       loss* in ``interface.rst``)
+       loss* in *Memmingen-CICQ interface*)
    * - A first word asks for no more words than its class has free,
        counted as words written minus words freed
      - The adapter never exceeds its credit
@@ -239,7 +239,8 @@ Assumptions
    * - For progress, the output is enabled, ``m_axis_tready`` is high, no
        row drains and no head-of-line tick comes. For class 1, no class 0
        packet is sent
-     - The conditions of the bound in ``architecture.rst``. Class 0 is
+     - The conditions of the bound in *Progress bound* of *Memmingen-CICQ
+       architecture*. Class 0 is
        strict and can hold class 1 off without bound
 
 Properties
@@ -285,7 +286,7 @@ first is known.
      - ``mcq_xpoint_ledger_check`` ``a_read_behind_write``
    * - Progress
      - ``a_progress``: a complete head of the class waits less than the
-       bound of ``architecture.rst`` (20 core cycles at this size) for its
+       bound of *Progress bound* (20 core cycles at this size) for its
        first command. Run for class 0, and for class 1 with class 0 idle
      - Bounded to depth 30 at 2 ports, class 0 302 s CPU, class 1 70 s CPU
      - ``mcq_xpoint_progress_check`` ``a_progress`` for class 0, with the
