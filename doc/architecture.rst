@@ -78,8 +78,8 @@ Units
        pushes, cut-through progress, read and discard commands, departures
    * - ``mcq_osched``
      - N
-     - Descriptor windows, two-stage arbiter with lookahead, command issue,
-       egress credit
+     - Descriptor windows, two-stage arbiter with lookahead, side discards,
+       command issue, egress credit
    * - ``mcq_colread``
      - N
      - Three-stage read tree, SECDED decode, poison marking, 16-word
@@ -132,7 +132,8 @@ Buses
        stamp (first word). Four register stages, never stalls
    * - Push
      - Crosspoint to scheduler
-     - One descriptor per cycle: class, tag, words, units, mark, complete
+     - One descriptor per cycle: class, tag, words, units, mark, errored,
+       complete
    * - Progress
      - Crosspoint to scheduler
      - Registered every cycle: tag and words written of the open packet,
@@ -406,7 +407,8 @@ in its next register, is not offered to the class pick, and is discarded once
 its close arrives. The output enable is sampled whenever no packet is in
 progress, so the packet in progress always finishes first.
 
-A command slot is idle when the packet in progress or the chosen candidate
+A command slot is idle when no read, start or filler entry uses it, which
+includes every cycle in which the packet in progress or the chosen candidate
 waits for egress credit. In such a slot the scheduler discards, in this
 order, a next register that holds a packet to be discarded, or a window head
 that is complete and marked, drained or timed out. A window head is taken
@@ -437,9 +439,9 @@ them and their lookups are short.
 
 Each discard carries the first reason that applies: marked, errored,
 disabled, drain, timeout. The crosspoint pushes one mark for a header mark
-and for an errored packet, and a separate errored flag is needed to tell
-them apart (``s_push_errored``). Until the crosspoint exports it, the column
-ties it low and errored packets are reported as marked.
+and for an errored packet, and an errored flag beside it
+(``m_push_errored``) tells the two apart, so an errored discard is reported
+under its own reason.
 
 When the output is disabled and the packet in progress has had no egress
 credit for 1,024 core cycles, the scheduler sends the rest of its words
