@@ -28,7 +28,9 @@ credit, and both fixes are in the specification and the RTL.
      - A header that still maps to a region and word count is written with a
        discard mark and discarded at every head with its count. Only headers
        that cannot be charged are dropped unwritten.
-     - ``test_header_checks``
+     - ``test_header_disabled_output`` (unicast to a disabled output),
+       ``test_header_checks`` (a marked multicast packet). No test sends a
+       multicast packet to a disabled output
    * - 2
      - A link reset clears an ingress FIFO write pointer while charged
        packets are still inside, and egress credits held by the scheduler
@@ -37,14 +39,14 @@ credit, and both fixes are in the specification and the RTL.
      - Every async FIFO belongs to the core reset in both halves. The link
        reset touches framing and handshakes only, and accepted words are
        written.
-     - ``test_resets``
+     - ``test_link_reset``
    * - 3
      - After a core reset, stale words in the link halves are parsed as a
        header, and stale credit words give the reset adapter wrong counts.
      - Corruption
      - The core reset clears every FIFO in both domains and the ingress
        framing, and the sideband stays silent during it.
-     - ``test_resets``
+     - ``test_core_reset``
    * - 4
      - An output disabled at once stops the scheduler inside a packet that
        egress has started, leaving a gap or a missing ``tlast``.
@@ -83,7 +85,8 @@ credit, and both fixes are in the specification and the RTL.
      - Descriptors are now one per entry, indexed per packet. The wrapper
        still defines a read during a write as old data and asserts it, and
        the crosspoint never reads a descriptor in its write cycle.
-     - Wrapper checker in every test, ``test_one_word_burst``
+     - ``mcq_ram_1r1w_check``, bound in every RTL test that contains the
+       wrapper, ``test_one_word_burst``
    * - 9
      - One flipped length bit in an unprotected descriptor misframes every
        later packet of the class with no error seen.
@@ -96,7 +99,9 @@ credit, and both fixes are in the specification and the RTL.
        pointer synchronizers, so sweeps run slower than planned.
      - Target miss
      - The credit FIFO has 8 entries.
-     - ``test_credit_loop``
+     - ``test_credit_loss_four_classes`` at 32 ports (``make measure``),
+       whose limit of 64 link cycles is two sweeps of 32 groups. No test
+       checks the word rate of the sideband directly
    * - 11
      - The credit round trip was not defined and the switch's own share was
        not added up, so 10-word packets in one flow miss 99%.
@@ -132,7 +137,8 @@ credit, and both fixes are in the specification and the RTL.
      - Words carry a group of four counts and the sweep gets at least every
        other word, so loss heals within 16, 32 or 64 link cycles. The
        128-cycle double loss in four-class mode is a known limit.
-     - ``test_credit_loss``
+     - ``test_credit_loss``, ``test_credit_loss_two_classes``,
+       ``test_credit_loss_four_classes``
    * - 16
      - A link error in the header moves the mask or class to crosspoints that
        were never charged. Counts advance where they should not, and the
@@ -181,7 +187,7 @@ credit, and both fixes are in the specification and the RTL.
      - The core reset clears the ingress framing, and the first word
        accepted after it starts a packet. The adapter and its link transmit
        path are flushed with the core reset.
-     - ``test_resets``, ``test_core_reset_mid_packet``
+     - ``test_core_reset``, ``test_core_reset_mid_packet``
    * - 21
      - After a class mode change, old credit words still in flight are read
        in the new packing, and the adapter frees packets that are still
@@ -335,7 +341,8 @@ crosspoint and scheduler RTL was final.
      - No egress port sends a filler word when ``link_rst_n`` is asserted
        during the core reset. Either reset clears the egress framing, and
        no port moves a word until both are released.
-     - ``test_both_resets``, with each release order
+     - ``test_both_resets``, which draws the release order from its seed, so
+       one run covers one order
    * - 33
      - A unicast packet passes the header checks and is refused by its
        crosspoint, but ``IN_PKTS`` was defined by the crosspoint write while
@@ -360,7 +367,8 @@ crosspoint and scheduler RTL was final.
        the commit, and the access is lost and completes with no error.
      - ``test_read_only_writes``, ``test_counter_writes_ignored``,
        ``test_drain_idle_commit``, ``test_drain_end_race``,
-       ``xp_timeout_turned_off``, ``test_core_reset_forwarded_access``
+       ``xp_timeout_turned_off`` (crosspoint alone),
+       ``test_core_reset_forwarded_access``
    * - 35
      - A cut-through packet of a drained row or a disabled output is cut
        short by link loss, and its close arrives in the cycle in which the
@@ -375,8 +383,9 @@ crosspoint and scheduler RTL was final.
        slot, and a timed-out head waited for one without a stated limit.
      - Unverifiable
      - Reads need egress credit, which returns at the link rate, so a free
-       slot comes within 137 core cycles. *Head-of-line timeout* states the
-       limit L of 192 core cycles plus 16 for every other discard.
+       slot comes within 137 core cycles. *Containment* in the interface
+       states the limit L of 192 core cycles plus 16 for every other
+       discard.
      - ``os_timeout_limit``, ``test_hol_timeout_saturated``
 
 The review also recomputed these and found them holding: the unloaded
