@@ -115,6 +115,28 @@ synchronizer, the async FIFO with Gray pointers, the SECDED (72,64) encoder
 and decoder, the round-robin arbiter, the header CRC and a register pipeline.
 No other module instantiates a memory or a synchronizer.
 
+Four units are split into modules in their own folder:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Modules
+   * - ``mcq_ingress``
+     - ``mcq_ingress_link`` (link-side framing, gap detection, drain hold
+       and ``tready``) and ``mcq_ingress_core`` (header checks, beat count,
+       encode, row bus)
+   * - ``mcq_xpoint``
+     - ``mcq_xpoint_class`` (pointers and counts of one class),
+       ``mcq_xpoint_push`` (descriptor read and push) and ``mcq_xpoint_age``
+       (pushed tags and head age of one class)
+   * - ``mcq_osched``
+     - The seven modules listed under *Output scheduler*
+   * - ``mcq_stats``
+     - ``mcq_stats_port`` (counters of one port) and ``mcq_stats_sum``
+       (pipelined sums of event counts)
+
 Buses
 -----
 
