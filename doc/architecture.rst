@@ -39,7 +39,7 @@ Sizes and clocks
      - 8 bits, cumulative, per row, column and class
 
 The port count is set once per build by the define ``MCQ_NUM_PORTS`` (32 by
-default, 4 for place and route and for the proofs, given as
+default, 4 for place and route, 2 or 4 in the proofs, given as
 ``+define+MCQ_NUM_PORTS=4`` or its tool equivalent), and every build uses the
 same files. ``mcq_top``, ``mcq_column``, ``mcq_port`` and ``mcq_xpoint`` take
 no parameter at all, so hierarchical synthesis builds each of them once, and

@@ -18,9 +18,9 @@ Ports
 -----
 
 The top level is ``mcq_top``. Its port count ``NUM_PORTS`` is set by the
-build define ``MCQ_NUM_PORTS`` (32 by default, or 4 for the small build used
-for place and route and for the proofs). Every width below that depends on it
-is given for ``N = NUM_PORTS``.
+build define ``MCQ_NUM_PORTS`` (32 by default, 4 for the small build used
+for place and route, and 2 or 4 in the proofs). Every width below that
+depends on it is given for ``N = NUM_PORTS``.
 
 .. list-table::
    :header-rows: 1
