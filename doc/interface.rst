@@ -683,6 +683,11 @@ effect only after a commit, and reads back the last value written).
      - W1C
      - 0
      - Bit ``r``: a row ``r`` commit was refused
+   * - 0x050
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - Error injection, see *Error injection*
    * - 0x054
      - ``ROW_EPOCH``
      - RO
@@ -711,11 +716,6 @@ effect only after a commit, and reads back the last value written).
      - 0x2828_2828
      - ``[8k+7:8k]`` quantum of class ``k`` in 4-byte units (class 0
        unused). Column commit
-   * - 0x050
-     - ``ECC_INJECT``
-     - RW
-     - 0
-     - Error injection, see *Error injection*
    * - 0x800
      - ``ECC_CORR``
      - RO
