@@ -132,8 +132,12 @@ module mcq_cfg #(
       s_apb_paddr == `MCQ_REG_INT_ENABLE || s_apb_paddr == `MCQ_REG_INT_SET ||
       s_apb_paddr == `MCQ_REG_ECC_INJECT);
 
-  wire [INDEX_W-1:0] commit_index = s_apb_pwdata[INDEX_W-1:0];
-  wire commit_go = s_apb_pwdata[`MCQ_COMMIT_GO];
+  // Read a command through the strobes
+  // A byte left unwritten counts as zero, so an index byte that is not
+  // written names index 0, and a go bit that is not written is no command.
+  wire [DATA_W-1:0] write_bits = s_apb_pwdata & write_mask;
+  wire [INDEX_W-1:0] commit_index = write_bits[INDEX_W-1:0];
+  wire commit_go = write_bits[`MCQ_COMMIT_GO];
   wire commit_in_range = {1'b0, commit_index} < PORT_LIMIT;
 
   // Select the quanta check of the named column
@@ -301,23 +305,21 @@ module mcq_cfg #(
 
   // Decode the writes
   wire write = s_apb_psel && s_apb_penable && captured_reg && s_apb_pwrite && !pslverr_reg;
-  wire [DATA_W-1:0] write_bits = s_apb_pwdata & write_mask;
   wire [THR_W-1:0] write_threshold = s_apb_pwdata[`MCQ_COL_MODE_THR_LSB+:THR_W];
   wire write_in_enable = write && s_apb_paddr == `MCQ_REG_IN_ENABLE;
   wire write_out_enable = write && s_apb_paddr == `MCQ_REG_OUT_ENABLE;
   wire write_timeout = write && s_apb_paddr == `MCQ_REG_HOL_TIMEOUT;
-  wire write_go = write_bits[`MCQ_COMMIT_GO];
-  wire write_global_commit = write && s_apb_paddr == `MCQ_REG_GLOBAL_COMMIT && write_go;
-  wire write_row_commit = write && s_apb_paddr == `MCQ_REG_ROW_COMMIT && write_go;
-  wire write_col_commit = write && s_apb_paddr == `MCQ_REG_COL_COMMIT && write_go;
+  wire write_global_commit = write && s_apb_paddr == `MCQ_REG_GLOBAL_COMMIT && commit_go;
+  wire write_row_commit = write && s_apb_paddr == `MCQ_REG_ROW_COMMIT && commit_go;
+  wire write_col_commit = write && s_apb_paddr == `MCQ_REG_COL_COMMIT && commit_go;
   wire write_commit_error = write && s_apb_paddr == `MCQ_REG_COMMIT_ERROR;
-  wire write_drain_ctrl = write && s_apb_paddr == `MCQ_REG_DRAIN_CTRL && write_go;
+  wire write_drain_ctrl = write && s_apb_paddr == `MCQ_REG_DRAIN_CTRL && commit_go;
 
   // Pass drain commands to the drain controllers
   // The command leaves in the cycle of the write, so that a read of
   // DRAIN_STATUS after a go already shows the row's bit cleared.
   assign ctl_drain_go      = write_drain_ctrl;
-  assign ctl_drain_row     = s_apb_pwdata[`MCQ_DRAIN_INDEX_W-1:0];
+  assign ctl_drain_row     = write_bits[`MCQ_DRAIN_INDEX_W-1:0];
   assign ctl_drain_discard = write_bits[`MCQ_DRAIN_DISCARD];
   assign ctl_drain_resume  = write_bits[`MCQ_DRAIN_RESUME];
 
