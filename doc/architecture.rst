@@ -221,7 +221,8 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
        head packets, and a stopped crosspoint of the row is cleared
    * - ``ctl_hol_tick``
      - Contain to columns
-     - One-cycle pulse every 1,024 core cycles
+     - One-cycle pulse every 1,024 core cycles. Each column registers it once
+       before its crosspoints
    * - ``tmo_valid``, ``tmo_tag``
      - Crosspoint to scheduler
      - Head-of-line timeout request for the head packet of each class, one
@@ -229,7 +230,7 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
    * - ``inject_*``
      - Stats to columns
      - Armed ``ECC_INJECT`` setting decoded per column, and the done pulse
-       back
+       back. Each column registers the setting once before its crosspoints
    * - ``evt_*``
      - Ingress, columns to stats
      - Event pulses with class, length or reason, one wire set per row or
@@ -373,8 +374,9 @@ packet being read holds no more than its own words. The age returns to zero
 when a command for the head arrives and stays there until the head leaves.
 Once the age reaches a nonzero ``cfg_hol_timeout`` and the head has been
 pushed, the class requests a timeout. Each column registers the limit from
-``mcq_cfg`` once before its crosspoints, so that no single register drives
-all 1,024 crosspoints and the compare starts from a register in the column. Each class drives its own bit of
+``mcq_cfg`` and the tick from ``mcq_contain`` once before its crosspoints,
+so that no single register drives all 1,024 crosspoints and the compare
+starts from a register in the column. Each class drives its own bit of
 ``m_tmo_valid`` and its front tag in ``m_tmo_tag``, so a request that stands
 for a chosen packet never hides the request of another class. A request
 stands until a command for the head arrives. Ticks come every 1,024 cycles, so a head complete for
@@ -634,14 +636,18 @@ clears the arm bit in the next cycle.
 
 The generation bit toggles on every write that leaves the arm bit set, and a
 crosspoint takes a change of generation as a new arming. This lets a rewrite
-re-arm a crosspoint whose column stays armed. The crosspoints see the stats
-registers without a pipeline stage, and a crosspoint reports a corruption
-one cycle after it is made. A done pulse in the first cycle after a write
-therefore comes from a corruption under the earlier setting, and
-``mcq_stats`` ignores it. A done pulse of the new setting arrives two cycles
-after the write at the earliest. If a register stage is ever added on the
-arm path or the done path, that window must grow by the same number of
-cycles.
+re-arm a crosspoint whose column stays armed. Each column registers the
+arm bits, decoded per row, and the other settings together before its
+crosspoints, so that no single register of ``mcq_stats`` drives all 1,024
+crosspoints. The crosspoints therefore see a write two cycles after it, and
+a crosspoint reports a corruption one cycle after it is made. A done pulse
+in either of the two cycles after a write comes from a corruption under the
+earlier setting, and ``mcq_stats`` ignores it. A done pulse of the new
+setting arrives three cycles after the write at the earliest. If a register
+stage is ever added on the arm path or the done path, that window must grow
+by the same number of cycles. The forwarded write completes two cycles after
+it is applied, so a word that the old setting corrupts is written before
+the access completes.
 
 A core reset clears ``mcq_stats`` together with any forwarded access in
 flight. ``mcq_cfg`` notes a forwarded access whose access phase spans the

@@ -387,6 +387,28 @@ crosspoint and scheduler RTL was final.
        states the limit L of 192 core cycles plus 16 for every other
        discard.
      - ``os_timeout_limit``, ``test_hol_timeout_saturated``
+   * - 37
+     - The head-of-line tick of ``mcq_contain`` and the injection settings of
+       ``mcq_stats`` each left one register and reached every crosspoint of
+       the switch, so the top missed the core clock by 4,404 ps before
+       placement.
+     - Timing miss
+     - Each column registers the tick and the injection settings once before
+       its crosspoints. The tick reaches the crosspoints one core cycle
+       later. ``mcq_stats`` ignores a done pulse in either of the two cycles
+       after an ``ECC_INJECT`` write, because the crosspoints see the write
+       one cycle later than before.
+     - ``make synth``, ``test_ecc_inject_rewrite``, ``test_ecc_data_single``,
+       ``test_hol_timeout``
+   * - 38
+     - A commit or ``DRAIN_CTRL`` write whose go byte is not written, with a
+       set go bit and an index of ``NUM_PORTS`` or more on ``s_apb_pwdata``,
+       got ``s_apb_pslverr``, and a go whose index byte was not written took
+       the index from the unwritten byte.
+     - Unverifiable
+     - A command reads its go bit and index through the strobes. An unwritten
+       byte counts as zero (*Registers* in the interface).
+     - ``test_command_strobes``
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound

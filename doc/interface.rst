@@ -572,7 +572,10 @@ access made while the core domain is still in reset is held with
 ``s_apb_pready`` low until the reset has ended, so the first access after a
 core reset always reaches the registers. Writes honour
 ``s_apb_pstrb`` byte by byte, and a command acts only when the byte that holds
-its go bit is written. Reserved bits read as zero and ignore writes.
+its go bit is written. A byte that is not written counts as zero in a command,
+so a commit or drain command whose index byte is not written names index 0,
+and a write that leaves the go byte unwritten is no command, so its index is
+not checked. Reserved bits read as zero and ignore writes.
 ``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
 unmapped address (a row, column or port register at an index of
 ``NUM_PORTS`` or more is unmapped), for a commit or ``DRAIN_CTRL`` write with

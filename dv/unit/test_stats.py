@@ -225,7 +225,11 @@ class StatsBench(Bench):
 
 
 class CrosspointModel:
-    """The armed crosspoint of every column, corrupting one write per arming."""
+    """The armed crosspoint of every column, corrupting one write per arming.
+
+    Each column registers the injection settings once before its crosspoints,
+    so the crosspoints act on the settings of the cycle before.
+    """
 
     def __init__(self, ports):
         self.ports = ports
@@ -234,13 +238,14 @@ class CrosspointModel:
         self.done = 0
         self.writing = set()
         self.corruptions = []
+        self.column_copy = (0, 0, 0)
 
     # Report last cycle's corruption and make this cycle's
     def cycle(self, dut, now):
         dut.s_inject_done.value = self.done
-        arm = get(dut.cfg_inject_arm)
-        generation = get(dut.cfg_inject_generation)
-        row = get(dut.cfg_inject_row)
+        arm, generation, row = self.column_copy
+        self.column_copy = (get(dut.cfg_inject_arm), get(dut.cfg_inject_generation),
+                            get(dut.cfg_inject_row))
         self.done = 0
         for column in range(self.ports):
             armed = bool(arm >> column & 1)
@@ -622,7 +627,8 @@ async def test_inject_rearm(dut):
             bench.log.info("rewrite at offset %+d, %s column: %d old and %d new corruptions, "
                            "read %#010x", offset, "same" if same_column else "other",
                            len(old_made), len(new_made), value)
-            expected_old = 1 if offset <= 1 else 0
+            # The column's copy holds the old setting for one more cycle
+            expected_old = 1 if offset <= 2 else 0
             if new_generation == old_generation:
                 bench.error(f"offset {offset}: generation did not toggle on the rewrite")
             if len(old_made) != expected_old or any(item[1] != old_column for item in old_made):

@@ -280,14 +280,15 @@ module mcq_stats #(
   // Update ECC_INJECT and decode the armed column
   // Every write that leaves the arm set toggles the generation, so the
   // crosspoint takes it as a new arming even if its column stays armed.
-  // The crosspoints see a write one cycle after it and report a corruption
-  // one cycle after it is made, so a done pulse in the cycle after a write
-  // belongs to the earlier setting. Ignore that pulse to keep the new arm.
+  // The crosspoints see a write two cycles after it, through the column's
+  // copy, and report a corruption one cycle after it is made, so a done
+  // pulse in either of the two cycles after a write belongs to the earlier
+  // setting. Ignore those pulses to keep the new arm.
   reg [NUM_PORTS-1:0] column_arm_reg;
   reg inject_generation_reg;
-  reg inject_written_reg;
+  reg [1:0] inject_written_reg;
 
-  wire inject_done = |s_inject_done && !inject_written_reg;
+  wire inject_done = |s_inject_done && inject_written_reg == 2'b00;
   wire arm_next = write_inject ? merged_arm : inject_arm_reg && !inject_done;
   wire [INDEX_W-1:0] column_next = write_inject ? merged_column : inject_column_reg;
 
@@ -302,7 +303,7 @@ module mcq_stats #(
       inject_double_reg     <= 1'b0;
       inject_arm_reg        <= 1'b0;
       inject_generation_reg <= 1'b0;
-      inject_written_reg    <= 1'b0;
+      inject_written_reg    <= 2'b00;
       column_arm_reg        <= {NUM_PORTS{1'b0}};
     end else begin
       if (write_inject) begin
@@ -315,7 +316,7 @@ module mcq_stats #(
       if (write_inject && merged_arm) begin
         inject_generation_reg <= !inject_generation_reg;
       end
-      inject_written_reg <= write_inject;
+      inject_written_reg <= {inject_written_reg[0], write_inject};
       inject_arm_reg <= arm_next;
       for (column = 0; column < NUM_PORTS; column = column + 1) begin
         column_arm_reg[column] <= arm_next && column_next == column[INDEX_W-1:0];

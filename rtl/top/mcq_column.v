@@ -113,18 +113,42 @@ module mcq_column (
 
   genvar row;
 
-  // Copy the timeout limit into the column
-  // One register in the register block would drive every crosspoint of the
-  // switch, and the crosspoints compare the limit with their head ages on the
-  // way to the scheduler's discard pick. A copy per column cuts that net and
-  // that path, and the limit takes effect one core cycle later.
+  // Copy the switch-wide controls into the column
+  // One register outside would drive every crosspoint of the switch: the
+  // timeout limit from the register block, the head-of-line tick from the
+  // drain unit and the injection settings from the statistics unit. A copy
+  // per column cuts those nets, and each of them takes effect one core cycle
+  // later. The injection settings are copied together, so that an arming
+  // never meets the settings of another write.
   reg [`MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
+  reg                      hol_tick_reg;
+  reg [     NUM_PORTS-1:0] inject_arm_reg;
+  reg [               1:0] inject_target_reg;
+  reg [               1:0] inject_lane_reg;
+  reg                      inject_double_reg;
+  reg                      inject_generation_reg;
+
+  integer arm_row;
 
   always @(posedge core_clk) begin
     if (core_rst) begin
-      hol_timeout_reg <= {`MCQ_TIMEOUT_W{1'b0}};
+      hol_timeout_reg       <= {`MCQ_TIMEOUT_W{1'b0}};
+      hol_tick_reg          <= 1'b0;
+      inject_arm_reg        <= {NUM_PORTS{1'b0}};
+      inject_target_reg     <= 2'd0;
+      inject_lane_reg       <= 2'd0;
+      inject_double_reg     <= 1'b0;
+      inject_generation_reg <= 1'b0;
     end else begin
-      hol_timeout_reg <= cfg_hol_timeout;
+      hol_timeout_reg       <= cfg_hol_timeout;
+      hol_tick_reg          <= ctl_hol_tick;
+      inject_target_reg     <= cfg_inject_target;
+      inject_lane_reg       <= cfg_inject_lane;
+      inject_double_reg     <= cfg_inject_double;
+      inject_generation_reg <= cfg_inject_generation;
+      for (arm_row = 0; arm_row < NUM_PORTS; arm_row = arm_row + 1) begin
+        inject_arm_reg[arm_row] <= cfg_inject_arm && cfg_inject_row == arm_row[`MCQ_INJECT_INDEX_W-1:0];
+      end
     end
   end
 
@@ -152,13 +176,13 @@ module mcq_column (
           .cfg_ct_threshold   (cfg_ct_threshold),
           .s_apply            (cfg_row_apply[row]),
           .s_drain_discard    (ctl_row_discard[row]),
-          .s_hol_tick         (ctl_hol_tick),
+          .s_hol_tick         (hol_tick_reg),
           .cfg_hol_timeout    (hol_timeout_reg),
-          .s_inject_arm       (cfg_inject_arm && cfg_inject_row == row),
-          .s_inject_target    (cfg_inject_target),
-          .s_inject_lane      (cfg_inject_lane),
-          .s_inject_double    (cfg_inject_double),
-          .s_inject_generation(cfg_inject_generation),
+          .s_inject_arm       (inject_arm_reg[row]),
+          .s_inject_target    (inject_target_reg),
+          .s_inject_lane      (inject_lane_reg),
+          .s_inject_double    (inject_double_reg),
+          .s_inject_generation(inject_generation_reg),
           .s_cmd_valid        (cmd_sel[row]),
           .s_cmd_op           (cmd_op),
           .s_cmd_class        (cmd_class),
