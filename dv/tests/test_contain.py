@@ -519,20 +519,19 @@ async def test_one_word_burst_late_error(dut):
     env.finish()
 
 
-@contain_test()
-async def test_both_resets(dut):
-    env = FabricEnv(dut, seed=2108, credit_delay=8, egress_ready=1.0, cycle_limit=40000)
-    await env.start()
+# Assert both resets in mid-traffic and release them in the given order
+async def both_resets(env, link_first, length):
+    dut = env.dut
     ports = env.num_ports
-    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
+    order = "link" if link_first else "core"
     start_load(env, 0.9, list(range(ports)), length)
     await env.cycles(length // 3)
 
     # Assert both resets between clock edges
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
     open_outputs = [port for port in range(ports) if env.eg_in_packet[port]]
-    env.log.info("both resets: asserted at link cycle %d, outputs %s inside a packet",
-                 env.cycle, open_outputs)
+    env.log.info("both resets, %s first: asserted at link cycle %d, outputs %s inside a packet",
+                 order, env.cycle, open_outputs)
     dut.core_rst_n.value = 0
     dut.link_rst_n.value = 0
     env.in_reset = True
@@ -561,9 +560,8 @@ async def test_both_resets(dut):
     for adapter in env.adapters:
         adapter.restart()
 
-    # Offer packets while the resets hold, then release them in a random order
+    # Offer packets while the resets hold, then release them in the given order
     env.feeding = True
-    link_first = env.rng.random() < 0.5
     moved = 0
 
     async def watch_ports(cycles):
@@ -583,11 +581,11 @@ async def test_both_resets(dut):
             sink.recv_nowait()
     first.value = 1
     await watch_ports(env.rng.randrange(8, 40))
-    env.log.info("both resets: %s reset released first, %d link cycles with a port valid or "
-                 "moving a word before both ended", "link" if link_first else "core", moved)
+    env.log.info("both resets, %s first: %d link cycles with a port valid or moving a word "
+                 "before both ended", order, moved)
     if moved:
-        env.error(f"ports were valid or moved words in {moved} link cycles before both resets "
-                  f"ended")
+        env.error(f"{order} reset released first: ports were valid or moved words in {moved} "
+                  f"link cycles before both resets ended")
     env.credit_open = True
     env.eg_in_packet = [False] * ports
     env.in_reset = False
@@ -595,13 +593,27 @@ async def test_both_resets(dut):
     await env.wait_ready()
 
     # Expect every count to restart at zero and no frame ended by a filler word
+    cut_before = env.scoreboard.cut_by_reset
     await env.drain(limit=4000)
     board = env.scoreboard
-    env.log.info("both resets: %d packets lost, %d cut by a filler word, %d delivered late",
-                 board.lost_to_reset, board.cut_by_reset, board.late)
-    if board.cut_by_reset:
-        env.error(f"{board.cut_by_reset} egress frames ended by a filler word after both resets")
-    end_check(env, "both resets")
+    env.log.info("both resets, %s first: %d packets lost, %d cut by a filler word, %d delivered "
+                 "late so far", order, board.lost_to_reset, board.cut_by_reset, board.late)
+    if board.cut_by_reset > cut_before:
+        env.error(f"{board.cut_by_reset - cut_before} egress frames ended by a filler word after "
+                  f"both resets with the {order} reset released first")
+    end_check(env, f"both resets, {order} first")
+
+
+@contain_test()
+async def test_both_resets(dut):
+    env = FabricEnv(dut, seed=2108, credit_delay=8, egress_ready=1.0, cycle_limit=40000)
+    await env.start()
+    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
+
+    # Run the order drawn from the seed, then the other one
+    link_first = env.rng.random() < 0.5
+    for order in (link_first, not link_first):
+        await both_resets(env, order, length)
     env.finish()
 
 
@@ -752,3 +764,4 @@ async def test_hol_timeout_saturated(dut):
     await set_timeout(env, 0)
     end_check(env, "saturated timeout")
     env.finish()
+
