@@ -10,9 +10,9 @@ from contain import (DISABLE_SETTLE, ENABLE_RACE, HeldSink, classify_disable, co
 from drain import drain_row
 from fabric_env import CORE_PERIOD_PS, FabricEnv, WatchdogError, knob
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_TWO, XP_DEPTH
-from model import CREDIT_REFUSED, DELIVER, DROP_DISABLED, DROP_ERROR
+from model import CREDIT_REFUSED, DELIVER, DROP_DISABLED, DROP_ERROR, DROP_MARKED
 from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
-from traffic import flush_queues, stream
+from traffic import flush_queues, sparse_masks, stream
 
 TICK = D["TIMEOUT_TICK"]
 SMALL_PORTS = 4
@@ -763,5 +763,90 @@ async def test_hol_timeout_saturated(dut):
     await env.drain(limit=20000)
     await set_timeout(env, 0)
     end_check(env, "saturated timeout")
+    env.finish()
+
+
+@contain_test()
+async def test_multicast_disabled_output(dut):
+    env = FabricEnv(dut, seed=2112, credit_delay=8, cycle_limit=40000)
+    await env.start()
+    ports = env.num_ports
+    column = env.rng.randrange(ports)
+    length = knob("MCQ_CONTAIN_CYCLES", SHORT_CYCLES)
+
+    # Disable one output with the switch idle
+    enables = everyone(env) & ~(1 << column)
+    await env.write_reg(D["REG_OUT_ENABLE"], enables)
+    env.model.out_enable = enables
+    await env.cycles(ENABLE_RACE + 16)
+    env.trace_egress.add(column)
+
+    # Mix multicast with and without the disabled output, and unicast to the others
+    others = [out for out in range(ports) if out != column]
+    with_column = [mask | (1 << column) for mask in sparse_masks(env.rng, ports, 6)]
+    with_column.append(everyone(env))
+    without = [mask & ~(1 << column) for mask in sparse_masks(env.rng, ports, 6, (3, 4))]
+    without = [mask for mask in without if mask & (mask - 1)]
+    masks = with_column + without + [1 << out for out in others]
+    start = env.cycle
+    for src in range(ports):
+        env.attach(src, stream(env, env.rng, src, None, "random", load=0.3, start=start,
+                               stop=start + length, masks=masks))
+    env.log.info("disabled multicast: output %d disabled, %d masks name it, %d multicast and "
+                 "%d unicast masks do not", column, len(with_column), len(without), len(others))
+    while env.cycle < start + length:
+        await env.cycles(length // 4)
+        env.log.info("disabled multicast: link cycle %d of %d, %d packets sent",
+                     env.cycle - start, length, env.scoreboard.sent)
+    await env.drain(limit=10000)
+
+    # Expect no copy of a packet naming the disabled output anywhere
+    marked = [packet for packet in env.scoreboard.packets.values()
+              if (packet.mask >> column) & 1 and packet.sent_cycle is not None]
+    delivered = [packet.ident for packet in marked if packet.delivered]
+    if delivered:
+        env.error(f"packets {delivered[:8]} naming disabled output {column} were delivered at "
+                  f"some output of their mask")
+    moved = env.egress_cycles.get(column, [])
+    if moved:
+        env.error(f"disabled output {column} moved {len(moved)} words, first at link cycle "
+                  f"{moved[0]}")
+    for packet in marked:
+        if packet.outcome != DROP_MARKED:
+            env.error(f"packet {packet.ident} with mask {packet.mask:#x} predicted {packet.outcome}")
+
+    # Read the marked counters of every row and column
+    in_marked = [sum(1 for packet in marked if packet.src == row) for row in range(ports)]
+    out_marked = [sum(1 for packet in marked if (packet.mask >> out) & 1) for out in range(ports)]
+    for port in range(ports):
+        rows = await env.read_reg(env.stats_address(port, "IN_MARKED"))
+        columns = await env.read_reg(env.stats_address(port, "OUT_DISC_MARKED"))
+        env.log.info("disabled multicast: port %d IN_MARKED %d (expected %d), OUT_DISC_MARKED %d "
+                     "(expected %d)", port, rows, in_marked[port], columns, out_marked[port])
+        if rows != in_marked[port]:
+            env.error(f"IN_MARKED of input {port} reads {rows}, expected {in_marked[port]}")
+        if columns != out_marked[port]:
+            env.error(f"OUT_DISC_MARKED of column {port} reads {columns}, "
+                      f"expected {out_marked[port]}")
+    copies = sum(len(packet.delivered) for packet in env.scoreboard.packets.values())
+    env.log.info("disabled multicast: %d packets marked, %d copies discarded, %d copies of other "
+                 "packets delivered", len(marked), sum(out_marked), copies)
+    if not marked or not copies:
+        env.error("disabled multicast: the traffic did not mix marked and delivered packets")
+
+    # Re-enable the output and expect the same masks delivered whole
+    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    env.model.out_enable = everyone(env)
+    await env.cycles(ENABLE_RACE + 16)
+    again = [env.new_packet(src, mask, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4))
+             for src in range(ports) for mask in with_column[:2]]
+    for packet in again:
+        env.offer(packet)
+    await env.drain(limit=8000)
+    for packet in again:
+        if set(packet.delivered) != set(packet.outputs(ports)):
+            env.error(f"packet {packet.ident} with mask {packet.mask:#x} reached outputs "
+                      f"{sorted(packet.delivered)} after the output was enabled again")
+    end_check(env, "disabled multicast")
     env.finish()
 
