@@ -5,11 +5,12 @@ import os
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+from adapter import decode_credit, group_slots
 from contain import (DISABLE_SETTLE, ENABLE_RACE, HeldSink, classify_disable, column_outstanding,
                      everyone, settle_held_output, write_enable)
 from drain import drain_row
 from fabric_env import CORE_PERIOD_PS, FabricEnv, WatchdogError, knob
-from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_TWO, XP_DEPTH
+from mcq_defs import COUNT_MOD, D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_TWO, XP_DEPTH
 from model import CREDIT_REFUSED, DELIVER, DROP_DISABLED, DROP_ERROR, DROP_MARKED
 from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
 from traffic import flush_queues, sparse_masks, stream
@@ -850,3 +851,182 @@ async def test_multicast_disabled_output(dut):
     end_check(env, "disabled multicast")
     env.finish()
 
+
+class CoreCycles:
+    """Core cycle count, and the count at the last release of the core reset."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.count = 0
+        self.released = None
+        self.in_reset = False
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        edge = RisingEdge(self.dut.core_clk)
+        while True:
+            await edge
+            self.count += 1
+            if not int(self.dut.core_rst_n.value):
+                self.in_reset = True
+            elif self.in_reset:
+                self.in_reset = False
+                self.released = self.count
+
+    async def until(self, cycle):
+        while self.count < cycle:
+            await RisingEdge(self.dut.core_clk)
+
+    def next_tick(self, margin):
+        """Core cycle of the first tick at least `margin` cycles ahead, counted from the release."""
+        ticks = (self.count + margin - self.released + TICK - 1) // TICK
+        return self.released + ticks * TICK
+
+
+class ColumnDepartures:
+    """Credit tap that stamps every count advance of one column with the core cycle."""
+
+    def __init__(self, env, column, clock):
+        self.env = env
+        self.column = column
+        self.clock = clock
+        self.last = {}
+        self.events = []
+
+    def __call__(self, port, word, cycle):
+        adapter = self.env.adapters[port]
+        fields = decode_credit(word)
+        if adapter.accepts(fields):
+            slots = group_slots(adapter.mode, fields["group"])
+            for (col, cls), count in zip(slots, fields["counts"]):
+                if col != self.column or cls >= adapter.classes:
+                    continue
+                was = self.last.get((port, cls))
+                if was is not None and count != was:
+                    self.events.append((self.clock.count, port, cls, (count - was) % COUNT_MOD))
+                self.last[(port, cls)] = count
+        return word
+
+    def since(self, cycle):
+        return [event for event in self.events if event[0] >= cycle]
+
+
+# Core cycles from a discard to its count at the credit port: the switch share of
+# the credit loop, two sweeps of the four-class groups and the monitor's own delay
+def count_latency(ports):
+    return int((SWITCH_SHARE + 2 * ports + MONITOR_SLACK) * CORE_PER_LINK) + 1
+
+
+# Core cycles between a tick and the heads that time out at the next one, past
+# the end of the core reset as the switch sees it
+HEAD_DELAY = 32
+
+# Commit points after the tick of the timeouts, in core cycles
+COMMIT_OFFSETS = (-8, 2, 6, 10, 14, 24)
+
+
+@contain_test()
+async def test_hol_timeout_commit_zero(dut):
+    env = FabricEnv(dut, seed=2113, mode=MODE_FOUR, credit_delay=8, cycle_limit=60000)
+    clock = CoreCycles(dut)
+    await env.start()
+    ports = env.num_ports
+    column = env.rng.randrange(ports)
+    loader = (column + 1) % ports
+    watch = ColumnDepartures(env, column, clock)
+    env.credit_tap = watch
+    latency = count_latency(ports)
+    sink = env.sinks[column]
+    stood = 0
+    env.log.info("commit zero: output %d held, row %d stalls it, reset released at core cycle %d, "
+                 "count latency up to %d core cycles", column, loader, clock.released, latency)
+
+    for offset in COMMIT_OFFSETS:
+        await set_timeout(env, 1)
+        counted = await env.read_reg(env.stats_address(column, "OUT_DISC_TIMEOUT"))
+
+        # Stall the output inside a packet of the loader
+        sink.pause = True
+        stall = [env.new_packet(loader, 1 << column, 0, MAX_BYTES) for _ in range(2)]
+        for packet in stall:
+            env.offer(packet)
+        await wait_for(env, lambda: all(packet.in_cycle is not None for packet in stall), 500,
+                       f"stalling packets into input {loader}")
+        await env.cycles(40)
+
+        # Put a one-word head and one packet behind it in every other crosspoint and class
+        tick = clock.next_tick(64)
+        await clock.until(tick + HEAD_DELAY)
+        heads, behind = [], []
+        for row in range(ports):
+            for cls in range(D["CLASSES"]):
+                if (row, cls) == (loader, 0):
+                    continue
+                head = env.new_packet(row, 1 << column, cls, MIN_BYTES)
+                head.discard[column] = (TIMEOUT, False)
+                heads.append(head)
+                behind.append(env.new_packet(row, 1 << column, cls, MIN_BYTES))
+        for packet in heads + behind:
+            env.offer(packet)
+        await wait_for(env, lambda: all(packet.in_cycle is not None for packet in heads + behind),
+                       300, f"heads to output {column}")
+        if clock.count > tick + TICK - 64:
+            env.error(f"commit zero: heads still arriving {clock.count - tick} core cycles "
+                      f"after the tick, too late for the next one")
+
+        # Commit 0 close to the tick at which every head times out
+        await env.write_reg(D["REG_HOL_TIMEOUT"], 0)
+        due = tick + TICK
+        await clock.until(due + offset - 1)
+        began = clock.count
+        await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+        committed = clock.count + 1
+        read_after = await env.read_reg(env.stats_address(column, "OUT_DISC_TIMEOUT"))
+        await env.cycles(link_cycles(3 * TICK))
+
+        # Expect no count after the second cycle past the commit and its latency
+        events = watch.since(began - TICK // 2)
+        discards = sum(event[3] for event in events)
+        late = [event for event in events if event[0] > committed + 2 + latency]
+        first = min((event[0] for event in events), default=None)
+        last = max((event[0] for event in events), default=None)
+        env.log.info("commit zero: commit done %d core cycles after the tick, %d of %d heads "
+                     "discarded, counts at %s to %s core cycles from the commit, "
+                     "OUT_DISC_TIMEOUT %d just after it", committed - due, discards, len(heads),
+                     None if first is None else first - committed,
+                     None if last is None else last - committed, read_after - counted)
+        if late:
+            env.error(f"commit zero: {len(late)} counts of column {column} arrived more than "
+                      f"{2 + latency} core cycles after the commit of 0, first at "
+                      f"{late[0][0] - committed} (row {late[0][1]} class {late[0][2]})")
+        if 0 < discards < len(heads):
+            stood += 1
+
+        # Release the output and expect every head not discarded and every packet behind sent
+        sink.pause = False
+        await env.drain(limit=6000, statistics=False)
+        lost = [packet for packet in heads if column not in packet.delivered]
+        for packet in lost:
+            packet.discard[column] = (TIMEOUT, True)
+        total = (await env.read_reg(env.stats_address(column, "OUT_DISC_TIMEOUT")) - counted) \
+            % (1 << 32)
+        env.log.info("commit zero: offset %d, %d heads discarded, %d sent after the release, "
+                     "OUT_DISC_TIMEOUT advanced by %d", offset, len(lost), len(heads) - len(lost),
+                     total)
+        if len(lost) != discards:
+            env.error(f"commit zero: {len(lost)} heads never sent but {discards} counts returned "
+                      f"while the output was held")
+        if total != len(lost):
+            env.error(f"commit zero: OUT_DISC_TIMEOUT of column {column} advanced by {total}, "
+                      f"{len(lost)} heads were discarded")
+        if (read_after - counted) % (1 << 32) > total:
+            env.error("commit zero: OUT_DISC_TIMEOUT went down after the commit")
+
+    # Expect at least one commit to have met standing requests
+    env.log.info("commit zero: %d of %d commits met heads still waiting for their discard",
+                 stood, len(COMMIT_OFFSETS))
+    if not stood:
+        env.error("commit zero: no commit met a standing timeout request, the case was not run")
+    await env.check_statistics()
+    end_check(env, "commit zero")
+    env.finish()
