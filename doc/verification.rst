@@ -139,7 +139,8 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
    * - ``tb_credit_word_dropped``, ``tb_credit_word_corrupted``: a sideband
        word dropped and one corrupted
      - testbench (``credit_tap.py``)
-     - ``test_classes`` at 4 ports, ``test_credit`` at 32 ports
+     - ``test_classes`` and ``test_credit`` at 4 ports, ``test_credit`` at 32
+       ports
 
 Unless the table says otherwise, the top-level tests named are the 4-port
 runs. The scheduler, crosspoint and statistics benches reach some points

@@ -42,8 +42,10 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # against 31 loaded rows, and at 4 ports for coverage of the drain with
 # discard. The containment tests run at both sizes, and the ECC tests at 4
 # ports, because an injected error behaves the same in every crosspoint. The
-# coverage tests run at 4 ports. The smoke test also runs at 4 ports with the
-# RAM wrapper built on the register-file macros (a size ending in m).
+# coverage tests run at 4 ports. The credit tests run at both sizes, so the
+# sideband rate is checked with 4 and with 32 groups a row. The smoke test
+# also runs at 4 ports with the RAM wrapper built on the register-file macros
+# (a size ending in m).
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -70,6 +72,7 @@ TOP_TESTS ?= \
 	test_drain:4 \
 	test_coverage_timeout:4 \
 	test_coverage_apb:4 \
+	test_credit:4 \
 	test_smoke:4m
 
 # Modules whose figures are in the README, and the folder of their logs. The
