@@ -29,8 +29,8 @@ credit, and both fixes are in the specification and the RTL.
        discard mark and discarded at every head with its count. Only headers
        that cannot be charged are dropped unwritten.
      - ``test_header_disabled_output`` (unicast to a disabled output),
-       ``test_header_checks`` (a marked multicast packet). No test sends a
-       multicast packet to a disabled output
+       ``test_header_checks`` (a marked multicast packet),
+       ``test_multicast_disabled_output`` (multicast to a disabled output)
    * - 2
      - A link reset clears an ingress FIFO write pointer while charged
        packets are still inside, and egress credits held by the scheduler
@@ -100,8 +100,9 @@ credit, and both fixes are in the specification and the RTL.
      - Target miss
      - The credit FIFO has 8 entries.
      - ``test_credit_loss_four_classes`` at 32 ports (``make measure``),
-       whose limit of 64 link cycles is two sweeps of 32 groups. No test
-       checks the word rate of the sideband directly
+       whose limit of 64 link cycles is two sweeps of 32 groups, and
+       ``test_sideband_rate``, which checks one word in every link cycle and
+       the sweep order under load
    * - 11
      - The credit round trip was not defined and the switch's own share was
        not added up, so 10-word packets in one flow miss 99%.
@@ -341,8 +342,8 @@ crosspoint and scheduler RTL was final.
      - No egress port sends a filler word when ``link_rst_n`` is asserted
        during the core reset. Either reset clears the egress framing, and
        no port moves a word until both are released.
-     - ``test_both_resets``, which draws the release order from its seed, so
-       one run covers one order
+     - ``test_both_resets``, which runs the release order drawn from its
+       seed and then the other one
    * - 33
      - A unicast packet passes the header checks and is refused by its
        crosspoint, but ``IN_PKTS`` was defined by the crosspoint write while
@@ -368,6 +369,7 @@ crosspoint and scheduler RTL was final.
      - ``test_read_only_writes``, ``test_counter_writes_ignored``,
        ``test_drain_idle_commit``, ``test_drain_end_race``,
        ``xp_timeout_turned_off`` (crosspoint alone),
+       ``test_hol_timeout_commit_zero``,
        ``test_core_reset_forwarded_access``
    * - 35
      - A cut-through packet of a drained row or a disabled output is cut
