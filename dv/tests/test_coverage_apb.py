@@ -7,6 +7,7 @@ from drain import RowDrain, row_register, wait_register
 from fabric_env import FabricEnv
 from latency import column_register
 from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from traffic import wait_accepted
 
 
 @cocotb.test()
@@ -139,6 +140,13 @@ async def test_command_strobes(dut):
         await expect_write(env, "COL_COMMIT", D["REG_COL_COMMIT"], GO | index, GO_BYTE, 0,
                            f"index byte not written, column 0 taken")
 
+    # Hold one packet of row 0 behind a stopped output, so a drain of row 0 cannot end
+    held_output = inside
+    env.sinks[held_output].pause = True
+    held = env.new_packet(0, 1 << held_output, 0, MAX_BYTES)
+    env.offer(held)
+    await wait_accepted(env, [held])
+
     # Expect a row commit with its index byte unwritten to name row 0
     drain = RowDrain(env, 0, commit=False)
     await drain.check_epoch()
@@ -152,13 +160,22 @@ async def test_command_strobes(dut):
         env.error(f"ROW_PENDING reads {pending:#x} after row commits with the index byte "
                   f"unwritten, expected row 0 only")
 
-    # Expect a drain with its index byte unwritten to drain row 0 and apply that commit
+    # Expect a drain with its index and discard bytes unwritten to drain row 0 without discard
     drain.before = await drain.read_epoch()
     index = outside[0] if outside else inside
-    await expect_write(env, "DRAIN_CTRL", D["REG_DRAIN_CTRL"], GO | index, GO_BYTE, 0,
-                       "index byte not written, row 0 drained")
+    discard = 1 << D["DRAIN_DISCARD"]
+    await expect_write(env, "DRAIN_CTRL", D["REG_DRAIN_CTRL"], GO | discard | index, GO_BYTE, 0,
+                       "index and discard bytes not written, row 0 drained without discard")
     env.stats.causes.event(D["INT_DRAIN_DONE"], env.cycle, env.cycle + 100000)
     drain.started = env.cycle
+    await env.cycles(IDLE_DRAIN_LINK * 4)
+    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    env.log.info("strobes: DRAIN_STATUS %#x with packet %d of row 0 held at output %d",
+                 status, held.ident, held_output)
+    if status & 1:
+        env.error(f"row 0 drained while packet {held.ident} was held at output {held_output}, "
+                  f"so the drain discarded it")
+    env.sinks[held_output].pause = False
     try:
         waited = await wait_register(env, D["REG_DRAIN_STATUS"], 0, 1, IDLE_DRAIN_LINK * 4,
                                      "row 0 drained")
