@@ -428,6 +428,15 @@ or by reading.
   to 128 link cycles to arrive, the known limit of the specification (Credit
   sideband). The credit-loss tests hold such double losses to that limit and
   every single loss to 64 link cycles.
+- `test_hol_timeout_commit_zero` sees a discard only as a count on the
+  sideband, whose delay is bounded by the switch share of the credit loop
+  and not known to the cycle. It checks that no count arrives later than
+  that bound after the commit of 0, that no head is discarded at a later
+  tick and that `OUT_DISC_TIMEOUT` equals the heads discarded, but it cannot
+  tell a discard in the second core cycle after the commit from one a few
+  cycles later. `test_sideband_rate` checks one word in every link cycle,
+  the sweep order and the gap of every group, but not the round-robin order
+  among changed groups.
 - `test_drain_end_race` finds the drain end from reads of `DRAIN_STATUS`,
   which can disagree by two core cycles, and takes the earliest.
 - Mutants m23 and m14 are waived, the limit of two.
