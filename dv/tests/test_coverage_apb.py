@@ -140,12 +140,14 @@ async def test_command_strobes(dut):
         await expect_write(env, "COL_COMMIT", D["REG_COL_COMMIT"], GO | index, GO_BYTE, 0,
                            f"index byte not written, column 0 taken")
 
-    # Hold one packet of row 0 behind a stopped output, so a drain of row 0 cannot end
+    # Hold three packets of row 0 at a stopped output, more than its egress FIFO takes,
+    # so the last one stays in the crosspoint and a drain of row 0 cannot end
     held_output = inside
     env.sinks[held_output].pause = True
-    held = env.new_packet(0, 1 << held_output, 0, MAX_BYTES)
-    env.offer(held)
-    await wait_accepted(env, [held])
+    held = [env.new_packet(0, 1 << held_output, 0, MAX_BYTES) for _ in range(3)]
+    for packet in held:
+        env.offer(packet)
+    await wait_accepted(env, held)
 
     # Expect a row commit with its index byte unwritten to name row 0
     drain = RowDrain(env, 0, commit=False)
@@ -170,11 +172,10 @@ async def test_command_strobes(dut):
     drain.started = env.cycle
     await env.cycles(IDLE_DRAIN_LINK * 4)
     status = await env.read_reg(D["REG_DRAIN_STATUS"])
-    env.log.info("strobes: DRAIN_STATUS %#x with packet %d of row 0 held at output %d",
-                 status, held.ident, held_output)
+    env.log.info("strobes: DRAIN_STATUS %#x with packets of row 0 held at output %d", status,
+                 held_output)
     if status & 1:
-        env.error(f"row 0 drained while packet {held.ident} was held at output {held_output}, "
-                  f"so the drain discarded it")
+        env.error(f"row 0 reported drained while its packets were held at output {held_output}")
     env.sinks[held_output].pause = False
     try:
         waited = await wait_register(env, D["REG_DRAIN_STATUS"], 0, 1, IDLE_DRAIN_LINK * 4,
@@ -217,6 +218,15 @@ async def test_command_strobes(dut):
     if state["ROW_PENDING"] or state["DRAIN_STATUS"] or state["COMMIT_ERROR"]:
         env.error(f"refused commands left ROW_PENDING {state['ROW_PENDING']:#x}, DRAIN_STATUS "
                   f"{state['DRAIN_STATUS']:#x}, COMMIT_ERROR {state['COMMIT_ERROR']:#x}")
+
+    # Expect the held packets sent, which a drain with discard would have dropped
+    await env.drain(limit=4000, statistics=False)
+    kept = [packet.ident for packet in held if held_output in packet.delivered]
+    env.log.info("strobes: %d of %d held packets of row 0 sent after the drain", len(kept),
+                 len(held))
+    if len(kept) != len(held):
+        env.error(f"only packets {kept} of the {len(held)} held at output {held_output} were "
+                  f"sent, so the drain took the unwritten discard byte as set")
 
     # Expect clean traffic through every row afterwards
     for src in range(ports):
