@@ -252,54 +252,55 @@ a minimum and a maximum delay on every port of every unit (`syn/sta.tcl`
 stops on a port without them). Each unit is synthesized once and timed
 alone with the units it contains. The top is timed with timing models of
 the column and the port. `doc/architecture.rst` (Synthesis and timing) gives
-the method and the constraints. A whole run took about 2 hours 15 minutes
-with two jobs on a loaded 8-core machine.
+the method and the constraints. The last whole run, on the RTL of this
+release, took 70 minutes with three jobs on an 8-core machine that was also
+running the layout.
 
 The tables list the cells, flops and macros of each unit without the units
 it contains, and the worst slack of each unit with the units it contains.
 Setup slack is at the slow corner and hold slack at the fast corner.
 Crossing is the worst slack of the paths between the two clocks, which are
 bounded at one core period. The timing is taken before placement, with ideal
-clocks, no wire load and no reset paths. The scheduler and the column were timed
-just before the side-discard pick was moved onto the common round-robin
-arbiter, which keeps the same logic, and they have not been timed since.
+clocks, no wire load and no reset paths.
 
 Leaf units (`make synth`):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
 | mcq_xpoint | 1024 | 6516 | 583 | 6 | 2454 | 777 | - | - | 27 | - |
-| mcq_osched | 32 | 132308 | 19957 | 0 | 17234 | 373 | - | - | 48 | - |
+| mcq_osched | 32 | 132181 | 19957 | 0 | 17210 | 385 | - | - | 48 | - |
 | mcq_colread | 32 | 28043 | 8183 | 0 | 4903 | 1513 | 1651 | 1602 | 37 | 49 |
 | mcq_ingress | 32 | 22535 | 6325 | 0 | 3869 | 977 | 1624 | 1053 | 37 | 49 |
 | mcq_credit | 32 | 11121 | 2024 | 0 | 1633 | 1402 | 1721 | 1445 | 37 | 49 |
-| mcq_cfg | 1 | 34104 | 6852 | 0 | 5072 | 922 | - | - | 37 | - |
+| mcq_cfg | 1 | 34237 | 6852 | 0 | 5097 | 968 | - | - | 37 | - |
 | mcq_contain | 1 | 3825 | 683 | 0 | 541 | 1389 | - | - | 46 | - |
-| mcq_stats | 1 | 324197 | 46801 | 0 | 44067 | 1055 | - | - | 47 | - |
+| mcq_stats | 1 | 327624 | 46802 | 0 | 44370 | 1107 | - | - | 47 | - |
 
 Units that contain others (`make synth`):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mcq_column | 32 | 370 | 146 | 0 | 73 | 342 | 1651 | 1602 | 27 | 49 |
+| mcq_column | 32 | 424 | 185 | 0 | 88 | 290 | 1651 | 1602 | 27 | 49 |
 | mcq_port | 32 | 0 | 0 | 0 | 0 | 977 | 1624 | 1053 | 37 | 49 |
-| mcq_top | 1 | 249 | 11 | 0 | 28 | -4404 (200 failing) | 1572 | 2057 | 37 | 37 |
+| mcq_top | 1 | 249 | 11 | 0 | 28 | 269 | 1572 | 2057 | 37 | 37 |
 
-Every unit other than the top meets both clocks at both corners with at
-least a tenth of the period as setup slack (222 ps core, 256 ps link). The
-top misses the core clock by 4,404 ps at the slow corner and by 1,050 ps at
-the fast corner (see known issues). The
-scheduler's worst path runs from the quanta input through the refill compare
-of the class pick (373 ps). It missed the core clock by 66 ps before its
-window-head discard pick was registered one cycle ahead. The column's worst
-path runs from its copy of the timeout limit through a crosspoint's age
-compare to the class pick (342 ps). Before the column took that copy, the
-limit came straight from `mcq_cfg` and the column missed the core clock by
-397 ps. The scheduler's descriptor windows (8 entries per crosspoint and
-class, 128 windows per column) hold 18,432 of its 19,957 flops.
+Every unit meets both clocks at both corners with at least a tenth of the
+period as setup slack (222 ps core, 256 ps link). The top's worst path runs
+from a drain state register of `mcq_contain` into the columns (269 ps). It
+missed the core clock twice before: by 6,818 ps when one register of
+`mcq_cfg` drove the timeout limit into every crosspoint of the switch, and
+by 4,404 ps when the head-of-line tick of `mcq_contain` and the injection
+settings of `mcq_stats` did the same. Each column now registers all of them
+once before its crosspoints. The column's worst path runs from its copy of
+the timeout limit through a crosspoint's age compare to the side-discard
+pick (290 ps). The scheduler's worst path runs from the quanta input through
+the refill compare of the class pick (385 ps). It missed the core clock by
+66 ps before its window-head discard pick was registered one cycle ahead.
+The scheduler's descriptor windows (8 entries per crosspoint and class, 128
+windows per column) hold 18,432 of its 19,957 flops.
 
-Summed over the instances, the whole design has 13,254,823 cells, 1,823,659
-flops and 6,144 macros in 3.45 mm2 (3,449,388 um2) of cell and macro area
+Summed over the instances, the whole design has 13,256,047 cells, 1,824,908
+flops and 6,144 macros in 3.45 mm2 (3,449,443 um2) of cell and macro area
 (`make synth`).
 
 ## Place and route
@@ -374,17 +375,6 @@ or by reading.
   again with the netlist of the changed scheduler, but not on the current
   RTL, where each column also registers its copy of the timeout limit. It is
   not part of `make test`.
-- `mcq_top` misses the core clock by 4,404 ps at the slow corner (200
-  failing endpoints) and by 1,050 ps at the fast corner (`make synth`). The
-  worst path is the head-of-line tick register of `mcq_contain`, which
-  drives every crosspoint of the switch (3.8 pF) with no buffer before
-  placement, while the columns themselves need only 367 ps of it. The first
-  run missed by 6,818 ps on the timeout limit register of `mcq_cfg`, which
-  drove every crosspoint in the same way, and each column now registers its
-  own copy of the limit, which brought the column from -397 ps to +342 ps.
-  After these two attempts the tick, and any other signal that one register
-  drives into all 32 columns, still needs a copy per column or a buffer tree
-  from placement. Only the 15 worst paths of the top were read.
 - The macro Liberty view of `fakeregfile_128x64` exists at the typical
   corner only (0.7 V, 25 C) and is used at both corners. The macro model
   `rtl/common/fakeregfile_128x64.v` carries the PDK cell's name, outside the
