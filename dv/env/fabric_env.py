@@ -7,7 +7,7 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import Lock, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -125,6 +125,12 @@ class FabricEnv:
         for sink in self.sinks + self.credit_sinks:
             sink.bus.tready.value = 1
         self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "s_apb"), dut.core_clk)
+
+        # Serialize register accesses from concurrent tasks. The APB master hands
+        # read data back through one shared queue, and a reader drops the entries
+        # of other readers while it looks for its own, which leaves them waiting
+        # forever without simulated time moving on.
+        self.apb_lock = Lock()
 
     def error(self, text):
         if len(self.errors) < 50:
@@ -507,11 +513,13 @@ class FabricEnv:
 
     # Registers
     async def read_reg(self, address):
-        data = await self.apb.read(address)
+        async with self.apb_lock:
+            data = await self.apb.read(address)
         return int.from_bytes(data, "little")
 
     async def write_reg(self, address, value):
-        await self.apb.write(address, value)
+        async with self.apb_lock:
+            await self.apb.write(address, value)
         self.stats.register_write(address, value, self.cycle)
 
 
