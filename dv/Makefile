@@ -43,7 +43,9 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # discard. The containment tests run at both sizes, and the ECC tests at 4
 # ports, because an injected error behaves the same in every crosspoint. The
 # coverage tests run at 4 ports. The smoke test also runs at 4 ports with the
-# RAM wrapper built on the register-file macros (a size ending in m).
+# RAM wrapper built on the register-file macros (a size ending in m). The soak
+# test runs at 4 ports here, and its 32-port run is shorter and left out to
+# keep the suite short.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -58,6 +60,7 @@ TOP_TESTS ?= \
 	test_back_to_back \
 	test_smoke \
 	test_classes:4 \
+	test_soak:4 \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \
