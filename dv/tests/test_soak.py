@@ -10,7 +10,7 @@ from credit_tap import LossTap
 from drain import SettingWatch, drain_row
 from fabric_env import FabricEnv, knob
 from latency import set_column
-from mcq_defs import D, MIN_BYTES, MODE_FOUR, MODE_TWO, XP_DEPTH
+from mcq_defs import D, MODE_FOUR, MODE_TWO, XP_DEPTH
 from model import DELIVER, DROP_DISABLED, DROP_MARKED, DROP_PROTOCOL, words_of
 from stats_model import DISABLED, MARKED, SETTLE, stat_address
 from traffic import flush_queues, sparse_masks, stream
@@ -295,7 +295,6 @@ async def check_totals(env):
     """Every packet is counted once at its input, and every written copy once at its output."""
     packets = list(env.scoreboard.packets.values())
     classes = range(D["CLASSES"])
-    wrong = 0
     for port in range(env.num_ports):
         sent = sum(1 for packet in packets if packet.src == port)
         counted = 0
@@ -314,12 +313,9 @@ async def check_totals(env):
                      "column and %d sent or discarded", port, sent, counted, copies, left)
         if counted != sent:
             env.error(f"input {port} counted {counted} packets, {sent} were sent")
-            wrong += 1
         if left != copies:
             env.error(f"output {port} sent or discarded {left} packets, {copies} were written "
                       f"to its column")
-            wrong += 1
-    return wrong
 
 
 async def wait_until_cycle(env, cycle):
