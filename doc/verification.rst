@@ -457,6 +457,65 @@ ports every check reads every port. In the full run at 32 ports it read
 of the 256 byte counters and 32 ``MAX_RES`` values in 4,579 link cycles, and
 none differed from the model.
 
+Soak
+~~~~
+
+``test_soak`` runs what a user does at once, on one fixed seed, for 24,000
+link cycles at 4 ports in ``make test``. Every row runs four classes. Half
+the columns cut through, at random thresholds, and every column has random
+quanta. Every input sends unicast and sparse multicast of random sizes in
+all four classes at 70% load, and every egress port is ready in 85% of the
+link cycles. About 3% of the packets carry a link error (``tuser``, an
+early or late ``tlast``, a gap, or a bad header CRC), 1% have a length that
+is not a multiple of 4, and one sideband word in 500 is dropped or
+corrupted. In each of two rounds one cut-through output is disabled and
+enabled again, one row is repartitioned to two classes and back to four,
+and another row is drained with discard. The last repartition gives class 0
+a region of 10 words. A second task reads status and statistics registers
+at random throughout.
+
+The test checks the following:
+
+* Every delivered packet against the reference model, for its words, its
+  order in the flow and a single delivery.
+* Each register read during the traffic. Identification, enables and
+  pending bits must hold their values, the drain, pending and epoch bits of
+  rows outside a drain must match the procedure, no cause without an event
+  may be set and a set cause must stay set, and counters must never go
+  back. ``IN_PKTS`` and ``OUT_PKTS`` must lie between the packets past
+  their settle time and the packets sent.
+* After the traffic, every count returned to its adapter, and every counter
+  and cause against the statistics model.
+* For each port, the sum of ``IN_PKTS``, ``IN_PROTO`` and ``IN_DISABLED``
+  equal to the packets the input sent, and the sum of ``OUT_PKTS`` and the
+  five discard counters equal to the copies written to its column. These
+  sums hold whichever way a packet that met an enable write went.
+* The mode and epoch of every row's credit words, drain by drain.
+
+The environment's watchdog fails the test after three times the traffic
+length plus 40,000 link cycles, and the wait for an idle switch at the end
+fails after 20,000 link cycles.
+
+Some checks are weaker than in the directed tests. Packets with a link
+error go to store-and-forward columns only, because in a cut-through column
+such a packet is sent with ``tuser`` or discarded depending on whether it
+was pushed before its last word, which the model cannot time under load.
+The link error on the last word after cut-through began is covered by
+``test_one_word_burst_late_error`` and ``test_ct_link_error``. A packet whose
+header check meets an enable write may go either way at every output of its
+mask, so only the sums above count it exactly. ``MAX_RES`` and the upper
+words of the byte counters are read only at the end, because a read clears
+or latches them. Heads are not timed out, credit words are not held back,
+and no ECC error is injected. A task that waits forever without simulated
+time moving on is not caught by either watchdog. The APB master did this to
+two tasks reading at once, until the environment serialized register
+accesses.
+
+``MCQ_SOAK_CYCLES`` and ``MCQ_SOAK_ROUNDS`` set the length and the rounds.
+At 32 ports they default to 2,500 link cycles and one round, and the test
+is not in ``make test``. You run it with
+``make -C dv top TOP_TESTS=test_soak``.
+
 Seeds
 ~~~~~
 
@@ -531,3 +590,22 @@ passed. The table gives the passed tests of each module.
      - 7 of 7
      - 2 of 2
      - 10 of 10
+
+The seeds 12 to 31 were run once in the same way with
+``make -C dv seeds SEEDS=12,...,31 JOBS=2 PARALLEL=2``. Of the 420 tests, 415
+passed. ``test_repartition_load`` of ``test_drain`` failed on seeds 15, 19,
+21, 23 and 29, where the worst output of the rows not drained delivered
+97.85% to 98.86% of its offered load over the 4,000-link-cycle window of
+``make test``, against the 99% target. The mean over the outputs was 99.84%
+to 100.26% in the same runs. The five seeds passed with
+``DRAIN_WINDOW=20000``, the window of the throughput targets, with the worst
+output at 99.84% to 99.94%. At 4 ports an output carries about 2,800 words
+in the short window, so a difference of 32 to 63 words between the backlog
+at its start and at its end decides the result. No packet was lost,
+duplicated or corrupted on any seed, and no run hung.
+
+``test_soak`` passed at 4 ports on seed 1 and on the seeds 2 to 11
+(``make -C dv seeds SEED_TESTS=test_soak:4 SEEDS=2,...,11``). Each seed sent
+11,101 to 11,351 packets, delivered 12,193 to 12,369 copies, read 894 to 937
+registers during the traffic and lost or corrupted 169 to 229 sideband
+words. A run took 56 to 77 s with two at once on the loaded machine.

@@ -424,6 +424,16 @@ or by reading.
   `test_output_disable_live`. Elsewhere at 32 ports the check reads the
   counters the model expects to be nonzero, the switch-wide counters and one
   whole port in turn.
+- `test_repartition_load` at 4 ports misses its 99% target on seeds 15, 19,
+  21, 23 and 29 of `make seeds` (worst output 97.85% to 98.86%), because the
+  4,000-link-cycle window of `make test` holds too few words at 4 ports for a
+  1% margin. The same seeds pass with `DRAIN_WINDOW=20000`, and no packet was
+  lost or corrupted on them.
+- `test_soak` sends link errors to store-and-forward columns only, counts a
+  packet that meets an enable write exactly only in the per-port sums, and
+  leaves out timeouts, held credit words and ECC errors. At 32 ports it runs
+  only outside `make test`. The cycle watchdog of the testbench does not
+  catch a task that waits forever without simulated time moving on.
 - In four-class mode a count whose healing word is lost as well can take up
   to 128 link cycles to arrive, the known limit of the specification (Credit
   sideband). The credit-loss tests hold such double losses to that limit and
