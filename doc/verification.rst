@@ -608,4 +608,7 @@ duplicated or corrupted on any seed, and no run hung.
 (``make -C dv seeds SEED_TESTS=test_soak:4 SEEDS=2,...,11``). Each seed sent
 11,101 to 11,351 packets, delivered 12,193 to 12,369 copies, read 894 to 937
 registers during the traffic and lost or corrupted 169 to 229 sideband
-words. A run took 56 to 77 s with two at once on the loaded machine.
+words. A run took 56 to 77 s with two at once on the loaded machine. At 32
+ports (``make -C dv top TOP_TESTS=test_soak``) it passed on seed 1 with
+9,382 packets sent and 10,851 copies delivered in 292 s, after 262 s to
+build the model. The 32-port run was not repeated on other seeds.
