@@ -478,12 +478,12 @@ The test checks the following:
 
 * Every delivered packet against the reference model, for its words, its
   order in the flow and a single delivery.
-* Each register read during the traffic. Identification, enables and
-  pending bits must hold their values, the drain, pending and epoch bits of
-  rows outside a drain must match the procedure, no cause without an event
-  may be set and a set cause must stay set, and counters must never go
-  back. ``IN_PKTS`` and ``OUT_PKTS`` must lie between the packets past
-  their settle time and the packets sent.
+* Each register read during the traffic. Identification, parameters, input
+  enables and pending bits must hold their values, the drain, pending and
+  epoch bits of rows outside a drain must match the procedure, no cause
+  without an event may be set and a set cause must stay set, and counters
+  must never go back. ``IN_PKTS`` and ``OUT_PKTS`` must lie between the
+  packets past their settle time and the packets sent.
 * After the traffic, every count returned to its adapter, and every counter
   and cause against the statistics model.
 * For each port, the sum of ``IN_PKTS``, ``IN_PROTO`` and ``IN_DISABLED``
