@@ -45,7 +45,8 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # coverage tests run at 4 ports. The credit tests run at both sizes, so the
 # sideband rate is checked with 4 and with 32 groups a row. The smoke test
 # also runs at 4 ports with the RAM wrapper built on the register-file macros
-# (a size ending in m).
+# (a size ending in m). The soak test runs at 4 ports here, and its 32-port
+# run is shorter and left out to keep the suite short.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -60,6 +61,7 @@ TOP_TESTS ?= \
 	test_back_to_back \
 	test_smoke \
 	test_classes:4 \
+	test_soak:4 \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \
