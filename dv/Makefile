@@ -105,7 +105,7 @@ COVER_DATA := $(foreach bench,$(UNIT_BENCHES),$(UNIT_COVER_BUILD)/$(bench)/cover
 
 # Random top-level modules rerun on further seeds, and the folder of their logs
 SEEDS ?= 2,3,4,5,6,7,8,9,10,11
-SEED_TESTS ?= test_uniform:4 test_classes:4 test_drain:4 test_contain:4
+SEED_TESTS ?= test_uniform:4 test_classes:4 test_drain:4 test_contain:4 test_soak:4
 SEED_LOGS ?= seeds
 
 
