@@ -141,18 +141,13 @@ warm-up, 6,000 link cycles of credit loss, all 1,024 input-output pairs for
 the latency, 1,000 class 0 probes, a window of 4,000 link cycles after 1,000
 of warm-up for the drain under load, and the containment tests whole (the
 held output for 10,000 link cycles, 128 one-word packets from every input).
-The rows of `test_cut_through_pairs`, `test_class0_bound`, `test_byte_shares`,
-`test_byte_shares_large`, `test_one_word_burst`, `test_one_xp_stream` and
-`test_output_disable_live` were measured on the current RTL, by `make
-measure` runs of their modules that had not finished the other tests of
-`test_classes` and `test_contain` when these figures were taken. The other `make measure`
-figures were taken before the last changes to the scheduler (the window-head
-discard picked one cycle ahead, the class pick that no longer reads the push
-inputs, and the final length of a discard that meets its close) and before
-each column took its own copy of the timeout limit, the containment rows among
-them one test at a time with the settings of `make measure`. `make test` runs
-each of these checks on the current RTL, on short windows or at 4 ports, and
-they pass. The last row is from the scheduler bench on the current RTL.
+Every `make measure` row comes from one `make measure` run on the RTL of
+commit 3d1288c, in which all 33 tests of the eight modules passed. The run
+took 2 hours with `JOBS=2 PARALLEL=2` on a machine shared with a layout and
+a synthesis. The build of the model took 8 minutes of it, and
+`test_classes`, the longest module, took 61 minutes. The last row is from
+the scheduler bench of `make test` (`make -C dv/unit osched`, seed 7) on
+the same RTL.
 
 | Figure | Target | Measured | Test | Make |
 |---|---|---|---|---|
@@ -177,7 +172,7 @@ they pass. The last row is from the scheduler bench on the current RTL.
 | Multicast to all 32 outputs, one output held for 10,000 link cycles | every copy once, the other outputs at least 99% of offered load | 384 packets at all 32 outputs, worst other output 99.56%, the held output's 384 copies within 2,198 link cycles of its release | `test_multicast_held_output` | `make measure` |
 | Input link lost inside a unicast and a multicast packet at 100% load | packet closed by a filler word, counts returned | both closed and sent nowhere, 5,091 other packets delivered, counts returned | `test_link_loss_under_load` | `make measure` |
 | Output disabled at 95% load | nothing new after the boundary, counts returned | 10 packets discarded in its column, every counter of every port read and equal to the model | `test_output_disable_live` | `make measure` |
-| Timed-out class 1 heads while class 0 saturates the output | discarded within T x 1,024 + L core cycles | 24 heads, each count back 58 to 842 core cycles before T x 1,024 after its last word in, output busy in every link cycle | `test_hol_timeout_saturated` | `make measure` |
+| Timed-out class 1 heads while class 0 saturates the output | discarded within T x 1,024 + L core cycles | 24 heads, each count back 58 to 961 core cycles before T x 1,024 after its last word in, output busy in every link cycle | `test_hol_timeout_saturated` | `make measure` |
 | The same in the scheduler alone, class 0 reading at link rate | within L (192 core cycles, plus 16 per other discard) | single requests in 4 to 9 core cycles, 88 at once in 667 (limit 1,584) | `os_timeout_limit` | `make test` |
 
 ## Verification
