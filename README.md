@@ -190,7 +190,7 @@ the corner cases and the seeds.
 | Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 13 | `make formal` |
 | Progress of a class 0 head, and of a class 1 head with class 0 idle, 2 ports | within the stated bound | bounded to depth 30 | `make formal` |
 | No egress gap inside a packet while `m_axis_tready` is high, 2 ports | proved | bounded to depth 26 | `make formal` |
-| Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs pass, on the RTL before the last scheduler changes | `make seeds` |
+| Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs of `test_uniform`, `test_classes`, `test_drain` and `test_contain` pass on the release RTL | `make seeds` |
 
 Coverage by unit (`make coverage` in the last `.ci/run`, lines and branches
 after the exclusions in `dv/coverage/exclusions.txt`):
@@ -401,14 +401,14 @@ or by reading.
 - The head-of-line timeout limit is measured at the top level with at most
   8 timed-out heads in a column. The scheduler bench measures 88 at once.
 - At 32 ports `make test` runs `test_contain` only in part and on short
-  windows. Under `make measure` the stuck egress, input disable and
-  head-of-line timeout tests of `test_contain` passed at 32 ports on the
-  current RTL, and its both-resets and credit-violation tests have not been
-  run whole at 32 ports on the current testbench. The full read of every
-  statistics counter of every port runs in `make measure` only, in
-  `test_output_disable_live`. Elsewhere at 32 ports the check reads the
-  counters the model expects to be nonzero, the switch-wide counters and one
-  whole port in turn.
+  windows. Under `make measure` its ten older tests passed whole at 32
+  ports on the release RTL, `test_both_resets` with one release order. The
+  two newer tests (`test_multicast_disabled_output` and
+  `test_hol_timeout_commit_zero`) and the second release order have run at
+  4 ports only. The full read of every statistics counter of every port runs in
+  `make measure` only, in `test_output_disable_live`. Elsewhere at 32 ports
+  the check reads the counters the model expects to be nonzero, the
+  switch-wide counters and one whole port in turn.
 - `test_repartition_load` at 4 ports misses its 99% target on seeds 15, 19,
   21, 23 and 29 of `make seeds` (worst output 97.85% to 98.86%), because the
   4,000-link-cycle window of `make test` holds too few words at 4 ports for a
