@@ -529,9 +529,10 @@ state of the model, and ``run.py`` prints one result line per seed and
 module. A seed that fails can be kept in ``make test`` as a ``TOP_TESTS``
 entry of the form ``test_drain:4:7`` (module, ports, seed).
 
-The seeds 2 to 11 were run once with the default windows of ``make test``,
-split over three ``run.py`` processes to share the machine. Every test
-passed. The table gives the passed tests of each module.
+The seeds 2 to 11 were run on the RTL of release 1.0 with the default
+windows of ``make test``, before ``test_soak`` and the two newest tests of
+``test_contain`` joined. Every test passed. The table gives the passed tests
+of each module.
 
 .. list-table::
    :header-rows: 1
@@ -594,7 +595,8 @@ passed. The table gives the passed tests of each module.
      - 10 of 10
 
 The seeds 12 to 31 were run once in the same way with
-``make -C dv seeds SEEDS=12,...,31 JOBS=2 PARALLEL=2``. Of the 420 tests, 415
+``make -C dv seeds SEEDS=12,...,31 JOBS=2 PARALLEL=2``, on the RTL before
+each column registered the head-of-line tick and the injection settings. Of the 420 tests, 415
 passed. ``test_repartition_load`` of ``test_drain`` failed on seeds 15, 19,
 21, 23 and 29, where the worst output of the rows not drained delivered
 97.85% to 98.86% of its offered load over the 4,000-link-cycle window of
@@ -607,7 +609,9 @@ at its start and at its end decides the result. No packet was lost,
 duplicated or corrupted on any seed, and no run hung.
 
 ``test_soak`` passed at 4 ports on seed 1 and on the seeds 2 to 11
-(``make -C dv seeds SEED_TESTS=test_soak:4 SEEDS=2,...,11``). Each seed sent
+(``make -C dv seeds SEED_TESTS=test_soak:4``), first on the RTL before each
+column registered the tick and the injection settings and again on the RTL
+of release 1.0. Each seed sent
 11,101 to 11,351 packets, delivered 12,193 to 12,369 copies, read 894 to 937
 registers during the traffic and lost or corrupted 169 to 229 sideband
 words. A run took 56 to 77 s with two at once on the loaded machine. At 32
