@@ -330,8 +330,14 @@ link cycles and checks that `s_axis_tready`, `m_axis_tvalid`,
 `m_axis_tlast`, `m_credit_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq`
 are known in every one of the 200 link cycles after the release.
 `test_smoke` then sends its packets and checks them and the statistics
-against the reference model. Both passed: every control output was known
-after reset, and 16 of 16 packets and 132 counters agreed with the model.
+against the reference model. Both passed on the RTL of this release: every
+control output was known after reset, and 16 of 16 packets and 132 counters
+agreed with the model. The synthesis of the 11 units at 4 ports took 10
+minutes and the simulation about 5 minutes. The cell models run with zero
+delay, because Icarus does not take their specify blocks, so the check is
+functional and not a timing simulation. `test_smoke` sets no head-of-line
+timeout and injects no error, so those paths are run in gates only through
+their reset.
 
 ## Credit-protocol models
 
@@ -366,10 +372,8 @@ or by reading.
   after the repair at global route, and was stopped during global route.
   `mcq_colread`, `mcq_ingress`, `mcq_credit`, `mcq_cfg` and `mcq_stats`
   have not been laid out. The block is therefore not released.
-- `make gate` passed on the RTL before the scheduler's timing change, and
-  again with the netlist of the changed scheduler, but not on the current
-  RTL, where each column also registers its copy of the timeout limit. It is
-  not part of `make test`.
+- `make gate` runs outside CI, at zero delay, on seed 1 and with the two
+  tests of `dv/env/gate.py` only.
 - The macro Liberty view of `fakeregfile_128x64` exists at the typical
   corner only (0.7 V, 25 C) and is used at both corners. The macro model
   `rtl/common/fakeregfile_128x64.v` carries the PDK cell's name, outside the
