@@ -154,7 +154,11 @@ OPENROAD ?= openroad
 PNR_BUILD := $(ROOT)/build/pnr
 PNR_RESULTS = $(PNR_BUILD)/results/asap7/mcq_$(PNR_SIZE)
 PNR_REPORTS = $(PNR_BUILD)/reports/asap7/mcq_$(PNR_SIZE)
-PNR_ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+# The flow runs one step at a time even under make -j, because its rules name
+# some outputs of a step (2_1_floorplan.sdc, 5_1_grt.sdc) only as
+# prerequisites, and a parallel make reaches them before the step has written
+# them and stops with no rule to make them.
+PNR_ORFS = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk \
 	WORK_HOME=$(PNR_BUILD) MCQ_NUM_PORTS=$(PNR_SIZE) NUM_CORES=$(NUM_CORES)
 PNR_COMMON := $(wildcard $(ROOT)/rtl/common/*.v $(ROOT)/rtl/include/*.vh) constraint.sdc
 PNR_VARIABLES := $(filter-out VERILOG_FILES,$(shell sed -n 's/^export \([A-Z_0-9]*\).*/\1/p' config.mk))
