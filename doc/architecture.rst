@@ -12,7 +12,7 @@ Crossbar Switch Chip* (the crosspoint buffers, the output schedulers and the
 credit schedulers), with our own packet sizes, port rate and process.
 
 The ports, packet rules, credit protocol and registers are specified in
-``interface.rst``. This page describes how the RTL is built.
+*Memmingen-CICQ interface*. This page describes how the RTL is built.
 
 Sizes and clocks
 ----------------
@@ -39,7 +39,7 @@ Sizes and clocks
      - 8 bits, cumulative, per row, column and class
 
 The port count is set once per build by the define ``MCQ_NUM_PORTS`` (32 by
-default, 4 for place and route and for the proofs, given as
+default, 4 for place and route, 2 or 4 in the proofs, given as
 ``+define+MCQ_NUM_PORTS=4`` or its tool equivalent), and every build uses the
 same files. ``mcq_top``, ``mcq_column``, ``mcq_port`` and ``mcq_xpoint`` take
 no parameter at all, so hierarchical synthesis builds each of them once, and
@@ -78,8 +78,8 @@ Units
        pushes, cut-through progress, read and discard commands, departures
    * - ``mcq_osched``
      - N
-     - Descriptor windows, two-stage arbiter with lookahead, command issue,
-       egress credit
+     - Descriptor windows, two-stage arbiter with lookahead, side discards,
+       command issue, egress credit
    * - ``mcq_colread``
      - N
      - Three-stage read tree, SECDED decode, poison marking, 16-word
@@ -115,6 +115,28 @@ synchronizer, the async FIFO with Gray pointers, the SECDED (72,64) encoder
 and decoder, the round-robin arbiter, the header CRC and a register pipeline.
 No other module instantiates a memory or a synchronizer.
 
+Four units are split into modules in their own folder:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Modules
+   * - ``mcq_ingress``
+     - ``mcq_ingress_link`` (link-side framing, gap detection, drain hold
+       and ``tready``) and ``mcq_ingress_core`` (header checks, beat count,
+       encode, row bus)
+   * - ``mcq_xpoint``
+     - ``mcq_xpoint_class`` (pointers and counts of one class),
+       ``mcq_xpoint_push`` (descriptor read and push) and ``mcq_xpoint_age``
+       (pushed tags and head age of one class)
+   * - ``mcq_osched``
+     - The seven modules listed under *Output scheduler*
+   * - ``mcq_stats``
+     - ``mcq_stats_port`` (counters of one port) and ``mcq_stats_sum``
+       (pipelined sums of event counts)
+
 Buses
 -----
 
@@ -132,7 +154,8 @@ Buses
        stamp (first word). Four register stages, never stalls
    * - Push
      - Crosspoint to scheduler
-     - One descriptor per cycle: class, tag, words, units, mark, complete
+     - One descriptor per cycle: class, tag, words, units, mark, errored,
+       complete
    * - Progress
      - Crosspoint to scheduler
      - Registered every cycle: tag and words written of the open packet,
@@ -198,7 +221,8 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
        head packets, and a stopped crosspoint of the row is cleared
    * - ``ctl_hol_tick``
      - Contain to columns
-     - One-cycle pulse every 1,024 core cycles
+     - One-cycle pulse every 1,024 core cycles. Each column registers it once
+       before its crosspoints
    * - ``tmo_valid``, ``tmo_tag``
      - Crosspoint to scheduler
      - Head-of-line timeout request for the head packet of each class, one
@@ -206,7 +230,7 @@ vectors carry bit ``r`` or ``c`` for row ``r`` or column ``c``.
    * - ``inject_*``
      - Stats to columns
      - Armed ``ECC_INJECT`` setting decoded per column, and the done pulse
-       back
+       back. Each column registers the setting once before its crosspoints
    * - ``evt_*``
      - Ingress, columns to stats
      - Event pulses with class, length or reason, one wire set per row or
@@ -350,8 +374,9 @@ packet being read holds no more than its own words. The age returns to zero
 when a command for the head arrives and stays there until the head leaves.
 Once the age reaches a nonzero ``cfg_hol_timeout`` and the head has been
 pushed, the class requests a timeout. Each column registers the limit from
-``mcq_cfg`` once before its crosspoints, so that no single register drives
-all 1,024 crosspoints and the compare starts from a register in the column. Each class drives its own bit of
+``mcq_cfg`` and the tick from ``mcq_contain`` once before its crosspoints,
+so that no single register drives all 1,024 crosspoints and the compare
+starts from a register in the column. Each class drives its own bit of
 ``m_tmo_valid`` and its front tag in ``m_tmo_tag``, so a request that stands
 for a chosen packet never hides the request of another class. A request
 stands until a command for the head arrives. Ticks come every 1,024 cycles, so a head complete for
@@ -406,7 +431,8 @@ in its next register, is not offered to the class pick, and is discarded once
 its close arrives. The output enable is sampled whenever no packet is in
 progress, so the packet in progress always finishes first.
 
-A command slot is idle when the packet in progress or the chosen candidate
+A command slot is idle when no read, start or filler entry uses it, which
+includes every cycle in which the packet in progress or the chosen candidate
 waits for egress credit. In such a slot the scheduler discards, in this
 order, a next register that holds a packet to be discarded, or a window head
 that is complete and marked, drained or timed out. A window head is taken
@@ -437,9 +463,9 @@ them and their lookups are short.
 
 Each discard carries the first reason that applies: marked, errored,
 disabled, drain, timeout. The crosspoint pushes one mark for a header mark
-and for an errored packet, and a separate errored flag is needed to tell
-them apart (``s_push_errored``). Until the crosspoint exports it, the column
-ties it low and errored packets are reported as marked.
+and for an errored packet, and an errored flag beside it
+(``m_push_errored``) tells the two apart, so an errored discard is reported
+under its own reason.
 
 When the output is disabled and the packet in progress has had no egress
 credit for 1,024 core cycles, the scheduler sends the rest of its words
@@ -610,14 +636,18 @@ clears the arm bit in the next cycle.
 
 The generation bit toggles on every write that leaves the arm bit set, and a
 crosspoint takes a change of generation as a new arming. This lets a rewrite
-re-arm a crosspoint whose column stays armed. The crosspoints see the stats
-registers without a pipeline stage, and a crosspoint reports a corruption
-one cycle after it is made. A done pulse in the first cycle after a write
-therefore comes from a corruption under the earlier setting, and
-``mcq_stats`` ignores it. A done pulse of the new setting arrives two cycles
-after the write at the earliest. If a register stage is ever added on the
-arm path or the done path, that window must grow by the same number of
-cycles.
+re-arm a crosspoint whose column stays armed. Each column registers the
+arm bits, decoded per row, and the other settings together before its
+crosspoints, so that no single register of ``mcq_stats`` drives all 1,024
+crosspoints. The crosspoints therefore see a write two cycles after it, and
+a crosspoint reports a corruption one cycle after it is made. A done pulse
+in either of the two cycles after a write comes from a corruption under the
+earlier setting, and ``mcq_stats`` ignores it. A done pulse of the new
+setting arrives three cycles after the write at the earliest. If a register
+stage is ever added on the arm path or the done path, that window must grow
+by the same number of cycles. The forwarded write completes two cycles after
+it is applied, so a word that the old setting corrupts is written before
+the access completes.
 
 A core reset clears ``mcq_stats`` together with any forwarded access in
 flight. ``mcq_cfg`` notes a forwarded access whose access phase spans the

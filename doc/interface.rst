@@ -18,9 +18,9 @@ Ports
 -----
 
 The top level is ``mcq_top``. Its port count ``NUM_PORTS`` is set by the
-build define ``MCQ_NUM_PORTS`` (32 by default, or 4 for the small build used
-for place and route and for the proofs). Every width below that depends on it
-is given for ``N = NUM_PORTS``.
+build define ``MCQ_NUM_PORTS`` (32 by default, 4 for the small build used
+for place and route, and 2 or 4 in the proofs). Every width below that
+depends on it is given for ``N = NUM_PORTS``.
 
 .. list-table::
    :header-rows: 1
@@ -572,7 +572,10 @@ access made while the core domain is still in reset is held with
 ``s_apb_pready`` low until the reset has ended, so the first access after a
 core reset always reaches the registers. Writes honour
 ``s_apb_pstrb`` byte by byte, and a command acts only when the byte that holds
-its go bit is written. Reserved bits read as zero and ignore writes.
+its go bit is written. A byte that is not written counts as zero in a command,
+so a commit or drain command whose index byte is not written names index 0,
+and a write that leaves the go byte unwritten is no command, so its index is
+not checked. Reserved bits read as zero and ignore writes.
 ``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
 unmapped address (a row, column or port register at an index of
 ``NUM_PORTS`` or more is unmapped), for a commit or ``DRAIN_CTRL`` write with
@@ -683,6 +686,11 @@ effect only after a commit, and reads back the last value written).
      - W1C
      - 0
      - Bit ``r``: a row ``r`` commit was refused
+   * - 0x050
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - Error injection, see *Error injection*
    * - 0x054
      - ``ROW_EPOCH``
      - RO
@@ -711,11 +719,6 @@ effect only after a commit, and reads back the last value written).
      - 0x2828_2828
      - ``[8k+7:8k]`` quantum of class ``k`` in 4-byte units (class 0
        unused). Column commit
-   * - 0x050
-     - ``ECC_INJECT``
-     - RW
-     - 0
-     - Error injection, see *Error injection*
    * - 0x800
      - ``ECC_CORR``
      - RO
