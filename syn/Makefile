@@ -162,6 +162,7 @@ PNR_ORFS = $(MAKE) --no-print-directory -j1 -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT
 	WORK_HOME=$(PNR_BUILD) MCQ_NUM_PORTS=$(PNR_SIZE) NUM_CORES=$(NUM_CORES)
 PNR_COMMON := $(wildcard $(ROOT)/rtl/common/*.v $(ROOT)/rtl/include/*.vh) constraint.sdc
 PNR_VARIABLES := $(filter-out VERILOG_FILES,$(shell sed -n 's/^export \([A-Z_0-9]*\).*/\1/p' config.mk))
+PNR_UNIT_VARIABLES := MACRO_PLACEMENT_TCL
 
 .PHONY: pnr pnr_runs
 
@@ -179,10 +180,13 @@ pnr_runs: $(foreach unit,$(PNR_UNITS),$(PNR_REPORTS)/$(unit)/corners.txt)
 # The record is rewritten only when a setting of this unit changes, so that a
 # setting added for one unit does not lay out the others again. The source
 # list is left out, because the other units are black boxes and the unit's
-# own sources are prerequisites of its layout.
+# own sources are prerequisites of its layout. A setting that only some units
+# have is recorded only where it is set, so that adding one leaves the records
+# of the other units as they were.
 $(PNR_BUILD)/settings/%.txt: config.mk $(wildcard $(ROOT)/syn/pnr_*.tcl)
 	@mkdir -p $(dir $@)
-	@$(PNR_ORFS) DESIGN_NAME=$* $(addprefix print-,$(PNR_VARIABLES)) > $@.tmp
+	@$(PNR_ORFS) DESIGN_NAME=$* $(addprefix print-,$(PNR_VARIABLES)) \
+	  | sed $(foreach name,$(PNR_UNIT_VARIABLES),-e '/^$(name): *$$/d') > $@.tmp
 	@for script in $$(sed -n 's/^[A-Z_]*_TCL: //p' $@.tmp); do md5sum $$script; done >> $@.tmp
 	@if cmp -s $@.tmp $@; then rm $@.tmp; else mv $@.tmp $@; fi
 

@@ -44,6 +44,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+MCQ_MACRO_TCL_mcq_xpoint = $(MCQ_ROOT)/syn/pnr_macros_xpoint.tcl
+export MACRO_PLACEMENT_TCL = $(MCQ_MACRO_TCL_$(DESIGN_NAME))
 
 # Core area per unit, as a share of the core taken by cells and macros
 MCQ_UTILIZATION_mcq_xpoint = 40
