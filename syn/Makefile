@@ -166,6 +166,12 @@ PNR_UNIT_VARIABLES := MACRO_PLACEMENT_TCL
 
 .PHONY: pnr pnr_runs
 
+# Keep the layouts and settings records
+# Both are made through a chain of pattern rules, so make would otherwise
+# delete them at the end of the run as intermediate files, and the next run
+# would lay out every unit again.
+.PRECIOUS: $(PNR_RESULTS)/%/6_final.odb $(PNR_BUILD)/settings/%.txt
+
 # Lay out every unit, carrying on past a failed one, then summarize and fail
 # on any miss
 pnr:
