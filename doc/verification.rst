@@ -529,7 +529,7 @@ state of the model, and ``run.py`` prints one result line per seed and
 module. A seed that fails can be kept in ``make test`` as a ``TOP_TESTS``
 entry of the form ``test_drain:4:7`` (module, ports, seed).
 
-The seeds 2 to 11 were run on the RTL of release 1.0 with the default
+The seeds 2 to 11 were run on the current RTL with the default
 windows of ``make test``, before ``test_soak`` and the two newest tests of
 ``test_contain`` joined. Every test passed. The table gives the passed tests
 of each module.
@@ -610,8 +610,8 @@ duplicated or corrupted on any seed, and no run hung.
 
 ``test_soak`` passed at 4 ports on seed 1 and on the seeds 2 to 11
 (``make -C dv seeds SEED_TESTS=test_soak:4``), first on the RTL before each
-column registered the tick and the injection settings and again on the RTL
-of release 1.0. Each seed sent
+column registered the tick and the injection settings and again on the
+current RTL. Each seed sent
 11,101 to 11,351 packets, delivered 12,193 to 12,369 copies, read 894 to 937
 registers during the traffic and lost or corrupted 169 to 229 sideband
 words. A run took 56 to 77 s with two at once on the loaded machine. At 32

@@ -43,9 +43,11 @@ in `doc/design_review.rst`. Software includes `sw/mcq_regs.h`.
 
 Every feature of the requirements is in the RTL, wired into `mcq_top` and
 run by top-level tests against the reference model at 32 ports, 4 ports or
-both, and no known data corruption or hang is open. The block is not
-released: its layout (`make pnr`) has finished for one of its eight leaf
-units so far, and the top misses the core clock in `make synth`. The known
+both, and no known data corruption or hang is open. The 32-port design meets
+both clocks at both corners in `make synth`, and the synthesized 4-port
+netlist passes `make gate`. The block is not released: its layout (`make
+pnr`) has finished for five of its eight leaf units, and the column reader,
+the ingress and the statistics unit have not finished the flow. The known
 issues at the end list each check that is weaker than asked for and each
 target that is missed or measured only in part, with its reason.
 
@@ -120,17 +122,20 @@ probes, and the containment tests whole. `dv/Makefile` sets every window, and
 you can override any of them on the command line (`WINDOW=20000`, for
 example).
 
-`bash .ci/run` on a clean clone with an empty HOME passed in 21 minutes 53
-seconds on this 8-core machine on 2026-12-21, against the aim of 30 minutes,
-while one OpenSTA run of `make synth` shared the machine:
+`bash .ci/run` on a clean clone with an empty HOME passed in 36 minutes 1
+second on this 8-core machine on 2026-12-21, against the aim of 30 minutes.
+It ran at the lowest scheduling priority while three layouts of `make pnr`
+held six of the cores at normal priority. An earlier run on a machine shared
+only with one OpenSTA run, with 8 fewer top-level tests, passed in 21 minutes
+53 seconds.
 
 | Target | Cores | Time |
 |---|---|---|
-| `make lint` | 1 | 10:04 |
-| `make elab` | 1 | 8:35 |
-| `make coverage` (109 top-level tests and 10 unit benches) | 6 | 21:32 |
-| `make formal` | 2 | 7:15 |
-| `make mutants` | 4 | 7:51 |
+| `make lint` | 1 | 18:02 |
+| `make elab` | 1 | 15:06 |
+| `make coverage` (117 top-level tests and 10 unit benches) | 6 | 35:36 |
+| `make formal` | 2 | 8:10 |
+| `make mutants` | 4 | 8:53 |
 
 ## Measured results
 
@@ -182,15 +187,15 @@ the corner cases and the seeds.
 
 | Check | Target | Result | Make |
 |---|---|---|---|
-| Line coverage of the RTL, unit benches and 4-port top-level tests merged | at least 90% | 99.9% (1,605 of 1,607) | `make coverage` |
-| Branch coverage, the same | at least 90% | 99.6% (539 of 541) | `make coverage` |
+| Line coverage of the RTL, unit benches and 4-port top-level tests merged | at least 90% | 99.9% (1,612 of 1,614) | `make coverage` |
+| Branch coverage, the same | at least 90% | 99.6% (537 of 539) | `make coverage` |
 | Cover points of the test plan | every point hit | 61 of 61 (59 in the RTL, 2 sideband events in the testbench) | `make coverage` |
 | Order of packets per input, output and class, 2 ports | proved | bounded to depth 22 | `make formal` |
 | Exactly once: each packet frees its words and advances its count once, 4 ports | proved | bounded to depth 13 | `make formal` |
 | Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 13 | `make formal` |
 | Progress of a class 0 head, and of a class 1 head with class 0 idle, 2 ports | within the stated bound | bounded to depth 30 | `make formal` |
 | No egress gap inside a packet while `m_axis_tready` is high, 2 ports | proved | bounded to depth 26 | `make formal` |
-| Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs of `test_uniform`, `test_classes`, `test_drain` and `test_contain` pass on the release RTL | `make seeds` |
+| Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs of `test_uniform`, `test_classes`, `test_drain` and `test_contain` pass on the current RTL | `make seeds` |
 
 Coverage by unit (`make coverage` in the last `.ci/run`, lines and branches
 after the exclusions in `dv/coverage/exclusions.txt`):
@@ -203,9 +208,9 @@ after the exclusions in `dv/coverage/exclusions.txt`):
 | contain | 68 of 68 | 20 of 20 |
 | credit | 104 of 104 | 40 of 40 |
 | ingress | 151 of 151 | 26 of 26 |
-| osched | 420 of 420 | 155 of 157 |
+| osched | 414 of 414 | 151 of 153 |
 | stats | 236 of 236 | 83 of 83 |
-| top | 25 of 25 | 4 of 4 |
+| top | 38 of 38 | 6 of 6 |
 | xpoint | 248 of 248 | 87 of 87 |
 
 Every proof runs the real `mcq_column` (crosspoints, scheduler and column
@@ -229,7 +234,8 @@ fails anyway is not a kill. Rows m15, m17, m18, m21 and m12 left the table
 because their lines are gone, and m31 to m35 were drawn in the statistics and
 drain units. 15 rows are in control logic and 15 elsewhere. In the last
 run of all 30 rows together, in `.ci/run` on a clean clone of the current
-RTL (7 minutes 51 seconds on four cores), 25 rows are killed, 3 are proved equivalent by eqy at 4 ports (m24 on the
+RTL (8 minutes 53 seconds on four cores), 25 rows are killed, 3 are proved
+equivalent by eqy at 4 ports (m24 on the
 row-bus fields qualified by their valid bit, m33 and m34 in `mcq_stats`,
 comparing every output and register, configs in `dv/mutants/eqy/`), and 2
 are waived with their reasons in `dv/mutants/waivers.tsv`: m23, a
@@ -247,8 +253,8 @@ a minimum and a maximum delay on every port of every unit (`syn/sta.tcl`
 stops on a port without them). Each unit is synthesized once and timed
 alone with the units it contains. The top is timed with timing models of
 the column and the port. `doc/architecture.rst` (Synthesis and timing) gives
-the method and the constraints. The last whole run, on the RTL of this
-release, took 70 minutes with three jobs on an 8-core machine that was also
+the method and the constraints. The last whole run, on the current RTL,
+took 70 minutes with three jobs on an 8-core machine that was also
 running the layout.
 
 The tables list the cells, flops and macros of each unit without the units
@@ -313,12 +319,29 @@ leaf unit is laid out on its own, selected by `DESIGN_NAME`: `mcq_xpoint`
 `mcq_contain` (460) and `mcq_stats` (37,927). The column, the port and the
 top only join units.
 
-| Unit | Cells | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Make |
-|---|---|---|---|---|---|---|---|---|---|---|
-| mcq_contain | 479 | 70 | 54% | 1493 | 40 | 1642 | 47 | 0 | 0 | `make pnr` |
+The flow's make runs one step at a time (`-j1`), because its rules name some
+outputs of a step only as prerequisites, and `make pnr -j` runs several units
+at once. The crosspoint's six macros are placed by `syn/pnr_macros_xpoint.tcl`
+in three columns with their pin edges facing channels of standard cells,
+because the macro placer put them in a row with 4 um between the pins of one
+macro and the back of the next, and detailed route then left about 2,000
+violations. The cell counts in the table are after placement and timing
+repair, so they include buffers.
 
-The other seven units have not finished the flow (see known issues), so
-`make pnr` fails today.
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Make |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| mcq_xpoint | 9499 | 6 | 2745 | 44% | 735 | 40 | 1056 | 19 | 0 | 0 | `make pnr` |
+| mcq_osched | 19286 | 0 | 2594 | 51% | 322 | 52 | 1094 | 49 | 0 | 0 | `make pnr` |
+| mcq_credit | 3097 | 0 | 486 | 53% | 1283 | 31 | 1587 | 34 | 0 | 0 | `make pnr` |
+| mcq_cfg | 5041 | 0 | 742 | 53% | 800 | 41 | 1082 | 34 | 0 | 0 | `make pnr` |
+| mcq_contain | 479 | 0 | 70 | 54% | 1493 | 40 | 1642 | 47 | 0 | 0 | `make pnr` |
+| mcq_colread | not finished | | | | | | | | | | `make pnr` |
+| mcq_ingress | not finished | | | | | | | | | | `make pnr` |
+| mcq_stats | not finished | | | | | | | | | | `make pnr` |
+
+Every net of the five finished units is routed with no router violation and
+positive slack at both corners. The other three have not finished the flow
+(see known issues), so `make pnr` fails today.
 
 ## Gate-level check
 
@@ -330,7 +353,7 @@ link cycles and checks that `s_axis_tready`, `m_axis_tvalid`,
 `m_axis_tlast`, `m_credit_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq`
 are known in every one of the 200 link cycles after the release.
 `test_smoke` then sends its packets and checks them and the statistics
-against the reference model. Both passed on the RTL of this release: every
+against the reference model. Both passed on the current RTL: every
 control output was known after reset, and 16 of 16 packets and 132 counters
 agreed with the model. The synthesis of the 11 units at 4 ports took 10
 minutes and the simulation about 5 minutes. The cell models run with zero
@@ -362,16 +385,24 @@ Each line is a feature not finished, a target not met or not measured, a
 test that fails, or a weakness found by a test, a review, a model, a proof
 or by reading.
 
-- `make pnr` is built but has laid out only `mcq_contain` (routed, no DRC
-  violation, every slack positive at both corners). The crosspoint's first
-  run stopped in clock-tree synthesis on the flow's limit of hold buffers,
-  which `syn/pnr_repair.tcl` now raises for that unit. Its second run
-  reached +642 ps of setup slack and no hold violation after global route,
-  and was stopped during detailed route with 1,339 violations left. The
-  scheduler reached +332 ps after clock-tree synthesis and no violation
-  after the repair at global route, and was stopped during global route.
-  `mcq_colread`, `mcq_ingress`, `mcq_credit`, `mcq_cfg` and `mcq_stats`
-  have not been laid out. The block is therefore not released.
+- `make pnr` has laid out five of the eight leaf units. `mcq_stats` was
+  stopped by the machine's out-of-memory killer during detailed route (pass
+  0 at 40% with 1,269 violations, 7.6 GB), when a CI run started beside
+  three layouts. Its best figure is +822 ps of setup slack with no
+  congestion overflow after global route. `mcq_colread` and `mcq_ingress`
+  had no setup or hold violation and no overflow after global route, and
+  were still in detailed route at the end of the run: route pass 0 left
+  7,557 violations in `mcq_colread` (mostly end-of-line spacing on M2 at 57%
+  utilization, pass 1 at 5,824 when last read) and 5,871 in `mcq_ingress`
+  (4,603 after pass 1). Lower utilization for the column reader is the next
+  step if it does not converge. The three runs need a machine that is not
+  shared with other large jobs. The block is therefore not released. The
+  stats layout that was stopped was synthesized from the statistics RTL
+  before its last injection change, and the next run starts from the
+  current RTL.
+- `.ci/run` took 36 minutes on 8 cores while layouts shared the machine, over
+  the aim of 30 minutes. It was not timed on an unshared machine with the
+  current tests, nor on two cores.
 - `make gate` runs outside CI, at zero delay, on seed 1 and with the two
   tests of `dv/env/gate.py` only.
 - The macro Liberty view of `fakeregfile_128x64` exists at the typical
@@ -406,7 +437,7 @@ or by reading.
   8 timed-out heads in a column. The scheduler bench measures 88 at once.
 - At 32 ports `make test` runs `test_contain` only in part and on short
   windows. Under `make measure` its ten older tests passed whole at 32
-  ports on the release RTL, `test_both_resets` with one release order. The
+  ports on the current RTL, `test_both_resets` with one release order. The
   two newer tests (`test_multicast_disabled_output` and
   `test_hol_timeout_commit_zero`) and the second release order have run at
   4 ports only. The full read of every statistics counter of every port runs in
@@ -440,8 +471,6 @@ or by reading.
   which can disagree by two core cycles, and takes the earliest.
 - Mutants m23 and m14 are waived, the limit of two.
 - `make lint` at 32 ports needs about 6 GB for Verilator.
-- `.ci/run` was measured on 8 cores only. On a machine with two cores every
-  target gets one or two cores, and the run was not timed there.
 - The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level
   parameter, because Verilator 5.052 cannot compile a parameterized module
   as a hierarchical block, and the 32-port model does not build in useful
