@@ -391,12 +391,12 @@ or by reading.
   three layouts. Its best figure is +822 ps of setup slack with no
   congestion overflow after global route. `mcq_colread` and `mcq_ingress`
   had no setup or hold violation and no overflow after global route, and
-  were still in detailed route at the end of the run: route pass 0 left
+  were stopped in detailed route when the run ended: route pass 0 left
   7,557 violations in `mcq_colread` (mostly end-of-line spacing on M2 at 57%
-  utilization, pass 1 at 5,824 when last read) and 5,871 in `mcq_ingress`
-  (4,603 after pass 1). Lower utilization for the column reader is the next
-  step if it does not converge. The three runs need a machine that is not
-  shared with other large jobs. The block is therefore not released. The
+  utilization, 5,824 at 40% of pass 1) and 5,871 in `mcq_ingress` (pass 1
+  had just begun). Lower utilization for the column reader is the next step
+  if it does not converge. The three runs need a machine that is not shared
+  with other large jobs. The block is therefore not released. The
   stats layout that was stopped was synthesized from the statistics RTL
   before its last injection change, and the next run starts from the
   current RTL.
