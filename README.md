@@ -122,20 +122,19 @@ probes, and the containment tests whole. `dv/Makefile` sets every window, and
 you can override any of them on the command line (`WINDOW=20000`, for
 example).
 
-`bash .ci/run` on a clean clone with an empty HOME passed in 36 minutes 1
-second on this 8-core machine on 2026-12-21, against the aim of 30 minutes.
-It ran at the lowest scheduling priority while three layouts of `make pnr`
-held six of the cores at normal priority. An earlier run on a machine shared
-only with one OpenSTA run, with 8 fewer top-level tests, passed in 21 minutes
-53 seconds.
+`bash .ci/run` on a clean clone with an empty HOME passed in 23 minutes 25
+seconds on this 8-core machine on 2026-12-21, with no other job running,
+against the aim of 30 minutes. A run of the same tests an hour earlier, at
+the lowest scheduling priority while three layouts of `make pnr` held six of
+the cores, took 36 minutes 1 second.
 
 | Target | Cores | Time |
 |---|---|---|
-| `make lint` | 1 | 18:02 |
-| `make elab` | 1 | 15:06 |
-| `make coverage` (117 top-level tests and 10 unit benches) | 6 | 35:36 |
-| `make formal` | 2 | 8:10 |
-| `make mutants` | 4 | 8:53 |
+| `make lint` | 1 | 9:53 |
+| `make elab` | 1 | 8:17 |
+| `make coverage` (117 top-level tests and 10 unit benches) | 6 | 23:01 |
+| `make formal` | 2 | 7:37 |
+| `make mutants` | 4 | 7:53 |
 
 ## Measured results
 
@@ -234,7 +233,7 @@ fails anyway is not a kill. Rows m15, m17, m18, m21 and m12 left the table
 because their lines are gone, and m31 to m35 were drawn in the statistics and
 drain units. 15 rows are in control logic and 15 elsewhere. In the last
 run of all 30 rows together, in `.ci/run` on a clean clone of the current
-RTL (8 minutes 53 seconds on four cores), 25 rows are killed, 3 are proved
+RTL (7 minutes 53 seconds on four cores), 25 rows are killed, 3 are proved
 equivalent by eqy at 4 ports (m24 on the
 row-bus fields qualified by their valid bit, m33 and m34 in `mcq_stats`,
 comparing every output and register, configs in `dv/mutants/eqy/`), and 2
@@ -400,9 +399,8 @@ or by reading.
   stats layout that was stopped was synthesized from the statistics RTL
   before its last injection change, and the next run starts from the
   current RTL.
-- `.ci/run` took 36 minutes on 8 cores while layouts shared the machine, over
-  the aim of 30 minutes. It was not timed on an unshared machine with the
-  current tests, nor on two cores.
+- `.ci/run` was timed on 8 cores only. On a machine with two cores every
+  target gets one or two cores, and the run was not timed there.
 - `make gate` runs outside CI, at zero delay, on seed 1 and with the two
   tests of `dv/env/gate.py` only.
 - The macro Liberty view of `fakeregfile_128x64` exists at the typical
