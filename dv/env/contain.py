@@ -33,15 +33,22 @@ def column_outstanding(env, column):
     return sum(len(queue) for adapter in env.adapters for queue in adapter.sizes[column])
 
 
-# Split the packets to a disabled output by when their header was checked
-def classify_disable(env, column, before, after):
-    kept = raced = 0
+# List the packets to a column sent by `until`, each with whether its header
+# check may have met an enable write at `since`
+def near_enable_write(env, column, since, until):
     for packet in env.scoreboard.packets.values():
         if not (packet.mask >> column) & 1 or packet.sent_cycle is None:
             continue
-        if packet.sent_cycle > after:
+        if packet.sent_cycle > until:
             continue
-        if packet.in_cycle is not None and packet.in_cycle < before - ENABLE_RACE:
+        yield packet, packet.in_cycle is None or packet.in_cycle >= since - ENABLE_RACE
+
+
+# Split the packets to a disabled output by when their header was checked
+def classify_disable(env, column, before, after):
+    kept = raced = 0
+    for packet, racing in near_enable_write(env, column, before, after):
+        if not racing:
             if packet.outcome == DELIVER:
                 packet.discard[column] = (DISABLED, False)
                 kept += 1

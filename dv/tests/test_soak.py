@@ -5,7 +5,7 @@ import random
 
 import cocotb
 
-from contain import ENABLE_RACE, everyone, write_enable
+from contain import ENABLE_RACE, everyone, near_enable_write, write_enable
 from credit_tap import LossTap
 from drain import SettingWatch, drain_row
 from fabric_env import FabricEnv, knob
@@ -95,12 +95,8 @@ def mixed(env, src, classes, start, stop, store_columns):
 # Let packets whose header check met an enable write go either way at every output
 def either_marked(env, column, since, until):
     loosened = 0
-    for packet in env.scoreboard.packets.values():
-        if not (packet.mask >> column) & 1 or packet.sent_cycle is None:
-            continue
-        if packet.sent_cycle > until:
-            continue
-        if packet.in_cycle is not None and packet.in_cycle < since - ENABLE_RACE:
+    for packet, racing in near_enable_write(env, column, since, until):
+        if not racing:
             continue
         if packet.outcome == DROP_MARKED and env.model.predict(packet) == DELIVER:
             packet.outcome = DELIVER
