@@ -49,6 +49,10 @@ export MACRO_PLACEMENT_TCL = $(MCQ_MACRO_TCL_$(DESIGN_NAME))
 
 # Core area per unit, as a share of the core taken by cells and macros
 MCQ_UTILIZATION_mcq_xpoint = 40
+# The read tree and the ingress broadcast are wide muxes and register banks
+# whose pins crowd M2, and detailed route did not converge at the default.
+MCQ_UTILIZATION_mcq_colread = 35
+MCQ_UTILIZATION_mcq_ingress = 40
 export CORE_UTILIZATION = $(or $(MCQ_UTILIZATION_$(DESIGN_NAME)),50)
 export PLACE_DENSITY_LB_ADDON = 0.10
 
