@@ -332,7 +332,7 @@ module mcq_ingress_core #(
       out_valid_reg     <= emit;
       evt_protocol_reg  <= start && cfg_in_enable && hdr_drop_reg;
       evt_marked_reg    <= start_kept && hdr_mark_reg;
-      evt_link_loss_reg <= (is_marker && (open_reg || drop_reg)) || close_disabled;
+      evt_link_loss_reg <= (is_marker && open_reg) || close_disabled;
       evt_length_reg    <= length_error;
       evt_packet_in_reg <= start_kept;
       evt_disabled_reg  <= start_disabled;
