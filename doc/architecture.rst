@@ -45,8 +45,11 @@ same files. ``mcq_top``, ``mcq_column``, ``mcq_port`` and ``mcq_xpoint`` take
 no parameter at all, so hierarchical synthesis builds each of them once, and
 the simulator compiles each column and port slice once and links it per
 instance. Inner units such as ``mcq_osched`` and ``mcq_cfg`` take their size
-as a ``NUM_PORTS`` parameter from the unit above them. Every width, field and
-offset is a macro in ``rtl/include/mcq_defs.vh``.
+as a ``NUM_PORTS`` parameter from the unit above them. The shared widths,
+fields and register offsets are macros in ``rtl/include/mcq_defs.vh``. A few
+constants that belong to one module, such as the ``PARAM`` field positions in
+``mcq_cfg`` and the 1,024-cycle stuck-egress count in ``mcq_osched_cmd``, are
+local parameters of that module.
 
 Units
 -----
