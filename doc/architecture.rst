@@ -89,8 +89,8 @@ Units
        core-to-link egress FIFO, egress port
    * - ``mcq_credit``
      - N
-     - Cumulative counts, changed-first pick, refresh sweep, word packing
-       with CRC, 8-entry core-to-link FIFO, sideband port
+     - Cumulative counts, changed-first pick, refresh sweep, word packing,
+       8-entry core-to-link FIFO, CRC on the link side, sideband port
    * - ``mcq_cfg``
      - 1
      - APB4 slave, shadow registers and commits, forwarding of the
@@ -581,9 +581,11 @@ Credit return
 Departures cross the row through four register stages into the credit unit,
 which keeps an 8-bit count per column and class. Each word carries one group
 of four counts, picked changed-first with the refresh sweep at least every
-other word, packed with mode, epoch and CRC, and sent through an 8-entry
-async FIFO. Six entries would carry one word per link cycle across the
-pointer synchronizers, and eight leave margin.
+other word, packed with mode and epoch, and sent through an 8-entry async
+FIFO of 48-bit entries. The link side adds the CRC as it loads the sideband
+port register, which keeps the CRC tree out of the core-side build path. Six
+entries would carry one word per link cycle across the pointer synchronizers,
+and eight leave margin.
 
 The counts are never cleared by a mode change. The unit registers the row's
 mode and epoch from ``mcq_cfg``, and both change together, so every word
