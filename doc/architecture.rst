@@ -479,11 +479,14 @@ read follows through the read pipeline and ends the packet at the port.
 The scheduler follows an open packet by its tag. The crosspoint delays the
 export by two cycles so that it lines up with the push path, and the done tag
 resets to all ones so that it never matches the first packet after a reset
-(tag 0). Every place that holds an unfinished packet (a window entry, a next
-register, the current packet and a push arriving in that cycle) compares its
-tag with the done export every cycle. Otherwise a packet pushed early whose
-completion is exported while its push is still in flight would never be seen
-complete.
+(tag 0). Each row has one tracker (``mcq_osched_tracker``), because a row has
+at most one unfinished packet. The tracker holds the tag of the last early
+push and compares it with the done export every cycle, and a push arriving in
+that cycle compares its own tag as well and is stored complete on a match.
+The close from the tracker completes whichever window entry, next register or
+current packet of that row is still unfinished. Otherwise a packet pushed
+early whose completion is exported while its push is still in flight would
+never be seen complete.
 
 A head-of-line timeout request carries the head's tag. The scheduler honours
 it in two places. The first is the window head of that crosspoint and class
