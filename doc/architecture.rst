@@ -519,9 +519,11 @@ command and counter delays to this and leaves room for one slot per discard
 that passes while the next request is still being registered or is held
 back by the order rules.
 
-The window depth covers the push loop: a pop in the scheduler, the window
-credit down the column, the descriptor read and the push back up take about
-5 or 6 core cycles. With 8 entries one crosspoint and class can send one-word
+The window depth covers the push loop: the ending command down the column,
+the window credit that it returns in the crosspoint, the descriptor read and
+the push back up take about 5 or 6 core cycles. A pop from the window returns
+no credit, because the crosspoint counts a packet against the window until its
+last word is read or it is discarded. With 8 entries one crosspoint and class can send one-word
 packets back to back at one per core cycle.
 
 The scheduler is built from the following modules in ``rtl/osched``.
