@@ -661,9 +661,11 @@ the access completes.
 
 A core reset clears ``mcq_stats`` together with any forwarded access in
 flight. ``mcq_cfg`` notes a forwarded access whose access phase spans the
-reset, and it completes that access in the first cycle after the reset
-without sending it again, so the access is lost. A setup phase seen during
-the reset starts a new transfer, which is held and then served normally.
+reset, and it completes that access in the second cycle of its own reset,
+while the reset is still asserted, without sending it again. The access is
+lost, so a read returns zero and a write has no effect. A setup phase seen
+during the reset starts a new transfer, which is held and then served
+normally.
 
 Clocking and resets
 -------------------
