@@ -696,11 +696,14 @@ synchronous resets from the two reset inputs:
      - Link
      - Link-side framing and handshakes only, never FIFO pointers
 
-Every port holds ``tready`` or ``tvalid`` low while ``link_rst`` or
-``link_core_rst`` is asserted. ``mcq_top`` also gates both halves of every
-port handshake with the two reset pins, so no word moves in the cycles before
-the synchronized resets arrive, and the logic inside never takes a word as
-moved that the port did not show.
+Every ingress and credit port holds ``tready`` or ``tvalid`` low while
+``link_rst`` or ``link_core_rst`` is asserted. An egress port does the same
+while ``link_rst`` is asserted. Under ``link_core_rst`` alone, an egress port
+that was inside a packet holds the filler word that ends it, and the filler
+can leave once ``core_rst_n`` is high again, before ``link_core_rst`` falls.
+``mcq_top`` also gates both halves of every port handshake with the two reset
+pins, so no word moves in the cycles before the synchronized resets arrive,
+and the logic inside never takes a word as moved that the port did not show.
 
 Budgets
 -------
