@@ -952,8 +952,7 @@ Synthesis and timing
 flow scripts (``read_slang`` front end, ASAP7 RVT cells) and times it with
 OpenSTA at the slow and fast corners. It runs outside CI. The flow
 configuration is ``syn/config.mk`` and the constraints are
-``syn/constraint.sdc``, and place and route is meant to use the same two
-files. The measured figures are in the README.
+``syn/constraint.sdc``, and place and route uses the same two files. The measured figures are in the README.
 
 Every unit below is synthesized once, with all other units as black boxes,
 and the netlists are linked by instance name:
