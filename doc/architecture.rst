@@ -1110,18 +1110,31 @@ every unit that uses them.
    * - Setting
      - Value
    * - Core utilization
-     - 40% for ``mcq_xpoint``, whose macros take two thirds of its area, and
-       50% for the other units
+     - 40% for ``mcq_xpoint``, whose macros take two thirds of its area, 35%
+       for ``mcq_colread``, 40% for ``mcq_ingress`` and 50% for the other
+       units
    * - Placement density
      - The flow's lower bound plus 0.10
    * - Macro halo
      - 2 um on each side
+   * - Macro placement
+     - The six macros of ``mcq_xpoint`` placed by
+       ``syn/pnr_macros_xpoint.tcl`` in three columns, each pin edge facing a
+       channel of standard cells
    * - Corners
      - ``WC`` (slow, sign-off for setup) and ``BC`` (fast, sign-off for hold)
    * - Hold repair margin
      - 20 ps at both corners
    * - Resizer buffer limit
      - 40% of the instances for ``mcq_xpoint``, the flow's 20% elsewhere
+
+The read tree of ``mcq_colread`` and the row broadcast of ``mcq_ingress`` are
+wide multiplexers and register banks whose pins crowd M2, and detailed route
+did not converge for them at 50%, so they are laid out at lower utilization.
+All 210 signal pins of a macro sit on one edge, and the flow's macro placer
+put the six in a row with 4 um between the pins of one and the back of the
+next, where detailed route left about 2,000 violations. The script places
+them by hand instead.
 
 The hold margin leaves room for the routed parasitics, which the repair
 before routing only estimates. The crosspoint needs the larger buffer limit
