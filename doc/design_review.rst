@@ -68,8 +68,10 @@ credit, and both fixes are in the specification and the RTL.
      - Hang, corruption
      - Packets carry a tag, and the export gives the open packet's tag and
        words beside the last completed packet's tag and final length.
-     - ``test_xpoint``, ``test_osched``, pipeline model (``make model``),
-       cut-through and progress proofs (``make formal``)
+     - ``xp_cut_through`` (export checked against the model every cycle),
+       ``os_cut_through`` (no read before the export shows the word),
+       pipeline model (``make model``), cut-through and progress proofs
+       (``make formal``)
    * - 7
      - A timeout request that crosses a grant makes the scheduler discard the
        next packet, which never timed out and may still be open.
@@ -93,7 +95,8 @@ credit, and both fixes are in the specification and the RTL.
      - Silent corruption
      - Descriptors carry SECDED. A single-bit error is corrected and
        counted, a double-bit error raises the interrupt.
-     - ``test_xpoint``, ``test_ecc_desc_single``, ``test_ecc_desc_double``
+     - ``xp_descriptor_ecc``, ``xp_descriptor_padding_syndrome``,
+       ``test_ecc_desc_single``, ``test_ecc_desc_double``
    * - 10
      - A 4-entry credit FIFO cannot carry one word per link cycle across its
        pointer synchronizers, so sweeps run slower than planned.
@@ -166,7 +169,8 @@ credit, and both fixes are in the specification and the RTL.
      - Output hang, egress gap
      - The error stops only further pushes from that crosspoint. Commands
        for packets already pushed are still served.
-     - ``test_xpoint``, ``test_ecc_desc_double``
+     - ``xp_descriptor_ecc`` (pushed packets served, no later push),
+       ``test_ecc_desc_double``
    * - 19
      - A repartition applies new regions while packets charged under the old
        ones wait at the port or are still on their way to the crosspoints,
@@ -228,8 +232,9 @@ crosspoint and scheduler RTL was final.
        early in cut-through, is taken as complete with no words.
      - Column hang
      - The done tag resets to all ones.
-     - Pipeline model, ``test_xpoint``, ``test_ct_first_packet``, progress
-       proof (``make formal``)
+     - Pipeline model, ``test_ct_first_packet``, progress proof
+       (``make formal``). The crosspoint bench does not check the reset value
+       of the done tag
    * - 24
      - A packet pushed early completes while its push is still on the bus.
        The done export moves on to the next packet before the scheduler
@@ -238,7 +243,7 @@ crosspoint and scheduler RTL was final.
      - The export is delayed to line up with the push path, and every
        unfinished entry, including a push arriving that cycle, compares its
        tag with the done export every cycle.
-     - Pipeline model, ``test_osched``, ``test_ct_short_after_long``,
+     - Pipeline model, ``os_cut_through``, ``test_ct_short_after_long``,
        progress proof (``make formal``)
    * - 25
      - Two row drains run back to back while the sideband is held off. A
