@@ -523,8 +523,8 @@ The window depth covers the push loop: the ending command down the column,
 the window credit that it returns in the crosspoint, the descriptor read and
 the push back up take about 5 or 6 core cycles. A pop from the window returns
 no credit, because the crosspoint counts a packet against the window until its
-last word is read or it is discarded. With 8 entries one crosspoint and class can send one-word
-packets back to back at one per core cycle.
+last word is read or it is discarded. With 8 entries one crosspoint and class
+can send one-word packets back to back at one per core cycle.
 
 The scheduler is built from the following modules in ``rtl/osched``.
 
@@ -952,7 +952,8 @@ Synthesis and timing
 flow scripts (``read_slang`` front end, ASAP7 RVT cells) and times it with
 OpenSTA at the slow and fast corners. It runs outside CI. The flow
 configuration is ``syn/config.mk`` and the constraints are
-``syn/constraint.sdc``, and place and route uses the same two files. The measured figures are in the README.
+``syn/constraint.sdc``, and place and route uses the same two files. The
+measured figures are in the README.
 
 Every unit below is synthesized once, with all other units as black boxes,
 and the netlists are linked by instance name:
