@@ -45,8 +45,11 @@ same files. ``mcq_top``, ``mcq_column``, ``mcq_port`` and ``mcq_xpoint`` take
 no parameter at all, so hierarchical synthesis builds each of them once, and
 the simulator compiles each column and port slice once and links it per
 instance. Inner units such as ``mcq_osched`` and ``mcq_cfg`` take their size
-as a ``NUM_PORTS`` parameter from the unit above them. Every width, field and
-offset is a macro in ``rtl/include/mcq_defs.vh``.
+as a ``NUM_PORTS`` parameter from the unit above them. The shared widths,
+fields and register offsets are macros in ``rtl/include/mcq_defs.vh``. A few
+constants that belong to one module, such as the ``PARAM`` field positions in
+``mcq_cfg`` and the 1,024-cycle stuck-egress count in ``mcq_osched_cmd``, are
+local parameters of that module.
 
 Units
 -----
@@ -86,8 +89,8 @@ Units
        core-to-link egress FIFO, egress port
    * - ``mcq_credit``
      - N
-     - Cumulative counts, changed-first pick, refresh sweep, word packing
-       with CRC, 8-entry core-to-link FIFO, sideband port
+     - Cumulative counts, changed-first pick, refresh sweep, word packing,
+       8-entry core-to-link FIFO, CRC on the link side, sideband port
    * - ``mcq_cfg``
      - 1
      - APB4 slave, shadow registers and commits, forwarding of the
@@ -476,11 +479,14 @@ read follows through the read pipeline and ends the packet at the port.
 The scheduler follows an open packet by its tag. The crosspoint delays the
 export by two cycles so that it lines up with the push path, and the done tag
 resets to all ones so that it never matches the first packet after a reset
-(tag 0). Every place that holds an unfinished packet (a window entry, a next
-register, the current packet and a push arriving in that cycle) compares its
-tag with the done export every cycle. Otherwise a packet pushed early whose
-completion is exported while its push is still in flight would never be seen
-complete.
+(tag 0). Each row has one tracker (``mcq_osched_tracker``), because a row has
+at most one unfinished packet. The tracker holds the tag of the last early
+push and compares it with the done export every cycle, and a push arriving in
+that cycle compares its own tag as well and is stored complete on a match.
+The close from the tracker completes whichever window entry, next register or
+current packet of that row is still unfinished. Otherwise a packet pushed
+early whose completion is exported while its push is still in flight would
+never be seen complete.
 
 A head-of-line timeout request carries the head's tag. The scheduler honours
 it in two places. The first is the window head of that crosspoint and class
@@ -513,10 +519,12 @@ command and counter delays to this and leaves room for one slot per discard
 that passes while the next request is still being registered or is held
 back by the order rules.
 
-The window depth covers the push loop: a pop in the scheduler, the window
-credit down the column, the descriptor read and the push back up take about
-5 or 6 core cycles. With 8 entries one crosspoint and class can send one-word
-packets back to back at one per core cycle.
+The window depth covers the push loop: the ending command down the column,
+the window credit that it returns in the crosspoint, the descriptor read and
+the push back up take about 5 or 6 core cycles. A pop from the window returns
+no credit, because the crosspoint counts a packet against the window until its
+last word is read or it is discarded. With 8 entries one crosspoint and class
+can send one-word packets back to back at one per core cycle.
 
 The scheduler is built from the following modules in ``rtl/osched``.
 
@@ -578,9 +586,11 @@ Credit return
 Departures cross the row through four register stages into the credit unit,
 which keeps an 8-bit count per column and class. Each word carries one group
 of four counts, picked changed-first with the refresh sweep at least every
-other word, packed with mode, epoch and CRC, and sent through an 8-entry
-async FIFO. Six entries would carry one word per link cycle across the
-pointer synchronizers, and eight leave margin.
+other word, packed with mode and epoch, and sent through an 8-entry async
+FIFO of 48-bit entries. The link side adds the CRC as it loads the sideband
+port register, which keeps the CRC tree out of the core-side build path. Six
+entries would carry one word per link cycle across the pointer synchronizers,
+and eight leave margin.
 
 The counts are never cleared by a mode change. The unit registers the row's
 mode and epoch from ``mcq_cfg``, and both change together, so every word
@@ -651,9 +661,11 @@ the access completes.
 
 A core reset clears ``mcq_stats`` together with any forwarded access in
 flight. ``mcq_cfg`` notes a forwarded access whose access phase spans the
-reset, and it completes that access in the first cycle after the reset
-without sending it again, so the access is lost. A setup phase seen during
-the reset starts a new transfer, which is held and then served normally.
+reset, and it completes that access in the second cycle of its own reset,
+while the reset is still asserted, without sending it again. The access is
+lost, so a read returns zero and a write has no effect. A setup phase seen
+during the reset starts a new transfer, which is held and then served
+normally.
 
 Clocking and resets
 -------------------
@@ -684,11 +696,14 @@ synchronous resets from the two reset inputs:
      - Link
      - Link-side framing and handshakes only, never FIFO pointers
 
-Every port holds ``tready`` or ``tvalid`` low while ``link_rst`` or
-``link_core_rst`` is asserted. ``mcq_top`` also gates both halves of every
-port handshake with the two reset pins, so no word moves in the cycles before
-the synchronized resets arrive, and the logic inside never takes a word as
-moved that the port did not show.
+Every ingress and credit port holds ``tready`` or ``tvalid`` low while
+``link_rst`` or ``link_core_rst`` is asserted. An egress port does the same
+while ``link_rst`` is asserted. Under ``link_core_rst`` alone, an egress port
+that was inside a packet holds the filler word that ends it, and the filler
+can leave once ``core_rst_n`` is high again, before ``link_core_rst`` falls.
+``mcq_top`` also gates both halves of every port handshake with the two reset
+pins, so no word moves in the cycles before the synchronized resets arrive,
+and the logic inside never takes a word as moved that the port did not show.
 
 Budgets
 -------
@@ -937,8 +952,8 @@ Synthesis and timing
 flow scripts (``read_slang`` front end, ASAP7 RVT cells) and times it with
 OpenSTA at the slow and fast corners. It runs outside CI. The flow
 configuration is ``syn/config.mk`` and the constraints are
-``syn/constraint.sdc``, and place and route is meant to use the same two
-files. The measured figures are in the README.
+``syn/constraint.sdc``, and place and route uses the same two files. The
+measured figures are in the README.
 
 Every unit below is synthesized once, with all other units as black boxes,
 and the netlists are linked by instance name:
@@ -1096,18 +1111,31 @@ every unit that uses them.
    * - Setting
      - Value
    * - Core utilization
-     - 40% for ``mcq_xpoint``, whose macros take two thirds of its area, and
-       50% for the other units
+     - 40% for ``mcq_xpoint``, whose macros take two thirds of its area, 35%
+       for ``mcq_colread``, 40% for ``mcq_ingress`` and 50% for the other
+       units
    * - Placement density
      - The flow's lower bound plus 0.10
    * - Macro halo
      - 2 um on each side
+   * - Macro placement
+     - The six macros of ``mcq_xpoint`` placed by
+       ``syn/pnr_macros_xpoint.tcl`` in three columns, each pin edge facing a
+       channel of standard cells
    * - Corners
      - ``WC`` (slow, sign-off for setup) and ``BC`` (fast, sign-off for hold)
    * - Hold repair margin
      - 20 ps at both corners
    * - Resizer buffer limit
      - 40% of the instances for ``mcq_xpoint``, the flow's 20% elsewhere
+
+The read tree of ``mcq_colread`` and the row broadcast of ``mcq_ingress`` are
+wide multiplexers and register banks whose pins crowd M2, and detailed route
+did not converge for them at 50%, so they are laid out at lower utilization.
+All 210 signal pins of a macro sit on one edge, and the flow's macro placer
+put the six in a row with 4 um between the pins of one and the back of the
+next, where detailed route left about 2,000 violations. The script places
+them by hand instead.
 
 The hold margin leaves room for the routed parasitics, which the repair
 before routing only estimates. The crosspoint needs the larger buffer limit
