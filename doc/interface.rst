@@ -570,7 +570,11 @@ with no wait state. An access to the interrupt registers, ``ECC_INJECT`` or
 the counters (0x800 and up) completes with at most three wait states. An
 access made while the core domain is still in reset is held with
 ``s_apb_pready`` low until the reset has ended, so the first access after a
-core reset always reaches the registers. Writes honour
+core reset always reaches the registers. The core domain enters its reset
+when the synchronized reset arrives, about three link cycles and three core
+cycles after ``core_rst_n`` falls. An access that completes before then is
+served normally, and the reset then returns the registers to their reset
+values. Writes honour
 ``s_apb_pstrb`` byte by byte, and a command acts only when the byte that holds
 its go bit is written. A byte that is not written counts as zero in a command,
 so a commit or drain command whose index byte is not written names index 0,
@@ -965,8 +969,9 @@ written while one is pending is merged with it.
      - In every column one core cycle after the commit
    * - ``IN_ENABLE``, ``OUT_ENABLE``
      - None
-     - At once. Each ingress and column acts on a port enable at its next
-       packet boundary
+     - At once. Each column acts on its output enable at its next packet
+       boundary. Each ingress acts on its input enable at its next word and
+       closes an open packet with a filler word (see *Containment*)
 
 A row commit is refused, with its bit set in ``COMMIT_ERROR``, nothing
 pending and nothing changed, when any of the following holds:
