@@ -1064,7 +1064,7 @@ Constraints
    * - Slow corner
      - SS, 0.63 V, 100 C
    * - Fast corner
-     - FF, 0.77 V, 25 C
+     - FF, 0.77 V, 0 C (the characterization of the cell Liberty files)
    * - RAM macro view at both corners
      - TT, 0.7 V, 25 C (the only view in the PDK)
 

@@ -247,7 +247,7 @@ pointer's reachable values make redundant and that eqy could not prove.
 `make synth` synthesizes the 32-port design on ASAP7 (RVT cells) with the
 crosspoint RAMs as `fakeregfile_128x64` macros, and times every unit with
 OpenSTA at the slow corner (SS, 0.63 V, 100 C) and the fast corner (FF,
-0.77 V, 25 C), with a 450 MHz core clock and a 390.625 MHz link clock, and
+0.77 V, 0 C), with a 450 MHz core clock and a 390.625 MHz link clock, and
 a minimum and a maximum delay on every port of every unit (`syn/sta.tcl`
 stops on a port without them). Each unit is synthesized once and timed
 alone with the units it contains. The top is timed with timing models of
