@@ -275,7 +275,7 @@ module mcq_cfg #(
 
   // Drop a forwarded access cut by a core reset
   // The reset clears mcq_stats with the access in flight, so the access is
-  // lost. It completes in the first cycle after the reset without being sent
+  // lost. It completes in the second cycle of the reset without being sent
   // again. A setup phase seen during the reset starts a new transfer, which
   // is served normally.
   always @(posedge clk) begin
