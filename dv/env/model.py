@@ -107,9 +107,15 @@ def ident_of(word):
     return (word >> IDENT_LSB) & IDENT_BITS
 
 
+def gap_inside(packet):
+    """A gap that meets the packet open, before its tlast and its declared last word."""
+    return (packet.gap_after is not None
+            and packet.gap_after < min(len(packet.words), packet.declared_words))
+
+
 def errored_frame(packet):
     """Words an errored packet leaves in its crosspoint, the error on the last one."""
-    if packet.gap_after is not None:
+    if gap_inside(packet):
         return packet.words[:packet.gap_after] + [0]
     return packet.words[:min(len(packet.words), packet.declared_words)]
 

@@ -3,7 +3,8 @@
 from collections import defaultdict
 
 from mcq_defs import D
-from model import CREDIT_REFUSED, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
+from model import (CREDIT_REFUSED, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED,
+                   DROP_PROTOCOL, gap_inside)
 
 CORE_PER_LINK = 450.0 / 390.625
 STAT_BITS = (1 << D["STAT_W"]) - 1
@@ -45,7 +46,8 @@ def stat_address(port, offset, cls=None):
 
 def filler_closed(packet):
     """A packet closed by a filler word: a gap, a link reset or an input disable."""
-    if packet.gap_after is not None or packet.link_lost:
+    # A gap among the extra words of an overlong packet comes after it was closed
+    if gap_inside(packet) or packet.link_lost:
         return True
     return packet.outcome == DROP_ERROR and not any(packet.tuser) and (
         len(packet.words) == packet.declared_words)
