@@ -416,6 +416,17 @@ crosspoint and scheduler RTL was final.
      - A command reads its go bit and index through the strobes. An unwritten
        byte counts as zero (*Registers* in the interface).
      - ``test_command_strobes``
+   * - 39
+     - A gap inside a packet that the ingress drops unwritten (a disabled
+       input or a header check), or among the extra words of a packet that
+       ran past its declared length, counted the packet in ``IN_LINK_LOSS``
+       and set the ``LINK_LOSS`` cause, although no filler word closed it.
+       An overlong packet was then counted twice.
+     - Wrong statistics
+     - The ingress reports a link loss only for a packet that is open in its
+       crosspoints when the gap comes, or that an input disable closes.
+     - ``test_gap_disabled_input``, ``test_gap_protocol_drop``,
+       ``test_gap_after_length``
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound
