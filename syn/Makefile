@@ -24,12 +24,19 @@ CHECK_FILES := rtl/check/check.f
 VERILATOR_LINT := $(VERILATOR) --lint-only --quiet -O0 -fgate -Wall --top-module mcq_top
 SLANG_LINT := $(SLANG) --quiet --top mcq_top -Wextra -Werror
 
+# The register header must build in a plain C99 program, with each of its
+# function-like macros expanded once
+HEADER_CHECK := sw/mcq_regs_check.c
+HEADER_LINT := $(CC) -std=c99 -Wall -Wextra -Werror -fsyntax-only
+
 .PHONY: lint elab
 
-# Lint every size, then the checkers at the small size, and fail at the end
-# on any finding
+# Compile the register header, lint every size, then the checkers at the
+# small size, and fail at the end on any finding
 lint: | $(BUILD)
 	@cd $(ROOT); status=0; \
+	echo "lint: $(HEADER_LINT) $(HEADER_CHECK)"; \
+	$(HEADER_LINT) $(HEADER_CHECK) || status=1; \
 	for ports in $(SIZES); do \
 	  echo "lint: verilator -Wall, NUM_PORTS=$$ports"; \
 	  $(VERILATOR_LINT) +define+MCQ_NUM_PORTS=$$ports -f $(DESIGN_FILES) || status=1; \
