@@ -3,7 +3,8 @@
 from cocotb.triggers import RisingEdge
 
 from adapter import decode_credit
-from mcq_defs import COUNT_MOD, D, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
+from mcq_defs import COUNT_MOD, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
+from mcq_regs import regs
 from model import DELIVER, DRAIN_DISCARD, class_count
 
 # A full crosspoint of 128 words served once per round of 31 loaded inputs
@@ -12,9 +13,6 @@ DRAIN_LIMIT = 6000
 LINK_LIMIT = 2000
 BASE_LIMIT = 1000
 POLL_CYCLES = 8
-
-REGION_BITS = (1 << D["ROW_REGION_SIZE_W"]) - 1
-INDEX_BITS = (1 << D["DRAIN_INDEX_W"]) - 1
 
 
 class DrainError(AssertionError):
@@ -28,22 +26,19 @@ def default_regions(mode):
 def pack_regions(sizes):
     value = 0
     for cls, size in enumerate(sizes):
-        value |= (size & REGION_BITS) << (D["ROW_REGION_SIZE_W"] * cls)
+        shift = regs.ROW_REGION_SIZE_SHIFT(cls)
+        value |= (size << shift) & regs.ROW_REGION_SIZE_MASK(cls)
     return value
 
 
-def row_register(row, offset):
-    return D["REG_ROW_BASE"] + D["REG_ROW_STRIDE"] * row + offset
+def commit_command(index):
+    return regs.COMMIT_GO | ((index << regs.COMMIT_INDEX_SHIFT) & regs.COMMIT_INDEX_MASK)
 
 
-def col_register(column, offset):
-    return D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + offset
-
-
-def command(index, *bits):
-    value = (1 << D["DRAIN_GO"]) | (index & INDEX_BITS)
-    for bit in bits:
-        value |= 1 << bit
+def command(index, *flags):
+    value = regs.DRAIN_GO | ((index << regs.DRAIN_INDEX_SHIFT) & regs.DRAIN_INDEX_MASK)
+    for flag in flags:
+        value |= flag
     return value
 
 
@@ -159,13 +154,13 @@ class RowDrain:
         env = self.env
         if not self.commit:
             return
-        await env.write_reg(row_register(self.row, D["REG_ROW_MODE"]), self.mode)
-        await env.write_reg(row_register(self.row, D["REG_ROW_REGION"]), pack_regions(self.regions))
-        await env.write_reg(D["REG_ROW_COMMIT"], command(self.row))
-        self.refused = bool(await read_bit(env, D["REG_COMMIT_ERROR"], self.row))
+        await env.write_reg(regs.REG_ROW_MODE(self.row), self.mode)
+        await env.write_reg(regs.REG_ROW_REGION(self.row), pack_regions(self.regions))
+        await env.write_reg(regs.REG_ROW_COMMIT, commit_command(self.row))
+        self.refused = bool(await read_bit(env, regs.REG_COMMIT_ERROR, self.row))
         if self.refused:
             env.error(f"row {self.row}: commit of mode {self.mode} regions {self.regions} refused")
-            await env.write_reg(D["REG_COMMIT_ERROR"], 1 << self.row)
+            await env.write_reg(regs.REG_COMMIT_ERROR, 1 << self.row)
             self.commit = False
 
     # Start the drain, marking packets that a discard may drop
@@ -181,16 +176,16 @@ class RowDrain:
         self.old_mode = self.adapter.mode
         self.old_saved = [list(counts) for counts in self.adapter.saved]
         self.old_sizes = [[len(queue) for queue in sizes] for sizes in self.adapter.sizes]
-        self.before = await read_bit(env, D["REG_ROW_EPOCH"], self.row)
-        bits = [D["DRAIN_DISCARD"]] if self.discard else []
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(self.row, *bits))
+        self.before = await read_bit(env, regs.REG_ROW_EPOCH, self.row)
+        flags = [regs.DRAIN_DISCARD] if self.discard else []
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(self.row, *flags))
         self.started = env.cycle
 
     async def wait(self):
         env = self.env
-        self.cycles = await wait_register(env, D["REG_DRAIN_STATUS"], self.row, 1, self.limit,
+        self.cycles = await wait_register(env, regs.REG_DRAIN_STATUS, self.row, 1, self.limit,
                                           f"row {self.row}: DRAIN_STATUS after the drain command")
-        if self.commit and await read_bit(env, D["REG_ROW_PENDING"], self.row):
+        if self.commit and await read_bit(env, regs.REG_ROW_PENDING, self.row):
             env.error(f"row {self.row}: ROW_PENDING still set with the row drained")
         await self.read_epoch()
         env.log.info("drain: row %d drained and held after %d link cycles, epoch %d", self.row,
@@ -201,7 +196,7 @@ class RowDrain:
 
     # Read the epoch that software gives the adapter
     async def read_epoch(self):
-        self.epoch = await read_bit(self.env, D["REG_ROW_EPOCH"], self.row)
+        self.epoch = await read_bit(self.env, regs.REG_ROW_EPOCH, self.row)
         return self.epoch
 
     # Reset the adapter with the new mode, regions and the epoch read
@@ -233,8 +228,8 @@ class RowDrain:
 
     async def resume(self):
         env = self.env
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(self.row, D["DRAIN_RESUME"]))
-        if await read_bit(env, D["REG_DRAIN_STATUS"], self.row):
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(self.row, regs.DRAIN_RESUME))
+        if await read_bit(env, regs.REG_DRAIN_STATUS, self.row):
             env.error(f"row {self.row}: DRAIN_STATUS still set after resume")
         self.adapter.stopped = False
         self.adapter.blocked = False
@@ -290,5 +285,6 @@ async def set_row_modes(env, rows, mode, regions=None, limit=DRAIN_LIMIT):
     return drains
 
 
-__all__ = ["DrainError", "RowDrain", "SettingWatch", "command", "col_register", "default_regions", "drain_row",
-           "pack_regions", "row_register", "set_row_modes", "MODE_ONE", "MODE_TWO", "MODE_FOUR"]
+__all__ = ["DrainError", "RowDrain", "SettingWatch", "command", "commit_command",
+           "default_regions", "drain_row", "pack_regions", "set_row_modes", "MODE_ONE", "MODE_TWO",
+           "MODE_FOUR"]

@@ -14,6 +14,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 from adapter import Adapter, decode_credit
 from drain import set_row_modes
 from mcq_defs import D, MODE_ONE, XP_DEPTH
+from mcq_regs import regs
 from model import (DELIVER, DROP_PROTOCOL, FabricModel, OutputQueuedReference, build_packet,
                    class_count, ident_of)
 from scoreboard import Scoreboard
@@ -420,16 +421,17 @@ class FabricEnv:
         wanted = {address for address, value in values.items()
                   if (value.low, value.high) != self.stats_seen.get(address)}
         wanted |= self.stats_failed
-        wanted |= {D["REG_ECC_CORR"], D["REG_ECC_UNCORR"], D["REG_CREDIT_VIOL"],
-                   D["REG_PROTO_ERRORS"]}
+        wanted |= {regs.REG_ECC_CORR, regs.REG_ECC_UNCORR, regs.REG_CREDIT_VIOL,
+                   regs.REG_PROTO_ERRORS}
         if self.stats_every_port or ports <= knob("MCQ_STATS_FULL_PORTS", 4):
             whole = list(range(ports))
         else:
             whole = [(self.seed + self.stats_checks) % ports]
         for port in whole:
             wanted.update(self.stats.all_addresses(port, D["CLASSES"]))
-        high_words = {self.stats_address(port, name, cls) for port in whole
-                      for cls in range(D["CLASSES"]) for name in ("IN_BYTES_LO", "OUT_BYTES_LO")}
+        high_words = {self.stats_address(port, f"{side}_BYTES_LO", cls):
+                      self.stats_address(port, f"{side}_BYTES_HI", cls)
+                      for port in whole for cls in range(D["CLASSES"]) for side in ("IN", "OUT")}
         residence = {}
         for port in range(ports):
             bounds = self.stats.residence_bounds(packets, port)
@@ -451,9 +453,9 @@ class FabricEnv:
                 self.error(f"statistics: register {address:#06x} reads {seen}, expected "
                            + (f"{low}" if low == high else f"{low} to {high}"))
             if address in high_words:
-                upper = await self.read_reg(address + 4)
+                upper = await self.read_reg(high_words[address])
                 if upper != (high >> 32) and low == high:
-                    self.error(f"statistics: register {address + 4:#06x} reads {upper}, "
+                    self.error(f"statistics: register {high_words[address]:#06x} reads {upper}, "
                                f"expected {high >> 32}")
         for port, (lower, upper) in residence.items():
             read_at = self.cycle
@@ -464,8 +466,8 @@ class FabricEnv:
                            f"{lower} to {upper} core cycles")
 
         # Check the causes and irq
-        status = await self.read_reg(D["REG_INT_STATUS"])
-        enable = await self.read_reg(D["REG_INT_ENABLE"])
+        status = await self.read_reg(regs.REG_INT_STATUS)
+        enable = await self.read_reg(regs.REG_INT_ENABLE)
         for bit, want in causes.items():
             if want is not None and ((status >> bit) & 1) != want:
                 self.error(f"interrupt cause {bit} is {(status >> bit) & 1}, expected {want}")
@@ -488,10 +490,10 @@ class FabricEnv:
                       len(wanted), len(residence), self.cycle - start, len(failed), status, free)
 
     def stats_address(self, port, name, cls=None):
-        address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + D[f"REG_STAT_{name}"]
-        if cls is not None:
-            address += D["REG_STAT_CLASS_STRIDE"] * cls
-        return address
+        offset = regs[f"REG_STAT_{name}_OFFSET"]
+        if cls is None:
+            return regs.REG_STAT(port, offset)
+        return regs.REG_STAT_CLASS(port, cls, offset)
 
     def finish(self):
         """Close the scoreboard, print the summary and fail on any error."""

@@ -6,8 +6,9 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotb.utils import get_sim_time
 
+from drain import commit_command
 from fabric_env import CORE_PERIOD_PS
-from mcq_defs import D
+from mcq_regs import regs
 from model import ident_of
 
 
@@ -77,29 +78,27 @@ def summary(values, step=1):
             f"core cycles, by core cycle {{{spread}}}")
 
 
-def column_register(column, offset):
-    return D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + offset
-
-
 def column_mode(threshold):
     """COL_MODE value, a threshold of None meaning store-and-forward."""
     cut = threshold is not None
-    return (int(cut) << D["COL_MODE_CT"]) | ((threshold or 1) << D["COL_MODE_THR_LSB"])
+    value = (int(cut) << regs.COL_MODE_CT_SHIFT) & regs.COL_MODE_CT_MASK
+    return value | (((threshold or 1) << regs.COL_MODE_THR_SHIFT) & regs.COL_MODE_THR_MASK)
 
 
 async def set_column(env, column, threshold=None, quanta=None):
     """Write a column's shadow registers and commit them."""
-    await env.write_reg(column_register(column, D["REG_COL_MODE"]), column_mode(threshold))
+    await env.write_reg(regs.REG_COL_MODE(column), column_mode(threshold))
     if quanta is not None:
-        value = sum((quantum & 0xFF) << (8 * cls) for cls, quantum in enumerate(quanta))
-        await env.write_reg(column_register(column, D["REG_COL_QUANTA"]), value)
-    await env.write_reg(D["REG_COL_COMMIT"], (1 << D["COMMIT_GO"]) | column)
+        value = sum((quantum << regs.COL_QUANTUM_SHIFT(cls)) & regs.COL_QUANTUM_MASK(cls)
+                    for cls, quantum in enumerate(quanta))
+        await env.write_reg(regs.REG_COL_QUANTA(column), value)
+    await env.write_reg(regs.REG_COL_COMMIT, commit_command(column))
     env.model.set_column(column, threshold is not None, threshold)
 
 
 async def set_columns(env, threshold=None, quanta=None):
     for column in range(env.num_ports):
         await set_column(env, column, threshold, quanta)
-    pending = await env.read_reg(D["REG_COL_PENDING"])
+    pending = await env.read_reg(regs.REG_COL_PENDING)
     if pending:
         env.error(f"COL_PENDING reads {pending:#x} after the column commits")

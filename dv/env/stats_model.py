@@ -3,11 +3,13 @@
 from collections import defaultdict
 
 from mcq_defs import D
+from mcq_regs import bit_index, regs
 from model import CREDIT_REFUSED, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
 
 CORE_PER_LINK = 450.0 / 390.625
 STAT_BITS = (1 << D["STAT_W"]) - 1
 RES_BITS = (1 << D["STAMP_W"]) - 1
+CAUSES = [cause for cause in range(regs.INT_MASK.bit_length()) if (regs.INT_MASK >> cause) & 1]
 
 # Discard reasons in the order that decides a packet discarded for several
 MARKED = "marked"
@@ -17,19 +19,23 @@ DRAIN = "drain"
 TIMEOUT = "timeout"
 REASONS = (MARKED, ERRORED, DISABLED, DRAIN, TIMEOUT)
 REASON_OFFSET = {
-    MARKED: D["REG_STAT_OUT_DISC_MARKED"],
-    ERRORED: D["REG_STAT_OUT_DISC_ERRORED"],
-    DISABLED: D["REG_STAT_OUT_DISC_DISABLED"],
-    DRAIN: D["REG_STAT_OUT_DISC_DRAIN"],
-    TIMEOUT: D["REG_STAT_OUT_DISC_TIMEOUT"],
+    MARKED: regs.REG_STAT_OUT_DISC_MARKED_OFFSET,
+    ERRORED: regs.REG_STAT_OUT_DISC_ERRORED_OFFSET,
+    DISABLED: regs.REG_STAT_OUT_DISC_DISABLED_OFFSET,
+    DRAIN: regs.REG_STAT_OUT_DISC_DRAIN_OFFSET,
+    TIMEOUT: regs.REG_STAT_OUT_DISC_TIMEOUT_OFFSET,
 }
 
 # ECC event kinds, with their column counter and switch-wide counter
 ECC_KINDS = {
-    "data_corr": (D["REG_STAT_ECC_DATA_CORR"], D["REG_ECC_CORR"], D["INT_CORRECTED"]),
-    "data_uncorr": (D["REG_STAT_ECC_DATA_UNCORR"], D["REG_ECC_UNCORR"], D["INT_DATA_UNCORR"]),
-    "desc_corr": (D["REG_STAT_ECC_DESC_CORR"], D["REG_ECC_CORR"], D["INT_CORRECTED"]),
-    "desc_uncorr": (D["REG_STAT_ECC_DESC_UNCORR"], D["REG_ECC_UNCORR"], D["INT_DESC_UNCORR"]),
+    "data_corr": (regs.REG_STAT_ECC_DATA_CORR_OFFSET, regs.REG_ECC_CORR,
+                  bit_index(regs.INT_CORRECTED)),
+    "data_uncorr": (regs.REG_STAT_ECC_DATA_UNCORR_OFFSET, regs.REG_ECC_UNCORR,
+                    bit_index(regs.INT_DATA_UNCORR)),
+    "desc_corr": (regs.REG_STAT_ECC_DESC_CORR_OFFSET, regs.REG_ECC_CORR,
+                  bit_index(regs.INT_CORRECTED)),
+    "desc_uncorr": (regs.REG_STAT_ECC_DESC_UNCORR_OFFSET, regs.REG_ECC_UNCORR,
+                    bit_index(regs.INT_DESC_UNCORR)),
 }
 
 # Link cycles between a packet's last word at the port and its counter or cause
@@ -37,10 +43,9 @@ SETTLE = 64
 
 
 def stat_address(port, offset, cls=None):
-    address = D["REG_STAT_BASE"] + D["REG_STAT_STRIDE"] * port + offset
-    if cls is not None:
-        address += D["REG_STAT_CLASS_STRIDE"] * cls
-    return address
+    if cls is None:
+        return regs.REG_STAT(port, offset)
+    return regs.REG_STAT_CLASS(port, cls, offset)
 
 
 def filler_closed(packet):
@@ -135,19 +140,19 @@ class StatsModel:
 
     # Follow the register writes that set or clear causes
     def register_write(self, address, value, cycle):
-        if address == D["REG_INT_STATUS"]:
-            for bit in range(D["INT_W"]):
-                if (value >> bit) & 1:
-                    self.causes.clear(bit, cycle - 4, cycle)
-        elif address == D["REG_INT_SET"]:
-            for bit in range(D["INT_W"]):
-                if (value >> bit) & 1:
-                    self.causes.event(bit, cycle - 4, cycle)
-        elif address == D["REG_DRAIN_CTRL"]:
-            go = (value >> D["DRAIN_GO"]) & 1
-            resume = (value >> D["DRAIN_RESUME"]) & 1
+        if address == regs.REG_INT_STATUS:
+            for cause in CAUSES:
+                if (value >> cause) & 1:
+                    self.causes.clear(cause, cycle - 4, cycle)
+        elif address == regs.REG_INT_SET:
+            for cause in CAUSES:
+                if (value >> cause) & 1:
+                    self.causes.event(cause, cycle - 4, cycle)
+        elif address == regs.REG_DRAIN_CTRL:
+            go = value & regs.DRAIN_GO
+            resume = value & regs.DRAIN_RESUME
             if go and not resume:
-                self.causes.event(D["INT_DRAIN_DONE"], cycle, cycle + 100000)
+                self.causes.event(bit_index(regs.INT_DRAIN_DONE), cycle, cycle + 100000)
 
     def ecc_event(self, column, kind, early, late, certain=True):
         """One corrected or uncorrectable data word or descriptor in a column."""
@@ -157,7 +162,7 @@ class StatsModel:
     def credit_violation(self, row, early, late, certain=True):
         """One crosspoint of the row refused a packet."""
         self.credit_violations.append((row, certain))
-        self.causes.event(D["INT_CREDIT_VIOL"], early, late, certain)
+        self.causes.event(bit_index(regs.INT_CREDIT_VIOL), early, late, certain)
 
     # A packet counts from its last word, or from its start if a link reset cut it
     def closed_at(self, packet):
@@ -184,41 +189,43 @@ class StatsModel:
                 packet.in_cycle + SETTLE)
             src = packet.src
             if packet.outcome == DROP_DISABLED:
-                values[stat_address(src, D["REG_STAT_IN_DISABLED"])].add(1, certain)
+                values[stat_address(src, regs.REG_STAT_IN_DISABLED_OFFSET)].add(1, certain)
                 continue
             if packet.outcome == DROP_PROTOCOL:
-                values[stat_address(src, D["REG_STAT_IN_PROTO"])].add(1, certain)
-                values[D["REG_PROTO_ERRORS"]].add(1, certain)
-                cause_events[D["INT_PROTOCOL"]].append((early, late, certain))
+                values[stat_address(src, regs.REG_STAT_IN_PROTO_OFFSET)].add(1, certain)
+                values[regs.REG_PROTO_ERRORS].add(1, certain)
+                cause_events[bit_index(regs.INT_PROTOCOL)].append((early, late, certain))
                 continue
 
             # Count every packet under header rule 3 or 4, refused or not
             cls = packet.cls
-            values[stat_address(src, D["REG_STAT_IN_PKTS"], cls)].add(1, certain)
-            values[stat_address(src, D["REG_STAT_IN_BYTES_LO"], cls)].add(packet.length, certain)
+            values[stat_address(src, regs.REG_STAT_IN_PKTS_OFFSET, cls)].add(1, certain)
+            values[stat_address(src, regs.REG_STAT_IN_BYTES_LO_OFFSET, cls)].add(packet.length,
+                                                                                  certain)
             if packet.outcome == DROP_MARKED:
-                values[stat_address(src, D["REG_STAT_IN_MARKED"])].add(1, certain)
+                values[stat_address(src, regs.REG_STAT_IN_MARKED_OFFSET)].add(1, certain)
             elif packet.maybe_marked:
-                values[stat_address(src, D["REG_STAT_IN_MARKED"])].add(1, False)
+                values[stat_address(src, regs.REG_STAT_IN_MARKED_OFFSET)].add(1, False)
             if filler_closed(packet):
-                values[stat_address(src, D["REG_STAT_IN_LINK_LOSS"])].add(1, certain)
-                cause_events[D["INT_LINK_LOSS"]].append((early, late, certain))
+                values[stat_address(src, regs.REG_STAT_IN_LINK_LOSS_OFFSET)].add(1, certain)
+                cause_events[bit_index(regs.INT_LINK_LOSS)].append((early, late, certain))
             elif len(packet.words) != packet.declared_words:
-                values[stat_address(src, D["REG_STAT_IN_LENGTH"])].add(1, certain)
+                values[stat_address(src, regs.REG_STAT_IN_LENGTH_OFFSET)].add(1, certain)
 
             # Sent or discarded at each output of the mask
             for port in packet.outputs(self.num_ports):
                 if port in packet.delivered or port in cut.get(packet.ident, ()):
-                    values[stat_address(port, D["REG_STAT_OUT_PKTS"], cls)].add(1, certain)
-                    values[stat_address(port, D["REG_STAT_OUT_BYTES_LO"], cls)].add(
+                    values[stat_address(port, regs.REG_STAT_OUT_PKTS_OFFSET, cls)].add(1, certain)
+                    values[stat_address(port, regs.REG_STAT_OUT_BYTES_LO_OFFSET, cls)].add(
                         packet.length, certain)
                     if port in packet.poisoned:
-                        values[stat_address(port, D["REG_STAT_OUT_POISONED"])].add(1, certain)
+                        values[stat_address(port, regs.REG_STAT_OUT_POISONED_OFFSET)].add(
+                            1, certain)
                     continue
                 if packet.outcome == CREDIT_REFUSED:
-                    values[stat_address(src, D["REG_STAT_IN_CREDIT_VIOL"])].add(1, certain)
-                    values[D["REG_CREDIT_VIOL"]].add(1, certain)
-                    cause_events[D["INT_CREDIT_VIOL"]].append((early, late, certain))
+                    values[stat_address(src, regs.REG_STAT_IN_CREDIT_VIOL_OFFSET)].add(1, certain)
+                    values[regs.REG_CREDIT_VIOL].add(1, certain)
+                    cause_events[bit_index(regs.INT_CREDIT_VIOL)].append((early, late, certain))
                     continue
                 annotated = packet.discard.get(port)
                 if annotated is not None and annotated[0] is None:
@@ -232,7 +239,7 @@ class StatsModel:
                     continue
                 values[stat_address(port, REASON_OFFSET[reason])].add(1, certain)
                 if reason == TIMEOUT:
-                    cause_events[D["INT_TIMEOUT"]].append((early, now, certain))
+                    cause_events[bit_index(regs.INT_TIMEOUT)].append((early, now, certain))
 
         # Add the ECC events and credit violations the tests reported
         for column, kind, certain in self.ecc:
@@ -240,11 +247,11 @@ class StatsModel:
             values[stat_address(column, column_offset)].add(1, certain)
             values[total].add(1, certain)
         for row, certain in self.credit_violations:
-            values[stat_address(row, D["REG_STAT_IN_CREDIT_VIOL"])].add(1, certain)
-            values[D["REG_CREDIT_VIOL"]].add(1, certain)
+            values[stat_address(row, regs.REG_STAT_IN_CREDIT_VIOL_OFFSET)].add(1, certain)
+            values[regs.REG_CREDIT_VIOL].add(1, certain)
 
-        causes = {bit: self.causes.expected(bit, cause_events.get(bit, []))
-                  for bit in range(D["INT_W"])}
+        causes = {cause: self.causes.expected(cause, cause_events.get(cause, []))
+                  for cause in CAUSES}
         return values, causes
 
 
@@ -269,11 +276,11 @@ class StatsModel:
         addresses = []
         for cls in range(classes):
             for offset in ("IN_PKTS", "IN_BYTES_LO", "OUT_PKTS", "OUT_BYTES_LO"):
-                addresses.append(stat_address(port, D[f"REG_STAT_{offset}"], cls))
+                addresses.append(stat_address(port, regs[f"REG_STAT_{offset}_OFFSET"], cls))
         for name in ("IN_PROTO", "IN_DISABLED", "IN_MARKED", "IN_CREDIT_VIOL", "IN_LINK_LOSS",
                      "IN_LENGTH", "OUT_DISC_MARKED", "OUT_DISC_ERRORED", "OUT_DISC_TIMEOUT",
                      "OUT_DISC_DISABLED", "OUT_DISC_DRAIN", "OUT_POISONED", "ECC_DATA_CORR",
                      "ECC_DATA_UNCORR", "ECC_DESC_CORR", "ECC_DESC_UNCORR"):
-            addresses.append(stat_address(port, D[f"REG_STAT_{name}"]))
+            addresses.append(stat_address(port, regs[f"REG_STAT_{name}_OFFSET"]))
         return addresses
 

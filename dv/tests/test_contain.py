@@ -8,14 +8,16 @@ from cocotb.triggers import RisingEdge, Timer
 from adapter import decode_credit, group_slots
 from contain import (DISABLE_SETTLE, ENABLE_RACE, HeldSink, classify_disable, column_outstanding,
                      everyone, settle_held_output, write_enable)
-from drain import drain_row
+from drain import commit_command, drain_row
 from fabric_env import CORE_PERIOD_PS, FabricEnv, WatchdogError, knob
+from latency import column_mode
 from mcq_defs import COUNT_MOD, D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_TWO, XP_DEPTH
+from mcq_regs import regs
 from model import CREDIT_REFUSED, DELIVER, DROP_DISABLED, DROP_ERROR, DROP_MARKED
 from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
 from traffic import flush_queues, sparse_masks, stream
 
-TICK = D["TIMEOUT_TICK"]
+TICK = regs.TIMEOUT_TICK
 SMALL_PORTS = 4
 THROUGHPUT_TARGET = 0.99
 FULL_HOLD = 10000
@@ -73,7 +75,7 @@ async def test_output_disable_live(dut):
     # Disable one output under load
     env.trace_egress.add(column)
     enables = everyone(env) & ~(1 << column)
-    before, after = await write_enable(env, D["REG_OUT_ENABLE"], enables)
+    before, after = await write_enable(env, regs.REG_OUT_ENABLE, enables)
     env.model.out_enable = enables
     env.log.info("output disable: output %d disabled at link cycles %d to %d", column,
                  before, after)
@@ -90,7 +92,7 @@ async def test_output_disable_live(dut):
 
     # Re-enable and send to the output again
     await env.drain(limit=8000)
-    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    await env.write_reg(regs.REG_OUT_ENABLE, everyone(env))
     env.model.out_enable = everyone(env)
     await env.cycles(ENABLE_RACE + 16)
     for src in range(ports):
@@ -127,7 +129,7 @@ async def test_output_disable_stuck(dut):
 
     # Disable it while the egress stays stuck
     enables = everyone(env) & ~(1 << column)
-    before, after = await write_enable(env, D["REG_OUT_ENABLE"], enables)
+    before, after = await write_enable(env, regs.REG_OUT_ENABLE, enables)
     env.model.out_enable = enables
     await env.cycles(ENABLE_RACE + 16)
     kept, raced = classify_disable(env, column, before, after)
@@ -152,7 +154,7 @@ async def test_output_disable_stuck(dut):
         env.error(f"output {column} ended {ended} packets with a filler word, at most one was open")
 
     # Re-enable the output and use it again
-    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    await env.write_reg(regs.REG_OUT_ENABLE, everyone(env))
     env.model.out_enable = everyone(env)
     await env.cycles(ENABLE_RACE + 16)
     for src in range(ports):
@@ -189,7 +191,7 @@ async def test_input_disable(dut):
     await wait_for(env, lambda: env.in_words[row] >= 2 or open_packet.in_cycle is not None,
                    500, f"input {row} inside its packet")
     enables = everyone(env) & ~(1 << row)
-    before, after = await write_enable(env, D["REG_IN_ENABLE"], enables)
+    before, after = await write_enable(env, regs.REG_IN_ENABLE, enables)
     env.model.in_enable = enables
     env.log.info("input disable: input %d disabled at link cycles %d to %d, %d words of packet "
                  "%d in", row, before, after, env.in_words[row], open_packet.ident)
@@ -218,7 +220,7 @@ async def test_input_disable(dut):
 
     # Recover the row by a drain, an adapter reset and the enable
     drain = await drain_row(env, row, commit=True, resume=False, in_step=False)
-    await env.write_reg(D["REG_IN_ENABLE"], everyone(env))
+    await env.write_reg(regs.REG_IN_ENABLE, everyone(env))
     env.model.in_enable = everyone(env)
     await drain.resume()
     for k in range(ports):
@@ -233,8 +235,8 @@ async def test_input_disable(dut):
 
 
 async def set_timeout(env, ticks):
-    await env.write_reg(D["REG_HOL_TIMEOUT"], ticks)
-    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+    await env.write_reg(regs.REG_HOL_TIMEOUT, ticks)
+    await env.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
 
 
 def link_cycles(core_cycles):
@@ -468,10 +470,8 @@ async def test_link_loss_under_load(dut):
 
 
 async def set_cut_through(env, column, threshold):
-    address = D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + D["REG_COL_MODE"]
-    value = (1 << D["COL_MODE_CT"]) | (threshold << D["COL_MODE_THR_LSB"])
-    await env.write_reg(address, value)
-    await env.write_reg(D["REG_COL_COMMIT"], column | (1 << D["COMMIT_GO"]))
+    await env.write_reg(regs.REG_COL_MODE(column), column_mode(threshold))
+    await env.write_reg(regs.REG_COL_COMMIT, commit_command(column))
     env.model.set_column(column, True, threshold)
 
 
@@ -777,7 +777,7 @@ async def test_multicast_disabled_output(dut):
 
     # Disable one output with the switch idle
     enables = everyone(env) & ~(1 << column)
-    await env.write_reg(D["REG_OUT_ENABLE"], enables)
+    await env.write_reg(regs.REG_OUT_ENABLE, enables)
     env.model.out_enable = enables
     await env.cycles(ENABLE_RACE + 16)
     env.trace_egress.add(column)
@@ -836,7 +836,7 @@ async def test_multicast_disabled_output(dut):
         env.error("disabled multicast: the traffic did not mix marked and delivered packets")
 
     # Re-enable the output and expect the same masks delivered whole
-    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    await env.write_reg(regs.REG_OUT_ENABLE, everyone(env))
     env.model.out_enable = everyone(env)
     await env.cycles(ENABLE_RACE + 16)
     again = [env.new_packet(src, mask, 0, env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4))
@@ -975,11 +975,11 @@ async def test_hol_timeout_commit_zero(dut):
                       f"after the tick, too late for the next one")
 
         # Commit 0 close to the tick at which every head times out
-        await env.write_reg(D["REG_HOL_TIMEOUT"], 0)
+        await env.write_reg(regs.REG_HOL_TIMEOUT, 0)
         due = tick + TICK
         await clock.until(due + offset - 1)
         began = clock.count
-        await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+        await env.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
         committed = clock.count + 1
         read_after = await env.read_reg(env.stats_address(column, "OUT_DISC_TIMEOUT"))
         await env.cycles(link_cycles(3 * TICK))

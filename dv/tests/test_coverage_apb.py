@@ -3,10 +3,10 @@
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from drain import RowDrain, row_register, wait_register
+from drain import RowDrain, wait_register
 from fabric_env import FabricEnv
-from latency import column_register
-from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from mcq_defs import MAX_BYTES, MIN_BYTES
+from mcq_regs import bit_index, regs
 from traffic import wait_accepted
 
 
@@ -16,9 +16,9 @@ async def test_unaligned_access(dut):
     await env.start()
     ports = env.num_ports
     targets = [
-        ("HOL_TIMEOUT", D["REG_HOL_TIMEOUT"]),
-        ("ROW_MODE of the last row", row_register(ports - 1, D["REG_ROW_MODE"])),
-        ("COL_QUANTA of column 0", column_register(0, D["REG_COL_QUANTA"])),
+        ("HOL_TIMEOUT", regs.REG_HOL_TIMEOUT),
+        ("ROW_MODE of the last row", regs.REG_ROW_MODE(ports - 1)),
+        ("COL_QUANTA of column 0", regs.REG_COL_QUANTA(0)),
     ]
 
     # Expect PSLVERR, a zero read and no change for every byte offset
@@ -42,8 +42,8 @@ async def test_unaligned_access(dut):
     env.finish()
 
 
-GO = 1 << D["COMMIT_GO"]
-RESUME = 1 << D["DRAIN_RESUME"]
+GO = regs.COMMIT_GO
+RESUME = regs.DRAIN_RESUME
 ALL_BYTES = 0b1111
 GO_BYTE = 0b1000
 NO_GO_BYTE = 0b0111
@@ -52,8 +52,8 @@ RESET_QUANTA = 0x2828_2828
 # Link cycles for a go to an idle row to show in DRAIN_STATUS, above 40 core cycles
 IDLE_DRAIN_LINK = 40
 
-COMMANDS = (("ROW_COMMIT", D["REG_ROW_COMMIT"]), ("COL_COMMIT", D["REG_COL_COMMIT"]),
-            ("DRAIN_CTRL", D["REG_DRAIN_CTRL"]))
+COMMANDS = (("ROW_COMMIT", regs.REG_ROW_COMMIT), ("COL_COMMIT", regs.REG_COL_COMMIT),
+            ("DRAIN_CTRL", regs.REG_DRAIN_CTRL))
 
 
 async def strobed_write(env, address, value, strobes, limit=16):
@@ -96,7 +96,7 @@ async def expect_write(env, name, address, value, strobes, refused, effect):
 
 async def read_state(env):
     names = ("ROW_PENDING", "DRAIN_STATUS", "COMMIT_ERROR", "INT_STATUS")
-    return {name: await env.read_reg(D[f"REG_{name}"]) for name in names}
+    return {name: await env.read_reg(regs[f"REG_{name}"]) for name in names}
 
 
 @cocotb.test()
@@ -104,11 +104,11 @@ async def test_command_strobes(dut):
     env = FabricEnv(dut, seed=2402, credit_delay=8, cycle_limit=30000)
     await env.start()
     ports = env.num_ports
-    drained = 1 << D["INT_DRAIN_DONE"]
+    drained = regs.INT_DRAIN_DONE
     # An index of NUM_PORTS fits the 5-bit field only below 32 ports
     outside = [ports, 31] if ports < 32 else []
     inside = 1 % ports
-    quanta_zero = column_register(0, D["REG_COL_QUANTA"])
+    quanta_zero = regs.REG_COL_QUANTA(0)
 
     # Leave a zero class 1 quantum in the shadow of column 0, so a commit of it is refused
     await env.write_reg(quanta_zero, RESET_QUANTA & ~0xFF00)
@@ -132,12 +132,12 @@ async def test_command_strobes(dut):
                   f"go byte was not written")
 
     # Expect a column commit with its index byte unwritten to name column 0
-    await expect_write(env, "COL_COMMIT", D["REG_COL_COMMIT"], GO | inside, GO_BYTE, 1,
+    await expect_write(env, "COL_COMMIT", regs.REG_COL_COMMIT, GO | inside, GO_BYTE, 1,
                        f"index byte not written, column 0 refused for its quantum, not column "
                        f"{inside}")
     await env.write_reg(quanta_zero, RESET_QUANTA)
     for index in outside:
-        await expect_write(env, "COL_COMMIT", D["REG_COL_COMMIT"], GO | index, GO_BYTE, 0,
+        await expect_write(env, "COL_COMMIT", regs.REG_COL_COMMIT, GO | index, GO_BYTE, 0,
                            f"index byte not written, column 0 taken")
 
     # Hold three packets of row 0 at a stopped output, more than its egress FIFO takes,
@@ -154,9 +154,9 @@ async def test_command_strobes(dut):
     await drain.check_epoch()
     await drain.stop()
     for index in [inside] + outside:
-        await expect_write(env, "ROW_COMMIT", D["REG_ROW_COMMIT"], GO | index, GO_BYTE, 0,
+        await expect_write(env, "ROW_COMMIT", regs.REG_ROW_COMMIT, GO | index, GO_BYTE, 0,
                            "index byte not written, row 0 pending")
-    pending = await env.read_reg(D["REG_ROW_PENDING"])
+    pending = await env.read_reg(regs.REG_ROW_PENDING)
     env.log.info("strobes: ROW_PENDING %#x after the row commits", pending)
     if pending != 1:
         env.error(f"ROW_PENDING reads {pending:#x} after row commits with the index byte "
@@ -165,20 +165,20 @@ async def test_command_strobes(dut):
     # Expect a drain with its index and discard bytes unwritten to drain row 0 without discard
     drain.before = await drain.read_epoch()
     index = outside[0] if outside else inside
-    discard = 1 << D["DRAIN_DISCARD"]
-    await expect_write(env, "DRAIN_CTRL", D["REG_DRAIN_CTRL"], GO | discard | index, GO_BYTE, 0,
+    discard = regs.DRAIN_DISCARD
+    await expect_write(env, "DRAIN_CTRL", regs.REG_DRAIN_CTRL, GO | discard | index, GO_BYTE, 0,
                        "index and discard bytes not written, row 0 drained without discard")
-    env.stats.causes.event(D["INT_DRAIN_DONE"], env.cycle, env.cycle + 100000)
+    env.stats.causes.event(bit_index(regs.INT_DRAIN_DONE), env.cycle, env.cycle + 100000)
     drain.started = env.cycle
     await env.cycles(IDLE_DRAIN_LINK * 4)
-    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    status = await env.read_reg(regs.REG_DRAIN_STATUS)
     env.log.info("strobes: DRAIN_STATUS %#x with packets of row 0 held at output %d", status,
                  held_output)
     if status & 1:
         env.error(f"row 0 reported drained while its packets were held at output {held_output}")
     env.sinks[held_output].pause = False
     try:
-        waited = await wait_register(env, D["REG_DRAIN_STATUS"], 0, 1, IDLE_DRAIN_LINK * 4,
+        waited = await wait_register(env, regs.REG_DRAIN_STATUS, 0, 1, IDLE_DRAIN_LINK * 4,
                                      "row 0 drained")
     except AssertionError as failure:
         env.error(f"drain with the index byte unwritten: {failure}")
@@ -199,9 +199,9 @@ async def test_command_strobes(dut):
                       f"{drain.before ^ 1}")
         drain.reset_adapter()
         await drain.wait_base()
-        await expect_write(env, "DRAIN_CTRL", D["REG_DRAIN_CTRL"], GO | RESUME | index, GO_BYTE,
+        await expect_write(env, "DRAIN_CTRL", regs.REG_DRAIN_CTRL, GO | RESUME | index, GO_BYTE,
                            0, "index byte not written, row 0 resumed")
-        status = await env.read_reg(D["REG_DRAIN_STATUS"])
+        status = await env.read_reg(regs.REG_DRAIN_STATUS)
         if status:
             env.error(f"DRAIN_STATUS reads {status:#x} after the resume of row 0")
     drain.adapter.stopped = False

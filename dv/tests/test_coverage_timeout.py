@@ -3,7 +3,8 @@
 import cocotb
 
 from fabric_env import FabricEnv
-from mcq_defs import D, MAX_BYTES
+from mcq_defs import MAX_BYTES
+from mcq_regs import regs
 from stats_model import TIMEOUT
 from traffic import wait_accepted
 
@@ -17,8 +18,8 @@ async def test_hol_timeout_window_head(dut):
     ticks = 3
 
     # Set the timeout and hold the output
-    await env.write_reg(D["REG_HOL_TIMEOUT"], ticks)
-    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+    await env.write_reg(regs.REG_HOL_TIMEOUT, ticks)
+    await env.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
     env.sinks[out].pause = True
 
     # Fill the egress, start a second packet and queue three more behind it.

@@ -4,26 +4,23 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
+from drain import commit_command
 from fabric_env import FabricEnv, knob
-from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from latency import column_mode
+from mcq_defs import MAX_BYTES, MIN_BYTES
+from mcq_regs import regs
 from model import DELIVER, DELIVER_ERRORED, DROP_ERROR
 from traffic import stream
-
-GO = 1 << D["COMMIT_GO"]
-
-
-def column_register(column, offset):
-    return D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + offset
 
 
 async def set_columns(env, thresholds):
     """Commit each column's mode, None meaning store-and-forward."""
     for column, threshold in enumerate(thresholds):
         cut = threshold is not None
-        value = (int(cut) << D["COL_MODE_CT"]) | ((threshold or 1) << D["COL_MODE_THR_LSB"])
-        address = column_register(column, D["REG_COL_MODE"])
+        value = column_mode(threshold)
+        address = regs.REG_COL_MODE(column)
         await env.write_reg(address, value)
-        await env.write_reg(D["REG_COL_COMMIT"], GO | column)
+        await env.write_reg(regs.REG_COL_COMMIT, commit_command(column))
         env.model.set_column(column, cut, threshold)
 
         # Read the shadow back
@@ -31,7 +28,7 @@ async def set_columns(env, thresholds):
         if seen != value:
             env.error(f"COL_MODE of column {column} reads {seen:#010x}, written {value:#010x}")
 
-    pending = await env.read_reg(D["REG_COL_PENDING"])
+    pending = await env.read_reg(regs.REG_COL_PENDING)
     if pending:
         env.error(f"COL_PENDING reads {pending:#x} after the column commits")
     env.log.info("columns set: %s", ", ".join(

@@ -5,8 +5,10 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiStreamFrame
 
 from adapter import Adapter, decode_credit, group_count, group_slots
+from drain import command, commit_command, pack_regions
 from fabric_env import FabricEnv
-from mcq_defs import D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
+from mcq_defs import MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
+from mcq_regs import regs
 from model import DROP_DISABLED, DROP_ERROR, FabricModel
 from stats_model import TIMEOUT
 from traffic import stream, wait_accepted
@@ -15,23 +17,8 @@ DRAIN_LIMIT = 2000
 IDLE_DRAIN_CYCLES = 40
 READ_CYCLES = 4
 MODE_RESERVED = 3
-PROTOCOL = 1 << D["INT_PROTOCOL"]
-LINK_LOSS = 1 << D["INT_LINK_LOSS"]
-
-
-def row_register(row, offset):
-    return D["REG_ROW_BASE"] + D["REG_ROW_STRIDE"] * row + offset
-
-
-def command(index, *bits):
-    value = (1 << D["DRAIN_GO"]) | index
-    for bit in bits:
-        value |= 1 << bit
-    return value
-
-
-def packed(sizes):
-    return sum(size << (8 * cls) for cls, size in enumerate(sizes))
+PROTOCOL = regs.INT_PROTOCOL
+LINK_LOSS = regs.INT_LINK_LOSS
 
 
 class FieldTap:
@@ -87,7 +74,7 @@ class RebasedAdapter(Adapter):
 
 
 async def read_epoch(env, row):
-    return (await env.read_reg(D["REG_ROW_EPOCH"]) >> row) & 1
+    return (await env.read_reg(regs.REG_ROW_EPOCH) >> row) & 1
 
 
 async def rebase(env, row, mode=None, regions=None, limit=400):
@@ -123,7 +110,7 @@ async def rebase(env, row, mode=None, regions=None, limit=400):
 async def wait_status(env, row, want):
     start = env.cycle
     while env.cycle - start < DRAIN_LIMIT:
-        status = await env.read_reg(D["REG_DRAIN_STATUS"])
+        status = await env.read_reg(regs.REG_DRAIN_STATUS)
         if (status >> row) & 1 == want:
             return status
         await env.cycles(10)
@@ -141,13 +128,13 @@ async def timed_idle_drain(env, row):
     """Drain an idle row and check the status bit within the idle bound."""
     counter = [0]
     task = cocotb.start_soon(count_core_cycles(env.dut, counter))
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     start = counter[0]
-    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    status = await env.read_reg(regs.REG_DRAIN_STATUS)
     if (status >> row) & 1:
         env.error(f"DRAIN_STATUS bit {row} set in the first read after go")
     while not (status >> row) & 1 and counter[0] - start < DRAIN_LIMIT:
-        status = await env.read_reg(D["REG_DRAIN_STATUS"])
+        status = await env.read_reg(regs.REG_DRAIN_STATUS)
     elapsed = counter[0] - start
     task.cancel()
     env.log.info("drain: idle row %d drained within %d core cycles of go", row, elapsed)
@@ -163,17 +150,17 @@ async def settle(env, cycles):
 
 
 async def check_commit_refused(env, row, mode, sizes, why):
-    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), mode)
-    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(sizes))
-    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
-    error = await env.read_reg(D["REG_COMMIT_ERROR"])
-    pending = await env.read_reg(D["REG_ROW_PENDING"])
+    await env.write_reg(regs.REG_ROW_MODE(row), mode)
+    await env.write_reg(regs.REG_ROW_REGION(row), pack_regions(sizes))
+    await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
+    error = await env.read_reg(regs.REG_COMMIT_ERROR)
+    pending = await env.read_reg(regs.REG_ROW_PENDING)
     if not (error >> row) & 1:
         env.error(f"row {row} commit with {why} not reported in COMMIT_ERROR")
     if (pending >> row) & 1:
         env.error(f"row {row} commit with {why} left pending")
-    await env.write_reg(D["REG_COMMIT_ERROR"], 1 << row)
-    if (await env.read_reg(D["REG_COMMIT_ERROR"])) & (1 << row):
+    await env.write_reg(regs.REG_COMMIT_ERROR, 1 << row)
+    if (await env.read_reg(regs.REG_COMMIT_ERROR)) & (1 << row):
         env.error(f"COMMIT_ERROR bit {row} not cleared by writing 1")
 
 
@@ -194,20 +181,20 @@ async def test_drain_idle_commit(dut):
     await check_commit_refused(env, row, MODE_TWO, [120, 8, 0, 0], "a class below 10 words")
     await check_commit_refused(env, row, MODE_ONE, [100, 28, 0, 0], "an unused class sized")
     # A row index past the port count exists only below 32 ports
-    if ports < 1 << D["DRAIN_INDEX_W"]:
-        await env.apb.write(D["REG_DRAIN_CTRL"], command(ports), error_expected=True)
+    if ports <= regs.DRAIN_INDEX_MASK >> regs.DRAIN_INDEX_SHIFT:
+        await env.apb.write(regs.REG_DRAIN_CTRL, command(ports), error_expected=True)
 
     # Commit four classes and expect it pending
     env.log.info("drain: committing four classes %s to row %d", regions, row)
-    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_FOUR)
-    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(regions))
-    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
-    if (await env.read_reg(D["REG_COMMIT_ERROR"])) & (1 << row):
+    await env.write_reg(regs.REG_ROW_MODE(row), MODE_FOUR)
+    await env.write_reg(regs.REG_ROW_REGION(row), pack_regions(regions))
+    await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
+    if (await env.read_reg(regs.REG_COMMIT_ERROR)) & (1 << row):
         env.error(f"row {row} commit of four classes refused")
-    if not (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
+    if not (await env.read_reg(regs.REG_ROW_PENDING)) & (1 << row):
         env.error(f"row {row} commit not pending before the drain")
     await settle(env, 200)
-    if (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
+    if (await env.read_reg(regs.REG_ROW_PENDING)) & (1 << row):
         env.log.info("drain: commit still pending without a drain, as expected")
     else:
         env.error(f"row {row} commit applied without a drain")
@@ -217,7 +204,7 @@ async def test_drain_idle_commit(dut):
     status = await timed_idle_drain(env, row)
     if status is not None and status != 1 << row:
         env.error(f"DRAIN_STATUS {status:#x}, expected only bit {row}")
-    if (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
+    if (await env.read_reg(regs.REG_ROW_PENDING)) & (1 << row):
         env.error(f"row {row} commit still pending after the drain")
     if (int(dut.s_axis_tready.value) >> row) & 1:
         env.error(f"ingress {row} tready high while the row is held")
@@ -242,7 +229,7 @@ async def test_drain_idle_commit(dut):
     # Restart the adapter in four classes and resume
     env.model.mode = MODE_FOUR
     await rebase(env, row, MODE_FOUR, regions)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
     await wait_status(env, row, 0)
     await settle(env, 20)
     if not (int(dut.s_axis_tready.value) >> row) & 1:
@@ -293,7 +280,7 @@ async def test_drain_light_traffic(dut):
     inside = [packet for packet in env.scoreboard.packets.values()
               if packet.src == row and set(packet.outputs(ports)) - set(packet.delivered)]
     env.log.info("drain: go with %d packets of row %d not yet delivered", len(inside), row)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     status = await wait_status(env, row, 1)
     env.log.info("drain: row %d drained at link cycle %d", row, env.cycle)
     if status is not None and status & ~(1 << row):
@@ -310,7 +297,7 @@ async def test_drain_light_traffic(dut):
 
     # Resume without a commit in the new epoch and send the held packets
     fresh = await rebase(env, row)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
     await wait_status(env, row, 0)
     for packet in held:
         fresh.enqueue(packet)
@@ -352,14 +339,14 @@ async def test_input_disable(dut):
     while env.in_words[row] == 0:
         await RisingEdge(dut.link_clk)
     await settle(env, 3)
-    await env.write_reg(D["REG_IN_ENABLE"], everyone & ~(1 << row))
+    await env.write_reg(regs.REG_IN_ENABLE, everyone & ~(1 << row))
     env.model.in_enable = everyone & ~(1 << row)
     await wait_accepted(env, [victim])
     await settle(env, 100)
-    status = await env.read_reg(D["REG_INT_STATUS"])
+    status = await env.read_reg(regs.REG_INT_STATUS)
     if not status & LINK_LOSS:
         env.error(f"INT_STATUS {status:#x}, LINK_LOSS not set by the closing filler")
-    await env.write_reg(D["REG_INT_STATUS"], status)
+    await env.write_reg(regs.REG_INT_STATUS, status)
 
     # Expect packets of the disabled input dropped, a bad header under rule 1 too
     env.log.info("disable: sending two packets to the disabled input")
@@ -372,7 +359,7 @@ async def test_input_disable(dut):
                       f"outcome {packet.outcome}, expected header rule 1")
     await wait_accepted(env, dropped)
     await settle(env, 200)
-    status = await env.read_reg(D["REG_INT_STATUS"])
+    status = await env.read_reg(regs.REG_INT_STATUS)
     if status & (PROTOCOL | LINK_LOSS):
         env.error(f"INT_STATUS {status:#x} after packets dropped under header rule 1")
     if not adapter.settled():
@@ -381,12 +368,12 @@ async def test_input_disable(dut):
 
     # Re-enable through a drain and resume
     env.log.info("disable: re-enabling input %d through a row drain", row)
-    await env.write_reg(D["REG_IN_ENABLE"], everyone)
+    await env.write_reg(regs.REG_IN_ENABLE, everyone)
     env.model.in_enable = everyone
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     await wait_status(env, row, 1)
     await rebase(env, row)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
     await wait_status(env, row, 0)
     for index in range(6):
         env.offer(env.new_packet(row, 1 << (index % ports), 0, MAX_BYTES))
@@ -407,10 +394,10 @@ async def test_drain_back_to_one(dut):
     steps = [(MODE_FOUR, [32, 32, 32, 32], 1), (MODE_ONE, [128, 0, 0, 0], 0)]
     for mode, sizes, epoch in steps:
         env.log.info("mode change: row %d to mode %d with regions %s", row, mode, sizes)
-        await env.write_reg(row_register(row, D["REG_ROW_MODE"]), mode)
-        await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(sizes))
-        await env.write_reg(D["REG_ROW_COMMIT"], command(row))
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await env.write_reg(regs.REG_ROW_MODE(row), mode)
+        await env.write_reg(regs.REG_ROW_REGION(row), pack_regions(sizes))
+        await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
         await wait_status(env, row, 1)
         await settle(env, 100)
         if tap.last[row] != (mode, epoch):
@@ -419,7 +406,7 @@ async def test_drain_back_to_one(dut):
         env.model.mode = mode
         fresh = RebasedAdapter(row, ports, FabricModel(ports, mode=mode), sizes, epoch=epoch)
         env.adapters[row] = fresh
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
         await wait_status(env, row, 0)
 
         # Send a few packets of every class the mode has
@@ -440,18 +427,18 @@ async def test_commit_rewritten(dut):
 
     # Commit two classes, then spoil the shadow before the drain
     env.log.info("rewrite: committing two classes to row %d and spoiling the shadow", row)
-    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_TWO)
-    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed([64, 64, 0, 0]))
-    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
-    if not (await env.read_reg(D["REG_ROW_PENDING"])) & (1 << row):
+    await env.write_reg(regs.REG_ROW_MODE(row), MODE_TWO)
+    await env.write_reg(regs.REG_ROW_REGION(row), pack_regions([64, 64, 0, 0]))
+    await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
+    if not (await env.read_reg(regs.REG_ROW_PENDING)) & (1 << row):
         env.error(f"row {row} commit of two classes not pending")
-    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_RESERVED)
+    await env.write_reg(regs.REG_ROW_MODE(row), MODE_RESERVED)
 
     # Expect the drain to apply nothing and report the refusal
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     await wait_status(env, row, 1)
-    error = await env.read_reg(D["REG_COMMIT_ERROR"])
-    pending = await env.read_reg(D["REG_ROW_PENDING"])
+    error = await env.read_reg(regs.REG_COMMIT_ERROR)
+    pending = await env.read_reg(regs.REG_ROW_PENDING)
     if not (error >> row) & 1:
         env.error(f"spoiled commit of row {row} not reported in COMMIT_ERROR ({error:#x})")
     if (pending >> row) & 1:
@@ -465,7 +452,7 @@ async def test_commit_rewritten(dut):
 
     # Resume and run one-class traffic
     await rebase(env, row)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
     await wait_status(env, row, 0)
     for index in range(4):
         env.offer(env.new_packet(row, 1 << (index % env.num_ports), 0, MAX_BYTES))
@@ -482,8 +469,8 @@ async def test_hol_timeout_stalled_egress(dut):
     ticks = 2
 
     # Set the timeout and hold the output
-    await env.write_reg(D["REG_HOL_TIMEOUT"], ticks)
-    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+    await env.write_reg(regs.REG_HOL_TIMEOUT, ticks)
+    await env.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
     env.sinks[out].pause = True
 
     # Fill the egress and start a second packet, then queue a third and a
@@ -555,10 +542,10 @@ async def test_two_rows_drain(dut):
     # Drain both while the other rows keep sending
     env.log.info("two rows: draining rows %s while the others run", rows)
     for row in rows:
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     for row in rows:
         await wait_status(env, row, 1)
-    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    status = await env.read_reg(regs.REG_DRAIN_STATUS)
     want = sum(1 << row for row in rows)
     if status != want:
         env.error(f"DRAIN_STATUS {status:#x}, expected {want:#x}")
@@ -571,7 +558,7 @@ async def test_two_rows_drain(dut):
     # Resume one row at a time and send the held packets
     for row in rows:
         await rebase(env, row)
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
         await wait_status(env, row, 0)
         for packet in held[row]:
             env.adapters[row].enqueue(packet)
@@ -613,13 +600,13 @@ async def test_drain_under_arrivals(dut):
     aborted = 0
     for index in range(rounds):
         drops[0] = 0
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
         if await wait_status(env, row, 1) is None:
             break
         aborted += max(drops[0] - 1, 0)
         await settle(env, env.rng.randrange(20, 60))
         await rebase(env, row)
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
         await settle(env, env.rng.randrange(20, 120))
     monitor.cancel()
     env.log.info("arrivals: %d drains of row %d, %d confirm windows released", rounds, row,
@@ -657,7 +644,7 @@ async def test_drain_no_commit(dut):
         before = await read_epoch(env, row)
         env.log.info("no commit: drain %d of row %d in epoch %d, %d packets held back",
                      round_index, row, before, len(held))
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
         await wait_status(env, row, 1)
 
         # Expect the epoch toggled and carried by the credit words
@@ -674,7 +661,7 @@ async def test_drain_no_commit(dut):
 
         # Restart the adapter in the new epoch, resume and send what was held
         fresh = await rebase(env, row)
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
         await wait_status(env, row, 0)
         for packet in held:
             fresh.enqueue(packet)
@@ -722,11 +709,11 @@ async def find_drain_end(env, clock, row):
     low = None
     high = None
     for shift in range(3):
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
         go_cycle = clock.access
         await clock.until(go_cycle + shift + 1)
         while True:
-            status = await env.read_reg(D["REG_DRAIN_STATUS"])
+            status = await env.read_reg(regs.REG_DRAIN_STATUS)
             sample = clock.setup - go_cycle
             if (status >> row) & 1:
                 high = sample - 1 if high is None else min(high, sample - 1)
@@ -735,7 +722,7 @@ async def find_drain_end(env, clock, row):
             if sample > DRAIN_LIMIT:
                 env.error(f"idle row {row} not drained in the calibration")
                 return None
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
     env.log.info("race: drain end of idle row %d at most %d core cycles after the go "
                  "(last clear sample at %d)", row, high, low)
     return high
@@ -762,33 +749,33 @@ async def test_drain_end_race(dut):
     for kind in ("commit", "resume", "clear"):
         for delay in range(end - 6, end + 3):
             target = MODE_FOUR if active == MODE_ONE else MODE_ONE
-            await env.write_reg(row_register(row, D["REG_ROW_MODE"]), target)
-            await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(settings[target]))
+            await env.write_reg(regs.REG_ROW_MODE(row), target)
+            await env.write_reg(regs.REG_ROW_REGION(row), pack_regions(settings[target]))
             if kind == "resume":
-                await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+                await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
             if kind == "clear":
-                await env.write_reg(D["REG_ROW_COMMIT"], command(row))
-                await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_RESERVED)
+                await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
+                await env.write_reg(regs.REG_ROW_MODE(row), MODE_RESERVED)
             epoch = await read_epoch(env, row)
 
             # Start the drain and place the write
-            await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+            await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
             go_cycle = clock.access
             await clock.until(go_cycle + delay)
             if kind == "commit":
-                await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+                await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
             elif kind == "resume":
-                await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+                await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
             else:
-                await env.write_reg(D["REG_COMMIT_ERROR"], 1 << row)
+                await env.write_reg(regs.REG_COMMIT_ERROR, 1 << row)
             act = clock.access - go_cycle
             before_end = act <= end
             await clock.until(go_cycle + end + 8)
 
             # Read the outcome
-            status = (await env.read_reg(D["REG_DRAIN_STATUS"]) >> row) & 1
-            pending = (await env.read_reg(D["REG_ROW_PENDING"]) >> row) & 1
-            error = (await env.read_reg(D["REG_COMMIT_ERROR"]) >> row) & 1
+            status = (await env.read_reg(regs.REG_DRAIN_STATUS) >> row) & 1
+            pending = (await env.read_reg(regs.REG_ROW_PENDING) >> row) & 1
+            error = (await env.read_reg(regs.REG_COMMIT_ERROR) >> row) & 1
             new_epoch = await read_epoch(env, row)
             ended = not (kind == "resume" and before_end)
             applied = kind == "commit" and before_end or kind == "resume" and ended
@@ -807,13 +794,13 @@ async def test_drain_end_race(dut):
 
             # Leave the row idle, released and with nothing pending
             if pending:
-                await env.write_reg(row_register(row, D["REG_ROW_MODE"]), active)
-                await env.write_reg(row_register(row, D["REG_ROW_REGION"]),
-                                    packed(settings[active]))
-                await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+                await env.write_reg(regs.REG_ROW_MODE(row), active)
+                await env.write_reg(regs.REG_ROW_REGION(row),
+                                    pack_regions(settings[active]))
+                await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
                 await wait_status(env, row, 1)
-            await env.write_reg(D["REG_COMMIT_ERROR"], 1 << row)
-            await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+            await env.write_reg(regs.REG_COMMIT_ERROR, 1 << row)
+            await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
             await settle(env, 60)
             new_epoch = await read_epoch(env, row)
             if tap.last[row] != (active, new_epoch):
@@ -838,30 +825,30 @@ async def test_column_commit_checks(dut):
     row = 0
     column = 3 % ports
     regions = [32, 32, 32, 32]
-    quanta_address = D["REG_COL_BASE"] + D["REG_COL_STRIDE"] * column + D["REG_COL_QUANTA"]
+    quanta_address = regs.REG_COL_QUANTA(column)
 
     # Put the row in four classes
     env.log.info("quanta: moving row %d to four classes", row)
-    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), MODE_FOUR)
-    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), packed(regions))
-    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await env.write_reg(regs.REG_ROW_MODE(row), MODE_FOUR)
+    await env.write_reg(regs.REG_ROW_REGION(row), pack_regions(regions))
+    await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     await wait_status(env, row, 1)
     env.model.mode = MODE_FOUR
     await rebase(env, row, MODE_FOUR, regions)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
     await wait_status(env, row, 0)
 
     # Refuse a zero quantum for each of classes 1 to 3
     for cls in (1, 2, 3):
-        quanta = 0x28282828 & ~(0xFF << (8 * cls))
+        quanta = 0x28282828 & ~regs.COL_QUANTUM_MASK(cls)
         await env.write_reg(quanta_address, quanta)
         env.log.info("quanta: committing column %d with %#010x", column, quanta)
-        await env.apb.write(D["REG_COL_COMMIT"], command(column), error_expected=True)
+        await env.apb.write(regs.REG_COL_COMMIT, commit_command(column), error_expected=True)
 
     # A zero class 0 quantum is unused and taken
     await env.write_reg(quanta_address, 0x28282800)
-    await env.apb.write(D["REG_COL_COMMIT"], command(column))
+    await env.apb.write(regs.REG_COL_COMMIT, commit_command(column))
 
     # Expect every class to reach the column
     env.log.info("quanta: sending every class from row %d to column %d", row, column)

@@ -3,19 +3,20 @@
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
-from drain import (RowDrain, SettingWatch, col_register, command, drain_row, pack_regions,
-                   read_bit, row_register, wait_until)
+from drain import (RowDrain, SettingWatch, command, commit_command, drain_row, pack_regions,
+                   read_bit, wait_until)
 from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS, FabricEnv
-from mcq_defs import COUNT_MOD, D, MAX_BYTES, MODE_ONE, MODE_TWO, XP_DEPTH
+from mcq_defs import COUNT_MOD, MAX_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
+from mcq_regs import regs
 from model import CRC_LSB, CREDIT_REFUSED, DELIVER, DROP_ERROR
 from test_resets import FirstWords, wait_tready_low
 from test_review import send_charged
 from traffic import random_length, stream
 
-ALL_CAUSES = (1 << D["INT_W"]) - 1
-PROTOCOL = 1 << D["INT_PROTOCOL"]
-CREDIT_VIOL = 1 << D["INT_CREDIT_VIOL"]
-DRAIN_DONE = 1 << D["INT_DRAIN_DONE"]
+ALL_CAUSES = regs.INT_MASK
+PROTOCOL = regs.INT_PROTOCOL
+CREDIT_VIOL = regs.INT_CREDIT_VIOL
+DRAIN_DONE = regs.INT_DRAIN_DONE
 RESET_REGIONS = [XP_DEPTH]
 
 
@@ -34,13 +35,13 @@ def burst(env, row, count=None):
 
 
 async def row_pending(env, row):
-    return await read_bit(env, D["REG_ROW_PENDING"], row)
+    return await read_bit(env, regs.REG_ROW_PENDING, row)
 
 
 async def commit(env, row, mode, regions):
-    await env.write_reg(row_register(row, D["REG_ROW_MODE"]), mode)
-    await env.write_reg(row_register(row, D["REG_ROW_REGION"]), pack_regions(regions))
-    await env.write_reg(D["REG_ROW_COMMIT"], command(row))
+    await env.write_reg(regs.REG_ROW_MODE(row), mode)
+    await env.write_reg(regs.REG_ROW_REGION(row), pack_regions(regions))
+    await env.write_reg(regs.REG_ROW_COMMIT, commit_command(row))
 
 
 async def hold_credit(env, row, cycles):
@@ -78,7 +79,7 @@ async def test_drain_idle(dut):
     await drain.stop()
     await drain.start()
     await drain.wait()
-    status = await env.read_reg(D["REG_DRAIN_STATUS"])
+    status = await env.read_reg(regs.REG_DRAIN_STATUS)
     env.log.info("idle drain: DRAIN_STATUS %#x after %d link cycles", status, drain.cycles)
     if status != 1 << row:
         env.error(f"idle drain: DRAIN_STATUS {status:#x}, expected only row {row}")
@@ -132,16 +133,16 @@ async def test_drain_go_twice(dut):
     await drain.stop(wait_link=False)
     await drain.write_commit()
     await drain.start()
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     await drain.wait()
     drain.reset_adapter()
     await drain.wait_base()
     drain.check_counts()
 
     # Write go a third time while held and expect the drain to run again
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row))
     await env.cycles(200)
-    if not await read_bit(env, D["REG_DRAIN_STATUS"], row):
+    if not await read_bit(env, regs.REG_DRAIN_STATUS, row):
         env.error(f"go twice: DRAIN_STATUS bit {row} not set again after a go while held")
     if ingress_ready(env, row):
         env.error(f"go twice: input {row} ready after a go while held")
@@ -168,9 +169,9 @@ async def test_resume_without_drain(dut):
 
     # Write resume to a row that is not drained, twice
     for _ in range(2):
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
-        status = await env.read_reg(D["REG_DRAIN_STATUS"])
-        pending = await env.read_reg(D["REG_ROW_PENDING"])
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
+        status = await env.read_reg(regs.REG_DRAIN_STATUS)
+        pending = await env.read_reg(regs.REG_ROW_PENDING)
         env.log.info("resume without drain: DRAIN_STATUS %#x, ROW_PENDING %#x", status, pending)
         if status or pending:
             env.error(f"resume without drain: DRAIN_STATUS {status:#x}, ROW_PENDING {pending:#x}")
@@ -178,7 +179,7 @@ async def test_resume_without_drain(dut):
 
     # Resume twice after a real drain
     await drain_row(env, row, resume=True)
-    await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
+    await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
     burst(env, row)
     await env.drain(limit=10000)
     watch.expect(row, [(MODE_ONE, 0), (MODE_ONE, 1)], "resume without drain")
@@ -197,8 +198,8 @@ async def test_commit_pending_busy(dut):
     for _ in range(2):
         await commit(env, row, MODE_TWO, [64, 64])
     for _ in range(10):
-        pending = await env.read_reg(D["REG_ROW_PENDING"])
-        errors = await env.read_reg(D["REG_COMMIT_ERROR"])
+        pending = await env.read_reg(regs.REG_ROW_PENDING)
+        errors = await env.read_reg(regs.REG_COMMIT_ERROR)
         if pending != 1 << row or errors:
             env.error(f"busy commit: ROW_PENDING {pending:#x} and COMMIT_ERROR {errors:#x}, "
                       f"expected only row {row} pending")
@@ -226,14 +227,14 @@ async def refused_commits(dut, seed, cases, label):
     # Expect each bad commit refused with nothing pending
     for name, mode, regions in cases:
         await commit(env, row, mode, regions)
-        errors = await env.read_reg(D["REG_COMMIT_ERROR"])
-        pending = await env.read_reg(D["REG_ROW_PENDING"])
+        errors = await env.read_reg(regs.REG_COMMIT_ERROR)
+        pending = await env.read_reg(regs.REG_ROW_PENDING)
         env.log.info("%s: %s gives COMMIT_ERROR %#x, ROW_PENDING %#x", label, name, errors, pending)
         if errors != 1 << row or pending:
             env.error(f"{label}: {name} gives COMMIT_ERROR {errors:#x} and ROW_PENDING "
                       f"{pending:#x}, expected bit {row} and nothing pending")
-        await env.write_reg(D["REG_COMMIT_ERROR"], 1 << row)
-        if await env.read_reg(D["REG_COMMIT_ERROR"]):
+        await env.write_reg(regs.REG_COMMIT_ERROR, 1 << row)
+        if await env.read_reg(regs.REG_COMMIT_ERROR):
             env.error(f"{label}: COMMIT_ERROR not cleared by writing 1")
 
     # Drain without a commit and expect the mode unchanged and the epoch toggled
@@ -248,7 +249,7 @@ async def refused_commits(dut, seed, cases, label):
 async def test_commit_errors(dut):
     await refused_commits(dut, 1805, [
         ("mode 3", 3, [XP_DEPTH]),
-        ("four regions of 40 words", D["MODE_FOUR"], [40, 40, 40, 40]),
+        ("four regions of 40 words", MODE_FOUR, [40, 40, 40, 40]),
         ("two regions of 100 and 29 words", MODE_TWO, [100, 29]),
     ], "commit errors")
 
@@ -269,7 +270,7 @@ async def test_recover_protocol(dut):
     out = 3 % ports
     start_traffic(env, 2000)
     await env.cycles(200)
-    await env.write_reg(D["REG_INT_STATUS"], ALL_CAUSES)
+    await env.write_reg(regs.REG_INT_STATUS, ALL_CAUSES)
 
     # Send a charged packet whose header CRC fails
     adapter = env.adapters[row]
@@ -281,7 +282,7 @@ async def test_recover_protocol(dut):
     send_charged(env, bad)
     await wait_until(env, lambda: bad.in_cycle is not None, 200, "the bad packet's tlast")
     await env.cycles(100)
-    status = await env.read_reg(D["REG_INT_STATUS"])
+    status = await env.read_reg(regs.REG_INT_STATUS)
     env.log.info("protocol recovery: bad packet sent, INT_STATUS %#04x, adapter %d column %d "
                  "has %d packets outstanding", status, row, out, len(adapter.sizes[out][0]))
     if not status & PROTOCOL:
@@ -302,8 +303,8 @@ async def test_recover_credit_violation(dut):
     row = 2 % ports
     out = 1 % ports
     adapter = env.adapters[row]
-    await env.write_reg(D["REG_INT_STATUS"], ALL_CAUSES)
-    before = await env.read_reg(D["REG_CREDIT_VIOL"])
+    await env.write_reg(regs.REG_INT_STATUS, ALL_CAUSES)
+    before = await env.read_reg(regs.REG_CREDIT_VIOL)
 
     # Hold the output and let the adapter overrun its crosspoint
     env.sinks[out].pause = True
@@ -329,8 +330,8 @@ async def test_recover_credit_violation(dut):
     if delivered != list(range(len(delivered))) or len(delivered) < fits:
         env.error(f"credit violation: packets {delivered} delivered, expected the first "
                   f"{fits} or more in order")
-    status = await env.read_reg(D["REG_INT_STATUS"])
-    counted = (await env.read_reg(D["REG_CREDIT_VIOL"]) - before) % (1 << 32)
+    status = await env.read_reg(regs.REG_INT_STATUS)
+    counted = (await env.read_reg(regs.REG_CREDIT_VIOL) - before) % (1 << 32)
     env.log.info("credit violation: INT_STATUS %#04x, CREDIT_VIOL counted %d", status, counted)
     if not status & CREDIT_VIOL:
         env.error(f"credit violation: CREDIT_VIOL cause not set ({status:#04x})")
@@ -434,7 +435,7 @@ async def test_drain_link_reset(dut):
     # Release it with a register read in the first core cycle
     env.eg_in_packet = [False] * ports
     env.in_reset = False
-    read = await release(env, dut.link_rst_n, D["REG_DRAIN_STATUS"], "drain link reset")
+    read = await release(env, dut.link_rst_n, regs.REG_DRAIN_STATUS, "drain link reset")
     first = FirstWords(env, "drain link reset")
     watcher = cocotb.start_soon(first.watch(limit=300))
     await read
@@ -500,13 +501,13 @@ async def test_drain_core_reset(dut):
     env.in_reset = False
 
     # Release it with register reads in the first core cycles
-    read = await release(env, dut.core_rst_n, D["REG_DRAIN_STATUS"], "drain core reset")
+    read = await release(env, dut.core_rst_n, regs.REG_DRAIN_STATUS, "drain core reset")
     await read
     values = {"DRAIN_STATUS": read.result()}
     for name in ("ROW_PENDING", "COMMIT_ERROR", "ROW_EPOCH"):
-        values[name] = await env.read_reg(D[f"REG_{name}"])
-    values["ROW_MODE"] = await env.read_reg(row_register(row, D["REG_ROW_MODE"]))
-    values["ROW_REGION"] = await env.read_reg(row_register(row, D["REG_ROW_REGION"]))
+        values[name] = await env.read_reg(regs[f"REG_{name}"])
+    values["ROW_MODE"] = await env.read_reg(regs.REG_ROW_MODE(row))
+    values["ROW_REGION"] = await env.read_reg(regs.REG_ROW_REGION(row))
     env.log.info("drain core reset: after the release %s",
                  ", ".join(f"{name} {value:#x}" for name, value in values.items()))
     want = {"DRAIN_STATUS": 0, "ROW_PENDING": 0, "COMMIT_ERROR": 0, "ROW_EPOCH": 0,
@@ -527,6 +528,12 @@ async def test_drain_core_reset(dut):
     env.finish()
 
 
+def column_fields(value):
+    """Cut-through flag and threshold of a COL_MODE value."""
+    cut = (value & regs.COL_MODE_CT_MASK) >> regs.COL_MODE_CT_SHIFT
+    return cut, (value & regs.COL_MODE_THR_MASK) >> regs.COL_MODE_THR_SHIFT
+
+
 @cocotb.test()
 async def test_column_commit(dut):
     env, watch = await new_env(dut, 1812)
@@ -538,14 +545,14 @@ async def test_column_commit(dut):
     # Measure a lone packet in store-and-forward, then in cut-through
     latency = {}
     for name, value in (("store-and-forward", 0x10), ("cut-through", 0x11)):
-        await env.write_reg(col_register(out, D["REG_COL_MODE"]), value)
-        await env.write_reg(D["REG_COL_COMMIT"], command(out))
-        pending = await env.read_reg(D["REG_COL_PENDING"])
-        readback = await env.read_reg(col_register(out, D["REG_COL_MODE"]))
+        await env.write_reg(regs.REG_COL_MODE(out), value)
+        await env.write_reg(regs.REG_COL_COMMIT, commit_command(out))
+        pending = await env.read_reg(regs.REG_COL_PENDING)
+        readback = await env.read_reg(regs.REG_COL_MODE(out))
         if pending or readback != value:
             env.error(f"column commit: COL_PENDING {pending:#x}, COL_MODE reads {readback:#x} "
                       f"after writing {value:#x}")
-        env.model.set_column(out, value & 1, value >> D["COL_MODE_THR_LSB"])
+        env.model.set_column(out, *column_fields(value))
         packet = env.new_packet(src, 1 << out, 0, MAX_BYTES)
         env.offer(packet)
         await env.drain(limit=2000)
@@ -560,11 +567,11 @@ async def test_column_commit(dut):
     # Flip the mode and quanta under traffic and expect every packet whole
     start_traffic(env, 2000, load=0.9)
     for step in range(12):
-        value = 0x10 | (step & 1) | ((step % 4) << D["COL_MODE_THR_LSB"])
-        await env.write_reg(col_register(out, D["REG_COL_MODE"]), value)
-        await env.write_reg(col_register(out, D["REG_COL_QUANTA"]), 0x0101_0101 * (8 + step))
-        await env.write_reg(D["REG_COL_COMMIT"], command(out))
-        env.model.set_column(out, value & 1, value >> D["COL_MODE_THR_LSB"])
+        value = 0x10 | (step & 1) | ((step % 4) << regs.COL_MODE_THR_SHIFT)
+        await env.write_reg(regs.REG_COL_MODE(out), value)
+        await env.write_reg(regs.REG_COL_QUANTA(out), 0x0101_0101 * (8 + step))
+        await env.write_reg(regs.REG_COL_COMMIT, commit_command(out))
+        env.model.set_column(out, *column_fields(value))
         await env.cycles(150)
     await env.drain(limit=10000)
     env.finish()
@@ -575,12 +582,12 @@ async def test_global_commit(dut):
     env, watch = await new_env(dut, 1813)
 
     # Write the timeout with reserved bits set and commit it
-    await env.write_reg(D["REG_HOL_TIMEOUT"], 0xA5A5_0040)
-    readback = await env.read_reg(D["REG_HOL_TIMEOUT"])
-    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
-    pending = await env.read_reg(D["REG_GLOBAL_PENDING"])
-    after = await env.read_reg(D["REG_HOL_TIMEOUT"])
-    command_reads = await env.read_reg(D["REG_GLOBAL_COMMIT"])
+    await env.write_reg(regs.REG_HOL_TIMEOUT, 0xA5A5_0040)
+    readback = await env.read_reg(regs.REG_HOL_TIMEOUT)
+    await env.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+    pending = await env.read_reg(regs.REG_GLOBAL_PENDING)
+    after = await env.read_reg(regs.REG_HOL_TIMEOUT)
+    command_reads = await env.read_reg(regs.REG_GLOBAL_COMMIT)
     env.log.info("global commit: HOL_TIMEOUT reads %#x before and %#x after the commit, "
                  "GLOBAL_PENDING %#x, GLOBAL_COMMIT reads %#x", readback, after, pending,
                  command_reads)
@@ -590,8 +597,8 @@ async def test_global_commit(dut):
         env.error(f"global commit: GLOBAL_PENDING {pending:#x}, GLOBAL_COMMIT {command_reads:#x}")
 
     # Turn it off again and run traffic
-    await env.write_reg(D["REG_HOL_TIMEOUT"], 0)
-    await env.write_reg(D["REG_GLOBAL_COMMIT"], 1 << D["COMMIT_GO"])
+    await env.write_reg(regs.REG_HOL_TIMEOUT, 0)
+    await env.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
     start_traffic(env, 800)
     await env.drain(limit=6000)
     env.finish()
@@ -603,7 +610,7 @@ async def no_commit_drains(dut, seed, delay):
     row = 3 % ports
     others = [port for port in range(ports) if port != row]
     adapter = env.adapters[row]
-    refused = await env.read_reg(D["REG_CREDIT_VIOL"])
+    refused = await env.read_reg(regs.REG_CREDIT_VIOL)
     start_traffic(env, 8000, rows=others, load=0.5)
     epochs = [(MODE_ONE, 0)]
 
@@ -649,7 +656,7 @@ async def no_commit_drains(dut, seed, delay):
 
     # Expect no leak and no refusal
     await env.drain(limit=20000)
-    counted = (await env.read_reg(D["REG_CREDIT_VIOL"]) - refused) % (1 << 32)
+    counted = (await env.read_reg(regs.REG_CREDIT_VIOL) - refused) % (1 << 32)
     if counted:
         env.error(f"no commit: {counted} packets refused for lack of room after the drains")
     watch.expect(row, epochs, "no commit")
@@ -690,14 +697,14 @@ async def test_resume_meets_drain_end(dut):
         drain = RowDrain(env, row, commit=False)
         await drain.check_epoch()
         await drain.stop()
-        await env.write_reg(D["REG_INT_STATUS"], DRAIN_DONE)
+        await env.write_reg(regs.REG_INT_STATUS, DRAIN_DONE)
         await drain.start()
         await wait_core(env, env.rng.randrange(0, 120))
-        await env.write_reg(D["REG_DRAIN_CTRL"], command(row, D["DRAIN_RESUME"]))
-        status = await read_bit(env, D["REG_DRAIN_STATUS"], row)
+        await env.write_reg(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
+        status = await read_bit(env, regs.REG_DRAIN_STATUS, row)
         epoch = await drain.read_epoch()
-        done = await env.read_reg(D["REG_INT_STATUS"]) & DRAIN_DONE
-        await env.write_reg(D["REG_INT_STATUS"], DRAIN_DONE)
+        done = await env.read_reg(regs.REG_INT_STATUS) & DRAIN_DONE
+        await env.write_reg(regs.REG_INT_STATUS, DRAIN_DONE)
         if status:
             env.error(f"resume race: DRAIN_STATUS bit {row} set after the resume")
         if bool(done) != (epoch != drain.before):

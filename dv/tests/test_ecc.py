@@ -6,26 +6,27 @@ from cocotb.triggers import RisingEdge
 from drain import drain_row
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, XP_DEPTH
+from mcq_regs import regs
 from stats_model import SETTLE
 
-ARM = 1 << D["INJECT_ARM"]
+ARM = regs.INJECT_ARM
 LANE_W = D["LANE_W"]
 WRITTEN_LIMIT = 400
 
 
 def inject_value(row, column, target, lane=0, double=False):
-    value = ARM | (row << D["INJECT_ROW_LSB"]) | (column << D["INJECT_COL_LSB"])
-    value |= target << D["INJECT_TARGET_LSB"]
-    value |= lane << D["INJECT_LANE_LSB"]
+    value = ARM | (row << regs.INJECT_ROW_SHIFT) | (column << regs.INJECT_COL_SHIFT)
+    value |= target << regs.INJECT_TARGET_SHIFT
+    value |= lane << regs.INJECT_LANE_SHIFT
     if double:
-        value |= 1 << D["INJECT_DOUBLE"]
+        value |= regs.INJECT_DOUBLE
     return value
 
 
 async def arm(env, row, column, target, lane=0, double=False):
     value = inject_value(row, column, target, lane, double)
-    await env.write_reg(D["REG_ECC_INJECT"], value)
-    seen = await env.read_reg(D["REG_ECC_INJECT"])
+    await env.write_reg(regs.REG_ECC_INJECT, value)
+    seen = await env.read_reg(regs.REG_ECC_INJECT)
     if not seen & ARM:
         env.error(f"ECC_INJECT reads {seen:#010x} right after arming with {value:#010x}")
 
@@ -41,16 +42,16 @@ async def wait_for(env, condition, limit, what):
 
 
 async def expect_disarmed(env, what):
-    seen = await env.read_reg(D["REG_ECC_INJECT"])
+    seen = await env.read_reg(regs.REG_ECC_INJECT)
     if seen & ARM:
         env.error(f"{what}: ECC_INJECT still armed ({seen:#010x}) after the write it corrupts")
 
 
-async def expect_cause(env, bit, name):
-    status = await env.read_reg(D["REG_INT_STATUS"])
-    if not (status >> bit) & 1:
+async def expect_cause(env, cause, name):
+    status = await env.read_reg(regs.REG_INT_STATUS)
+    if not status & cause:
         env.error(f"{name} cause not set (INT_STATUS {status:#04x})")
-    await env.write_reg(D["REG_INT_STATUS"], 1 << bit)
+    await env.write_reg(regs.REG_INT_STATUS, cause)
 
 
 # Send one packet through an armed crosspoint and wait for it at the output
@@ -79,12 +80,12 @@ async def test_ecc_data_single(dut):
     await env.start()
     for lane in range(D["LANES"]):
         row, column = pick_pair(env)
-        await arm(env, row, column, D["INJECT_DATA"], lane)
+        await arm(env, row, column, regs.INJECT_TARGET_DATA, lane)
         env.log.info("ECC: single data error in lane %d of crosspoint (%d, %d)", lane, row, column)
         packet = await send_through(env, row, column)
         report(env, packet, column, "data_corr")
         await expect_disarmed(env, f"lane {lane} single")
-        await expect_cause(env, D["INT_CORRECTED"], "CORRECTED")
+        await expect_cause(env, regs.INT_CORRECTED, "CORRECTED")
     await env.drain(limit=4000)
     env.finish()
 
@@ -97,7 +98,7 @@ async def test_ecc_data_double(dut):
     # Lane 0 holds the header mask, so the double error goes to lanes 1 to 3
     for lane in range(1, D["LANES"]):
         row, column = pick_pair(env)
-        await arm(env, row, column, D["INJECT_DATA"], lane, double=True)
+        await arm(env, row, column, regs.INJECT_TARGET_DATA, lane, double=True)
         env.log.info("ECC: double data error in lane %d of crosspoint (%d, %d)", lane, row, column)
         packet = env.new_packet(row, 1 << column, 0, MAX_BYTES)
         stored = list(packet.words[:packet.declared_words])
@@ -108,7 +109,7 @@ async def test_ecc_data_double(dut):
                        f"packet {packet.ident} at output {column}")
         report(env, packet, column, "data_uncorr")
         await expect_disarmed(env, f"lane {lane} double")
-        await expect_cause(env, D["INT_DATA_UNCORR"], "DATA_UNCORR")
+        await expect_cause(env, regs.INT_DATA_UNCORR, "DATA_UNCORR")
     await env.drain(limit=4000)
     env.finish()
 
@@ -119,7 +120,7 @@ async def test_ecc_side_parity(dut):
     await env.start()
     for length in (MIN_BYTES, MAX_BYTES):
         row, column = pick_pair(env)
-        await arm(env, row, column, D["INJECT_SIDE"])
+        await arm(env, row, column, regs.INJECT_TARGET_SIDE)
         env.log.info("ECC: side parity error in crosspoint (%d, %d), %d-byte packet", row,
                      column, length)
         packet = env.new_packet(row, 1 << column, 0, length)
@@ -129,7 +130,7 @@ async def test_ecc_side_parity(dut):
                        f"packet {packet.ident} at output {column}")
         report(env, packet, column, "data_uncorr")
         await expect_disarmed(env, "side bits")
-        await expect_cause(env, D["INT_DATA_UNCORR"], "DATA_UNCORR")
+        await expect_cause(env, regs.INT_DATA_UNCORR, "DATA_UNCORR")
     await env.drain(limit=4000)
     env.finish()
 
@@ -140,13 +141,13 @@ async def test_ecc_desc_single(dut):
     await env.start()
     for length in (MIN_BYTES, 100, MAX_BYTES):
         row, column = pick_pair(env)
-        await arm(env, row, column, D["INJECT_DESC"])
+        await arm(env, row, column, regs.INJECT_TARGET_DESC)
         env.log.info("ECC: single descriptor error in crosspoint (%d, %d), %d-byte packet", row,
                      column, length)
         packet = await send_through(env, row, column, length)
         report(env, packet, column, "desc_corr")
         await expect_disarmed(env, "descriptor single")
-        await expect_cause(env, D["INT_CORRECTED"], "CORRECTED")
+        await expect_cause(env, regs.INT_CORRECTED, "CORRECTED")
 
     # Follow with more packets through the same crosspoint
     for _ in range(4):
@@ -173,7 +174,7 @@ async def test_ecc_desc_double(dut):
     await wait_for(env, lambda: all(packet.in_cycle is not None for packet in pushed), 500,
                    "pushed packets through the input")
     await env.cycles(40)
-    await arm(env, row, column, D["INJECT_DESC"], double=True)
+    await arm(env, row, column, regs.INJECT_TARGET_DESC, double=True)
     stuck = [env.new_packet(row, 1 << column, 0, MAX_BYTES) for _ in range(2)]
     for packet in stuck:
         packet.discard[column] = (None, True)
@@ -195,7 +196,7 @@ async def test_ecc_desc_double(dut):
             env.error(f"packet {packet.ident} behind the bad descriptor reached the output")
     env.stats.ecc_event(column, "desc_uncorr", stuck[0].sent_cycle, env.cycle)
     await expect_disarmed(env, "descriptor double")
-    await expect_cause(env, D["INT_DESC_UNCORR"], "DESC_UNCORR")
+    await expect_cause(env, regs.INT_DESC_UNCORR, "DESC_UNCORR")
 
     # Expect the neighbours of the crosspoint to run on
     for src, out in ((row, other_column), (other_row, column)):
@@ -224,13 +225,14 @@ async def test_ecc_inject_refused(dut):
     await env.start()
     cases = [("target 3", inject_value(0, 0, 3))]
     if env.num_ports < 32:
-        cases.append(("row out of range", inject_value(env.num_ports, 0, D["INJECT_DATA"])))
-        cases.append(("column out of range", inject_value(0, env.num_ports, D["INJECT_DATA"])))
+        data = regs.INJECT_TARGET_DATA
+        cases.append(("row out of range", inject_value(env.num_ports, 0, data)))
+        cases.append(("column out of range", inject_value(0, env.num_ports, data)))
     # The APB master fails the test itself if PSLVERR does not come
     for name, value in cases:
-        await env.apb.write(D["REG_ECC_INJECT"], value, error_expected=True)
+        await env.apb.write(regs.REG_ECC_INJECT, value, error_expected=True)
         env.log.info("ECC: write with %s refused with PSLVERR", name)
-        seen = await env.read_reg(D["REG_ECC_INJECT"])
+        seen = await env.read_reg(regs.REG_ECC_INJECT)
         if seen & ARM:
             env.error(f"ECC_INJECT armed ({seen:#010x}) after a refused write with {name}")
 
@@ -253,7 +255,7 @@ async def test_ecc_inject_rewrite(dut):
         row, column = pick_pair(env)
         new_row = (row + 1) % ports
         new_column = column if trial % 2 else (column + 1) % ports
-        await arm(env, row, column, D["INJECT_DATA"], 0)
+        await arm(env, row, column, regs.INJECT_TARGET_DATA, 0)
         corrected = env.stats_address(column, "ECC_DATA_CORR")
         before = await env.read_reg(corrected)
         first = env.new_packet(row, 1 << column, 0, MAX_BYTES)
@@ -261,9 +263,9 @@ async def test_ecc_inject_rewrite(dut):
         await wait_for(env, lambda: env.in_words[row] or first.in_cycle is not None, 500,
                        f"first word of packet {first.ident} at input {row}")
         await env.cycles(offset)
-        setting = inject_value(new_row, new_column, D["INJECT_DATA"], 1)
-        await env.write_reg(D["REG_ECC_INJECT"], setting)
-        seen = await env.read_reg(D["REG_ECC_INJECT"])
+        setting = inject_value(new_row, new_column, regs.INJECT_TARGET_DATA, 1)
+        await env.write_reg(regs.REG_ECC_INJECT, setting)
+        seen = await env.read_reg(regs.REG_ECC_INJECT)
         if seen != setting:
             env.error(f"rewrite {offset} link cycles after the first word: ECC_INJECT reads "
                       f"{seen:#010x}, written {setting:#010x}")
@@ -276,7 +278,7 @@ async def test_ecc_inject_rewrite(dut):
         await env.cycles(SETTLE)
         old_setting = (await env.read_reg(corrected) - before) % (1 << 32)
         outcomes[old_setting] = outcomes.get(old_setting, 0) + 1
-        seen = await env.read_reg(D["REG_ECC_INJECT"])
+        seen = await env.read_reg(regs.REG_ECC_INJECT)
         if not seen & ARM:
             env.error(f"rewrite {offset} link cycles after the first word: arm bit cleared "
                       f"before any write into crosspoint ({new_row}, {new_column})")
@@ -290,7 +292,7 @@ async def test_ecc_inject_rewrite(dut):
                      "word corrupted under the old setting, new setting (%d, %d) corrupted "
                      "packet %d", offset, row, column, old_setting, new_row, new_column,
                      packet.ident)
-        await expect_cause(env, D["INT_CORRECTED"], "CORRECTED")
+        await expect_cause(env, regs.INT_CORRECTED, "CORRECTED")
     env.log.info("ECC: corrections under the old setting by count %s", outcomes)
     if set(outcomes) - {0, 1}:
         env.error(f"more than one word corrupted under one arming: {outcomes}")
@@ -306,7 +308,7 @@ async def test_counter_writes_ignored(dut):
     row, column = pick_pair(env)
 
     # Make the counters of one row and column nonzero
-    await arm(env, row, column, D["INJECT_DATA"], 2)
+    await arm(env, row, column, regs.INJECT_TARGET_DATA, 2)
     packet = await send_through(env, row, column)
     report(env, packet, column, "data_corr")
     for src in range(ports):
@@ -321,15 +323,15 @@ async def test_counter_writes_ignored(dut):
     # Write every counter of the pair, the switch-wide counters and read-only registers
     counters = set(env.stats.all_addresses(row, D["CLASSES"]))
     counters |= set(env.stats.all_addresses(column, D["CLASSES"]))
-    counters |= {address + 4 for address in list(counters) if address in {
-        env.stats_address(port, name, cls) for port in (row, column)
-        for cls in range(D["CLASSES"]) for name in ("IN_BYTES_LO", "OUT_BYTES_LO")}}
-    counters |= {env.stats_address(column, "MAX_RES"), D["REG_ECC_CORR"], D["REG_ECC_UNCORR"],
-                 D["REG_CREDIT_VIOL"], D["REG_PROTO_ERRORS"]}
+    counters |= {env.stats_address(port, name, cls) for port in (row, column)
+                 for cls in range(D["CLASSES"]) for name in ("IN_BYTES_HI", "OUT_BYTES_HI")}
+    counters |= {env.stats_address(column, "MAX_RES"), regs.REG_ECC_CORR, regs.REG_ECC_UNCORR,
+                 regs.REG_CREDIT_VIOL, regs.REG_PROTO_ERRORS}
     for address in sorted(counters):
         await env.apb.write(address, 0)
-    fixed = {D["REG_ID"]: D["ID_VALUE"], D["REG_PARAM"]: ports | (XP_DEPTH << 8),
-             D["REG_ROW_PENDING"]: 0, D["REG_DRAIN_STATUS"]: 0, D["REG_GLOBAL_PENDING"]: 0}
+    parameters = (ports << regs.PARAM_PORTS_SHIFT) | (XP_DEPTH << regs.PARAM_XP_WORDS_SHIFT)
+    fixed = {regs.REG_ID: regs.ID_VALUE, regs.REG_PARAM: parameters,
+             regs.REG_ROW_PENDING: 0, regs.REG_DRAIN_STATUS: 0, regs.REG_GLOBAL_PENDING: 0}
     for address in fixed:
         await env.apb.write(address, 0xFFFFFFFF)
     env.log.info("counters: wrote zero to %d counters and ones to %d read-only registers, no "

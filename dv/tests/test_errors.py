@@ -4,6 +4,7 @@ import cocotb
 
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from mcq_regs import regs
 from model import DELIVER, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
 
 
@@ -81,7 +82,7 @@ async def test_header_disabled_output(dut):
     await env.start()
     disabled = env.rng.randrange(env.num_ports)
     enables = ((1 << env.num_ports) - 1) & ~(1 << disabled)
-    await env.write_reg(D["REG_OUT_ENABLE"], enables)
+    await env.write_reg(regs.REG_OUT_ENABLE, enables)
     env.model.out_enable = enables
     await env.cycles(64)
     cases = [("disabled output", packet(mask=1 << disabled), DROP_MARKED)] * 4

@@ -6,11 +6,12 @@ import cocotb
 
 from fabric_env import LINK_PERIOD_PS, FabricEnv, knob
 from latency import LatencyMonitor, set_column, set_columns, summary
-from mcq_defs import D, MAX_BYTES
+from mcq_defs import MAX_BYTES
+from mcq_regs import regs
 from traffic import sparse_masks, stream
 
 CUT_THROUGH_LIMIT = 30
-LARGEST_THRESHOLD = (1 << D["COL_MODE_THR_W"]) - 1
+LARGEST_THRESHOLD = regs.COL_MODE_THR_MASK >> regs.COL_MODE_THR_SHIFT
 
 
 def shifts(ports, rounds):

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS, FabricEnv, WatchdogError, knob
-from mcq_defs import D
+from mcq_regs import regs
 from model import DELIVER, DROP_ERROR, ident_of
 from traffic import stream
 
@@ -123,7 +123,7 @@ async def test_core_reset(dut):
     env.in_reset = False
 
     # Release it on a core edge with a register read set up in that cycle
-    first_read = cocotb.start_soon(env.read_reg(D["REG_ID"]))
+    first_read = cocotb.start_soon(env.read_reg(regs.REG_ID))
     await RisingEdge(dut.core_clk)
     dut.core_rst_n.value = 1
     first = FirstWords(env, "core reset")
@@ -138,7 +138,7 @@ async def test_core_reset(dut):
     ident = first_read.result()
     env.log.info("core reset: read in the first core cycle gives %#010x after %d cycles",
                  ident, waited)
-    if ident != D["ID_VALUE"]:
+    if ident != regs.ID_VALUE:
         env.error(f"core reset: read in the first core cycle gives {ident:#010x}")
 
     # Run the traffic out
@@ -294,7 +294,7 @@ async def test_core_reset_forwarded_access(dut):
     env = FabricEnv(dut, seed=703, credit_delay=8, cycle_limit=30000)
     await env.start()
     setting = 0xA5
-    address = D["REG_INT_ENABLE"]
+    address = regs.REG_INT_ENABLE
     leads = range(-4, 4)
 
     # Sweep the reset across a forwarded read of a set register

@@ -10,6 +10,7 @@ from contain import (ENABLE_RACE, HeldSink, classify_disable, column_outstanding
                      settle_held_output, write_enable)
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MODE_FOUR, MODE_ONE
+from mcq_regs import regs
 from model import CHECKED_W, CRC_BITS, CRC_LSB, DELIVER, DROP_PROTOCOL, header_value
 from test_drain import repartition_under_load
 from stats_model import DISABLED
@@ -20,8 +21,8 @@ from traffic import random_length, stream
 
 HEADER_BITS = (1 << (CRC_LSB + D["HDR_CRC_W"])) - 1
 RSVD_LSB = D["HDR_RSVD_LSB"]
-PROTOCOL = 1 << D["INT_PROTOCOL"]
-ALL_CAUSES = (1 << D["INT_W"]) - 1
+PROTOCOL = regs.INT_PROTOCOL
+ALL_CAUSES = regs.INT_MASK
 DRAIN_LIMIT = 2000
 STUCK_BYTES = 256
 
@@ -65,7 +66,7 @@ async def core_cycles(env, count):
 
 
 async def read_status(env):
-    return await env.read_reg(D["REG_INT_STATUS"])
+    return await env.read_reg(regs.REG_INT_STATUS)
 
 
 class CountWatch:
@@ -148,7 +149,7 @@ async def test_header_crc_corruption(dut):
         adapter = env.adapters[src]
 
         # Clear the causes and check irq is low
-        await env.write_reg(D["REG_INT_STATUS"], ALL_CAUSES)
+        await env.write_reg(regs.REG_INT_STATUS, ALL_CAUSES)
         status = await read_status(env)
         if status & PROTOCOL:
             env.error(f"case {name}: PROTOCOL cause still set after clear ({status:#04x})")
@@ -195,13 +196,13 @@ async def test_header_crc_corruption(dut):
         # Enable the cause on the first case and expect irq to rise
         if not enabled:
             enabled = PROTOCOL
-            await env.write_reg(D["REG_INT_ENABLE"], enabled)
+            await env.write_reg(regs.REG_INT_ENABLE, enabled)
             await core_cycles(env, 4)
             if not int(dut.irq.value):
                 env.error(f"case {name}: irq low after enabling a set PROTOCOL cause")
 
         # Clear the cause and expect irq to fall
-        await env.write_reg(D["REG_INT_STATUS"], PROTOCOL)
+        await env.write_reg(regs.REG_INT_STATUS, PROTOCOL)
         await core_cycles(env, 4)
         if int(dut.irq.value):
             env.error(f"case {name}: irq high after the PROTOCOL cause was cleared")
@@ -247,7 +248,7 @@ async def test_header_crc_corruption(dut):
     packet = env.new_packet(src, charged, 0, 160)
     packet.words[0] = rewrite_header(packet.words[0], charged, 0, 160, reserved=0x2A5,
                                      fresh_crc=True)
-    await env.write_reg(D["REG_INT_STATUS"], ALL_CAUSES)
+    await env.write_reg(regs.REG_INT_STATUS, ALL_CAUSES)
     env.log.info("header CRC: reserved bits set under a good CRC, expect delivery")
     env.offer(packet)
     await env.drain(limit=4000)
@@ -431,7 +432,7 @@ async def test_stuck_output_drain(dut):
 
     # Disable the output with its egress stuck
     enables = everyone(env) & ~(1 << out)
-    before, after = await write_enable(env, D["REG_OUT_ENABLE"], enables)
+    before, after = await write_enable(env, regs.REG_OUT_ENABLE, enables)
     env.model.out_enable = enables
     classify_disable(env, out, before, after)
 
@@ -454,7 +455,7 @@ async def test_stuck_output_drain(dut):
         env.error(f"output {out} ended {ended} packets with a filler word, expected the open one")
 
     # Enable the output again and send to it and another
-    await env.write_reg(D["REG_OUT_ENABLE"], everyone(env))
+    await env.write_reg(regs.REG_OUT_ENABLE, everyone(env))
     env.model.out_enable = everyone(env)
     await env.cycles(ENABLE_RACE + 16)
     env.offer(env.new_packet(row, 1 << out, 0, MAX_BYTES))

@@ -3,7 +3,7 @@
 import cocotb
 
 from fabric_env import FabricEnv
-from mcq_defs import D
+from mcq_regs import regs
 
 
 @cocotb.test()
@@ -11,8 +11,8 @@ async def test_smoke(dut):
     env = FabricEnv(dut, seed=11, cycle_limit=8000)
     await env.start()
     env.log.info("smoke: reading the identification register")
-    ident = await env.read_reg(D["REG_ID"])
-    expected = D["ID_VALUE"]
+    ident = await env.read_reg(regs.REG_ID)
+    expected = regs.ID_VALUE
     if ident != expected:
         env.error(f"ID register {ident:#010x}, expected {expected:#010x}")
 

@@ -11,6 +11,7 @@ from drain import SettingWatch, drain_row
 from fabric_env import FabricEnv, knob
 from latency import set_column
 from mcq_defs import D, MODE_FOUR, MODE_TWO, XP_DEPTH
+from mcq_regs import regs
 from model import DELIVER, DROP_DISABLED, DROP_MARKED, DROP_PROTOCOL, words_of
 from stats_model import DISABLED, MARKED, SETTLE, stat_address
 from traffic import flush_queues, sparse_masks, stream
@@ -45,7 +46,7 @@ UNCHARGED = (DROP_PROTOCOL, DROP_DISABLED)
 
 
 def counter(port, name, cls=None):
-    return stat_address(port, D[f"REG_STAT_{name}"], cls)
+    return stat_address(port, regs[f"REG_STAT_{name}_OFFSET"], cls)
 
 
 # Replace a packet by one with a link or header error
@@ -113,7 +114,7 @@ def either_marked(env, column, since, until):
 async def toggle_output(env, column, hold):
     """Disable one output under load, hold it, and enable it again."""
     enables = everyone(env) & ~(1 << column)
-    before, after = await write_enable(env, D["REG_OUT_ENABLE"], enables)
+    before, after = await write_enable(env, regs.REG_OUT_ENABLE, enables)
     env.model.out_enable = enables
     await env.cycles(ENABLE_RACE + 16)
 
@@ -136,7 +137,7 @@ async def toggle_output(env, column, hold):
     env.model.out_enable = everyone(env)
     before = env.cycle
     raced = either_marked(env, column, before, before)
-    _, after = await write_enable(env, D["REG_OUT_ENABLE"], everyone(env))
+    _, after = await write_enable(env, regs.REG_OUT_ENABLE, everyone(env))
     raced += either_marked(env, column, before, after)
     env.log.info("soak: output %d enabled again at link cycles %d to %d, %d packets raced the "
                  "write", column, before, after, raced)
@@ -187,19 +188,21 @@ class Poller:
         env = self.env
         port = self.rng.randrange(env.num_ports)
         cls = self.rng.randrange(D["CLASSES"])
+        parameters = ((env.num_ports << regs.PARAM_PORTS_SHIFT)
+                      | (XP_DEPTH << regs.PARAM_XP_WORDS_SHIFT))
         choices = [
-            (D["REG_ID"], self.fixed, D["ID_VALUE"]),
-            (D["REG_PARAM"], self.fixed, env.num_ports | (XP_DEPTH << 8)),
-            (D["REG_IN_ENABLE"], self.fixed, everyone(env)),
-            (D["REG_COL_PENDING"], self.fixed, 0),
-            (D["REG_GLOBAL_PENDING"], self.fixed, 0),
-            (D["REG_COMMIT_ERROR"], self.fixed, 0),
-            (D["REG_ROW_PENDING"], self.quiet_zero, None),
-            (D["REG_DRAIN_STATUS"], self.quiet_zero, None),
-            (D["REG_ROW_EPOCH"], self.epochs, None),
-            (D["REG_INT_STATUS"], self.status, None),
-            (D["REG_PROTO_ERRORS"], self.growing, None),
-            (D[self.rng.choice(ZERO_TOTALS)], self.fixed, 0),
+            (regs.REG_ID, self.fixed, regs.ID_VALUE),
+            (regs.REG_PARAM, self.fixed, parameters),
+            (regs.REG_IN_ENABLE, self.fixed, everyone(env)),
+            (regs.REG_COL_PENDING, self.fixed, 0),
+            (regs.REG_GLOBAL_PENDING, self.fixed, 0),
+            (regs.REG_COMMIT_ERROR, self.fixed, 0),
+            (regs.REG_ROW_PENDING, self.quiet_zero, None),
+            (regs.REG_DRAIN_STATUS, self.quiet_zero, None),
+            (regs.REG_ROW_EPOCH, self.epochs, None),
+            (regs.REG_INT_STATUS, self.status, None),
+            (regs.REG_PROTO_ERRORS, self.growing, None),
+            (regs[self.rng.choice(ZERO_TOTALS)], self.fixed, 0),
             (counter(port, self.rng.choice(ZERO_COUNTERS)), self.fixed, 0),
             (counter(port, self.rng.choice(GROWING)), self.growing, None),
             (counter(port, "IN_BYTES_LO", cls), self.growing, None),
@@ -239,7 +242,7 @@ class Poller:
 
     # Causes are never cleared here, so a set cause stays set
     def status(self, address, value, _, start, end):
-        never = sum(1 << D[name] for name in NEVER_CAUSES)
+        never = sum(regs[name] for name in NEVER_CAUSES)
         if value & never:
             self.env.error(f"INT_STATUS reads {value:#04x} during traffic, causes "
                            f"{value & never:#04x} have no event")
@@ -385,7 +388,7 @@ async def test_soak(dut):
     env.log.info("soak: cut-through columns %s with thresholds %s, store-and-forward columns %s",
                  cut_columns, [env.model.thresholds[column] for column in cut_columns],
                  store_columns)
-    await env.write_reg(D["REG_INT_ENABLE"], (1 << D["INT_W"]) - 1)
+    await env.write_reg(regs.REG_INT_ENABLE, regs.INT_MASK)
 
     # Lose or corrupt sideband words and follow each row's mode and epoch
     tap = LossTap(env)
