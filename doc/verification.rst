@@ -5,7 +5,12 @@ The block is verified by simulation against a transaction-level reference
 model, by formal proofs of its invariants at a small size, by coverage of the
 RTL and of a list of cover points, and by deliberate test bugs (mutants). The
 reference model, the adapter models and the tests are written from
-*Memmingen-CICQ interface*.
+*Memmingen-CICQ interface*. The top-level tests take every register address,
+stride, field and command bit from the software header ``sw/mcq_regs.h``,
+whose ``#define`` lines ``dv/env/mcq_regs.py`` evaluates as C expressions,
+and only the datapath sizes from ``rtl/include/mcq_defs.vh``. A name that
+the header does not define, or that cannot be evaluated, stops the test.
+The unit benches drive internal ports and keep the include file.
 
 Test plan and cover points
 --------------------------
@@ -141,6 +146,14 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
      - testbench (``credit_tap.py``)
      - ``test_classes`` and ``test_credit`` at 4 ports, ``test_credit`` at 32
        ports
+   * - Register map: every register at its reset value after the power-on
+       reset, a link reset alone and a core reset alone, walking ones and
+       zeros and byte strobes on every writable field, reserved bits, ignored
+       writes to read-only registers, refused unmapped and unaligned
+       accesses, the commit, drain and interrupt registers, and every row,
+       column and statistics address of ``sw/mcq_regs.h``
+     - testbench (``test_registers.py``)
+     - ``test_registers``
 
 Unless the table says otherwise, the top-level tests named are the 4-port
 runs. The scheduler, crosspoint and statistics benches reach some points

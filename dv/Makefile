@@ -42,11 +42,13 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # against 31 loaded rows, and at 4 ports for coverage of the drain with
 # discard. The containment tests run at both sizes, and the ECC tests at 4
 # ports, because an injected error behaves the same in every crosspoint. The
-# coverage tests run at 4 ports. The credit tests run at both sizes, so the
-# sideband rate is checked with 4 and with 32 groups a row. The smoke test
-# also runs at 4 ports with the RAM wrapper built on the register-file macros
-# (a size ending in m). The soak test runs at 4 ports here, and its 32-port
-# run is shorter and left out to keep the suite short.
+# coverage tests run at 4 ports. The register map test runs at 4 ports only,
+# because only a build below 32 ports has row, column and port indices to
+# refuse. The credit tests run at both sizes, so the sideband rate is checked
+# with 4 and with 32 groups a row. The smoke test also runs at 4 ports with
+# the RAM wrapper built on the register-file macros (a size ending in m). The
+# soak test runs at 4 ports here, and its 32-port run is shorter and left out
+# to keep the suite short.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -74,6 +76,7 @@ TOP_TESTS ?= \
 	test_drain:4 \
 	test_coverage_timeout:4 \
 	test_coverage_apb:4 \
+	test_registers:4 \
 	test_credit:4 \
 	test_smoke:4m
 
