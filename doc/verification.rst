@@ -10,7 +10,10 @@ stride, field and command bit from the software header ``sw/mcq_regs.h``,
 whose ``#define`` lines ``dv/env/mcq_regs.py`` evaluates as C expressions,
 and only the datapath sizes from ``rtl/include/mcq_defs.vh``. A name that
 the header does not define, or that cannot be evaluated, stops the test.
-The unit benches drive internal ports and keep the include file.
+The statistics bench reaches the counters through the forwarded register
+port of ``mcq_stats`` and takes register addresses and fields from the
+header too. The other unit benches drive internal ports, whose encodings
+belong to the RTL, so they keep the include file.
 
 Test plan and cover points
 --------------------------

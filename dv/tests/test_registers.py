@@ -298,10 +298,7 @@ class RegisterCheck:
             await self.expect(register, self.image[register.address], why)
 
     def register(self, name):
-        return self.by_address[self.address(name)]
-
-    def address(self, name, index=None):
-        return regs[f"REG_{name}"] if index is None else regs[f"REG_{name}"](index)
+        return self.by_address[regs[f"REG_{name}"]]
 
     def writable(self):
         return [register for register in self.registers if register.kind in (RW, SH)]

@@ -1,14 +1,14 @@
 # Statistics register model
 
-from unit_defs import D
+from unit_defs import D, regs
 
 CLASSES = D["CLASSES"]
 STAT_MASK = (1 << D["STAT_W"]) - 1
 BYTES_MASK = (1 << D["BYTES_W"]) - 1
 STAMP_MASK = (1 << D["STAMP_W"]) - 1
-STAT_BASE = D["REG_STAT_BASE"]
-STAT_STRIDE = D["REG_STAT_STRIDE"]
-CLASS_STRIDE = D["REG_STAT_CLASS_STRIDE"]
+STAT_BASE = regs.REG_STAT_BASE
+STAT_STRIDE = regs.REG_STAT_STRIDE
+CLASS_STRIDE = regs.REG_STAT_CLASS_STRIDE
 
 # Per-port counters at 0x80 and up, in offset order
 EVENT_NAMES = [
@@ -17,15 +17,15 @@ EVENT_NAMES = [
     "OUT_DISC_DRAIN", "OUT_POISONED", "MAX_RES", "ECC_DATA_CORR", "ECC_DATA_UNCORR",
     "ECC_DESC_CORR", "ECC_DESC_UNCORR",
 ]
-EVENT_OFFSET = {name: D["REG_STAT_" + name] for name in EVENT_NAMES}
+EVENT_OFFSET = {name: regs[f"REG_STAT_{name}_OFFSET"] for name in EVENT_NAMES}
 
 CLASS_FIELDS = {
-    D["REG_STAT_IN_PKTS"]: ("in_pkts", None),
-    D["REG_STAT_IN_BYTES_LO"]: ("in_bytes", "low"),
-    D["REG_STAT_IN_BYTES_HI"]: ("in_bytes", "high"),
-    D["REG_STAT_OUT_PKTS"]: ("out_pkts", None),
-    D["REG_STAT_OUT_BYTES_LO"]: ("out_bytes", "low"),
-    D["REG_STAT_OUT_BYTES_HI"]: ("out_bytes", "high"),
+    regs.REG_STAT_IN_PKTS_OFFSET: ("in_pkts", None),
+    regs.REG_STAT_IN_BYTES_LO_OFFSET: ("in_bytes", "low"),
+    regs.REG_STAT_IN_BYTES_HI_OFFSET: ("in_bytes", "high"),
+    regs.REG_STAT_OUT_PKTS_OFFSET: ("out_pkts", None),
+    regs.REG_STAT_OUT_BYTES_LO_OFFSET: ("out_bytes", "low"),
+    regs.REG_STAT_OUT_BYTES_HI_OFFSET: ("out_bytes", "high"),
 }
 
 DISCARD_NAMES = {
@@ -37,10 +37,10 @@ DISCARD_NAMES = {
 }
 
 GLOBAL_NAMES = {
-    D["REG_ECC_CORR"]: "ECC_CORR",
-    D["REG_ECC_UNCORR"]: "ECC_UNCORR",
-    D["REG_CREDIT_VIOL"]: "CREDIT_VIOL",
-    D["REG_PROTO_ERRORS"]: "PROTO_ERRORS",
+    regs.REG_ECC_CORR: "ECC_CORR",
+    regs.REG_ECC_UNCORR: "ECC_UNCORR",
+    regs.REG_CREDIT_VIOL: "CREDIT_VIOL",
+    regs.REG_PROTO_ERRORS: "PROTO_ERRORS",
 }
 
 
@@ -69,21 +69,21 @@ class Events:
     def causes(self):
         causes = 0
         if self.protocol:
-            causes |= 1 << D["INT_PROTOCOL"]
+            causes |= regs.INT_PROTOCOL
         if self.credit_viol:
-            causes |= 1 << D["INT_CREDIT_VIOL"]
+            causes |= regs.INT_CREDIT_VIOL
         if self.desc_uncorr:
-            causes |= 1 << D["INT_DESC_UNCORR"]
+            causes |= regs.INT_DESC_UNCORR
         if self.data_uncorr:
-            causes |= 1 << D["INT_DATA_UNCORR"]
+            causes |= regs.INT_DATA_UNCORR
         if self.desc_corr or self.data_corr:
-            causes |= 1 << D["INT_CORRECTED"]
+            causes |= regs.INT_CORRECTED
         if self.drain_done:
-            causes |= 1 << D["INT_DRAIN_DONE"]
+            causes |= regs.INT_DRAIN_DONE
         if D["DISC_TIMEOUT"] in self.discard.values():
-            causes |= 1 << D["INT_TIMEOUT"]
+            causes |= regs.INT_TIMEOUT
         if self.link_loss:
-            causes |= 1 << D["INT_LINK_LOSS"]
+            causes |= regs.INT_LINK_LOSS
         return causes
 
 

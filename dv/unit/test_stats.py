@@ -6,10 +6,9 @@ import cocotb
 
 from stats_model import CLASS_STRIDE, CLASSES, STAT_BASE, STAT_STRIDE, Events, StatsModel
 from unit_bench import Bench, get
-from unit_defs import D, pack
+from unit_defs import D, bit_index, pack, regs
 
-INT_W = D["INT_W"]
-ALL_CAUSES = (1 << INT_W) - 1
+ALL_CAUSES = regs.INT_MASK
 LOW_MASK = (1 << D["STAT_W"]) - 1
 HIGH_SHIFT = D["STAT_W"]
 DISC_CODES = [D["DISC_MARKED"], D["DISC_ERRORED"], D["DISC_DISABLED"], D["DISC_DRAIN"],
@@ -21,13 +20,13 @@ MAX_WAIT = 3
 LAG = 8
 QUIET = 12
 
-ARM = 1 << D["INJECT_ARM"]
+ARM = regs.INJECT_ARM
 
 
 def inject_word(row, column, target, lane=0, double=0, arm=1):
-    return (row << D["INJECT_ROW_LSB"] | column << D["INJECT_COL_LSB"]
-            | target << D["INJECT_TARGET_LSB"] | lane << D["INJECT_LANE_LSB"]
-            | double << D["INJECT_DOUBLE"] | arm << D["INJECT_ARM"])
+    return (row << regs.INJECT_ROW_SHIFT | column << regs.INJECT_COL_SHIFT
+            | target << regs.INJECT_TARGET_SHIFT | lane << regs.INJECT_LANE_SHIFT
+            | (regs.INJECT_DOUBLE if double else 0) | (regs.INJECT_ARM if arm else 0))
 
 
 class StatsBench(Bench):
@@ -293,7 +292,7 @@ async def test_counters_random(dut):
 
     # Read every maximum residence twice, the second after its clear
     for port in range(bench.ports):
-        address = stat(port, D["REG_STAT_MAX_RES"])
+        address = stat(port, regs.REG_STAT_MAX_RES_OFFSET)
         expected = bench.model.events[port]["MAX_RES"]
         first, _ = await bench.read(address)
         second, _ = await bench.read(address)
@@ -303,7 +302,7 @@ async def test_counters_random(dut):
                         f"model {expected:#x} then 0")
 
     # Check the causes seen
-    status, _ = await bench.read(D["REG_INT_STATUS"])
+    status, _ = await bench.read(regs.REG_INT_STATUS)
     bench.log.info("INT_STATUS %#04x, model %#04x", status, bench.causes)
     if status != bench.causes:
         bench.error(f"INT_STATUS {status:#04x}, model {bench.causes:#04x}")
@@ -317,7 +316,7 @@ async def test_max_res_clear(dut):
     await bench.start()
     await bench.reset()
     port = bench.rng.randrange(bench.ports)
-    address = stat(port, D["REG_STAT_MAX_RES"])
+    address = stat(port, regs.REG_STAT_MAX_RES_OFFSET)
 
     for offset in range(-4, 8):
         # Clear the maximum and report an old time
@@ -380,13 +379,13 @@ async def test_int_status_race(dut):
     dut = bench.dut
 
     # Enable every cause and set them all with INT_SET
-    await bench.write(D["REG_INT_ENABLE"], ALL_CAUSES)
-    enable, _ = await bench.read(D["REG_INT_ENABLE"])
+    await bench.write(regs.REG_INT_ENABLE, ALL_CAUSES)
+    enable, _ = await bench.read(regs.REG_INT_ENABLE)
     if enable != ALL_CAUSES:
         bench.error(f"INT_ENABLE read {enable:#04x}")
-    await bench.write(D["REG_INT_SET"], ALL_CAUSES)
-    set_read, _ = await bench.read(D["REG_INT_SET"])
-    status, _ = await bench.read(D["REG_INT_STATUS"])
+    await bench.write(regs.REG_INT_SET, ALL_CAUSES)
+    set_read, _ = await bench.read(regs.REG_INT_SET)
+    status, _ = await bench.read(regs.REG_INT_STATUS)
     await bench.quiet(3)
     if status != ALL_CAUSES or set_read != 0 or not get(dut.irq):
         bench.error(f"after INT_SET: INT_STATUS {status:#04x}, INT_SET read {set_read:#x}, "
@@ -394,20 +393,20 @@ async def test_int_status_race(dut):
 
     # Clear one cause with its event at each offset from the write
     makers = {
-        D["INT_PROTOCOL"]: lambda e, p: e.protocol.add(p),
-        D["INT_CREDIT_VIOL"]: lambda e, p: e.credit_viol.add((p, bench.ports - 1 - p)),
-        D["INT_DESC_UNCORR"]: lambda e, p: e.desc_uncorr.add((p, 0)),
-        D["INT_DATA_UNCORR"]: lambda e, p: e.data_uncorr.add(p),
-        D["INT_CORRECTED"]: lambda e, p: e.desc_corr.add((p, p)),
-        D["INT_DRAIN_DONE"]: lambda e, p: e.drain_done.add(p),
-        D["INT_TIMEOUT"]: lambda e, p: e.discard.__setitem__(p, D["DISC_TIMEOUT"]),
-        D["INT_LINK_LOSS"]: lambda e, p: e.link_loss.add(p),
+        bit_index(regs.INT_PROTOCOL): lambda e, p: e.protocol.add(p),
+        bit_index(regs.INT_CREDIT_VIOL): lambda e, p: e.credit_viol.add((p, bench.ports - 1 - p)),
+        bit_index(regs.INT_DESC_UNCORR): lambda e, p: e.desc_uncorr.add((p, 0)),
+        bit_index(regs.INT_DATA_UNCORR): lambda e, p: e.data_uncorr.add(p),
+        bit_index(regs.INT_CORRECTED): lambda e, p: e.desc_corr.add((p, p)),
+        bit_index(regs.INT_DRAIN_DONE): lambda e, p: e.drain_done.add(p),
+        bit_index(regs.INT_TIMEOUT): lambda e, p: e.discard.__setitem__(p, D["DISC_TIMEOUT"]),
+        bit_index(regs.INT_LINK_LOSS): lambda e, p: e.link_loss.add(p),
     }
     for cause, make in makers.items():
-        await bench.write(D["REG_INT_STATUS"], ALL_CAUSES)
+        await bench.write(regs.REG_INT_STATUS, ALL_CAUSES)
         outcomes = []
         for offset in range(-6, 7):
-            await bench.write(D["REG_INT_SET"], 1 << cause)
+            await bench.write(regs.REG_INT_SET, 1 << cause)
             await bench.quiet(4)
             events = Events(bench.ports)
             make(events, bench.rng.randrange(bench.ports))
@@ -415,10 +414,10 @@ async def test_int_status_race(dut):
             outcomes.append(kept)
             await bench.quiet(4)
             irq = get(dut.irq)
-            status, _ = await bench.read(D["REG_INT_STATUS"])
+            status, _ = await bench.read(regs.REG_INT_STATUS)
             if irq != int(status != 0):
                 bench.error(f"cause {cause}: irq {irq} with INT_STATUS {status:#04x}")
-            await bench.write(D["REG_INT_STATUS"], ALL_CAUSES)
+            await bench.write(regs.REG_INT_STATUS, ALL_CAUSES)
         bench.log.info("cause %d: kept at offsets -6..+6: %s", cause,
                        "".join(str(int(kept)) for kept in outcomes))
 
@@ -430,12 +429,12 @@ async def test_int_status_race(dut):
             bench.error(f"cause {cause}: outcome not monotonic in the offset: {outcomes}")
 
     # Check irq against the enable
-    await bench.write(D["REG_INT_SET"], 1 << D["INT_LINK_LOSS"])
-    await bench.write(D["REG_INT_ENABLE"], ALL_CAUSES ^ (1 << D["INT_LINK_LOSS"]))
+    await bench.write(regs.REG_INT_SET, regs.INT_LINK_LOSS)
+    await bench.write(regs.REG_INT_ENABLE, ALL_CAUSES ^ regs.INT_LINK_LOSS)
     await bench.quiet(3)
     if get(dut.irq):
         bench.error("irq high with its only set cause disabled")
-    await bench.write(D["REG_INT_ENABLE"], ALL_CAUSES)
+    await bench.write(regs.REG_INT_ENABLE, ALL_CAUSES)
     await bench.quiet(3)
     if not get(dut.irq):
         bench.error("irq low with a set and enabled cause")
@@ -450,7 +449,7 @@ async def clear_race(bench, cause, offset, events):
         for _ in range(-offset):
             await bench.tick()
     dut.s_fwd_valid.value = 1
-    dut.s_fwd_addr.value = D["REG_INT_STATUS"]
+    dut.s_fwd_addr.value = regs.REG_INT_STATUS
     dut.s_fwd_write.value = 1
     dut.s_fwd_wdata.value = 1 << cause
     dut.s_fwd_strb.value = 0xF
@@ -459,7 +458,7 @@ async def clear_race(bench, cause, offset, events):
         await bench.tick()
         dut.s_fwd_valid.value = 0
     await bench.quiet(4)
-    status, _ = await bench.read(D["REG_INT_STATUS"])
+    status, _ = await bench.read(regs.REG_INT_STATUS)
     return bool(status >> cause & 1)
 
 
@@ -471,7 +470,7 @@ async def test_inject(dut):
     await bench.reset()
     dut = bench.dut
     ports = bench.ports
-    address = D["REG_ECC_INJECT"]
+    address = regs.REG_ECC_INJECT
 
     for trial in range(8):
         row = bench.rng.randrange(ports)
@@ -554,9 +553,10 @@ async def test_unmapped(dut):
     await bench.start()
     await bench.reset()
     ports = bench.ports
+    last = regs.REG_STAT_ECC_DESC_UNCORR_OFFSET
     gaps = [stat(0, 0x18), stat(0, 0x1C), stat(ports - 1, 3 * CLASS_STRIDE + 0x18),
-            stat(0, D["REG_STAT_LAST"] + 4), stat(ports - 1, 0xFC), stat(ports, 0),
-            D["REG_PROTO_ERRORS"] + 4, stat(0, 2)]
+            stat(0, last + 4), stat(ports - 1, 0xFC), stat(ports, 0),
+            regs.REG_PROTO_ERRORS + 4, stat(0, 2)]
     for address in gaps:
         value, error = await bench.read(address)
         bench.log.info("unmapped %#06x: error %d, data %#x", address, error, value)
@@ -568,7 +568,7 @@ async def test_unmapped(dut):
     for _ in range(20):
         await bench.tick()
     await bench.quiet()
-    address = stat(0, D["REG_STAT_IN_PKTS"])
+    address = stat(0, regs.REG_STAT_IN_PKTS_OFFSET)
     _, error = await bench.write(address, 0)
     if error:
         bench.error("write to a counter gave an error")
@@ -585,7 +585,7 @@ async def test_inject_rearm(dut):
     await bench.reset()
     dut = bench.dut
     ports = bench.ports
-    address = D["REG_ECC_INJECT"]
+    address = regs.REG_ECC_INJECT
     crosspoints = CrosspointModel(ports)
     bench.crosspoints = crosspoints
 
@@ -681,9 +681,9 @@ async def test_read_only_writes(dut):
     # Write every counter with random data and strobes
     addresses = bench.model.all_counters()
     for port in range(ports):
-        addresses.append(stat(port, D["REG_STAT_MAX_RES"]))
+        addresses.append(stat(port, regs.REG_STAT_MAX_RES_OFFSET))
         for cls in range(CLASSES):
-            for field in (D["REG_STAT_IN_BYTES_HI"], D["REG_STAT_OUT_BYTES_HI"]):
+            for field in (regs.REG_STAT_IN_BYTES_HI_OFFSET, regs.REG_STAT_OUT_BYTES_HI_OFFSET):
                 addresses.append(stat(port, cls * CLASS_STRIDE + field))
     bench.log.info("writing %d read-only addresses", len(addresses))
     for address in addresses:
@@ -697,8 +697,8 @@ async def test_read_only_writes(dut):
     for trial in range(8):
         first_port, second_port = bench.rng.sample(range(ports), 2) if ports > 1 else (0, 0)
         cls = bench.rng.randrange(CLASSES)
-        low_address = stat(first_port, cls * CLASS_STRIDE + D["REG_STAT_IN_BYTES_LO"])
-        other_low = stat(second_port, cls * CLASS_STRIDE + D["REG_STAT_OUT_BYTES_LO"])
+        low_address = stat(first_port, cls * CLASS_STRIDE + regs.REG_STAT_IN_BYTES_LO_OFFSET)
+        other_low = stat(second_port, cls * CLASS_STRIDE + regs.REG_STAT_OUT_BYTES_LO_OFFSET)
         expected = bench.model.classes["in_bytes"][first_port][cls] >> HIGH_SHIFT
         await bench.read(low_address)
         await bench.write(other_low, 0)
@@ -713,7 +713,7 @@ async def test_read_only_writes(dut):
         await bench.check_counter(address, exact=True)
     for port in range(ports):
         expected = bench.model.events[port]["MAX_RES"]
-        value, _ = await bench.read(stat(port, D["REG_STAT_MAX_RES"]))
+        value, _ = await bench.read(stat(port, regs.REG_STAT_MAX_RES_OFFSET))
         bench.model.clear_max_res(port)
         if value != expected:
             bench.error(f"MAX_RES port {port}: read {value:#x} after a write, "
@@ -741,7 +741,7 @@ async def test_filler_not_poisoned(dut):
         await bench.tick()
     await bench.quiet()
     for port in range(ports):
-        await bench.check_counter(stat(port, D["REG_STAT_OUT_POISONED"]), exact=True)
+        await bench.check_counter(stat(port, regs.REG_STAT_OUT_POISONED_OFFSET), exact=True)
     bench.log.info("OUT_POISONED counts packets only on %d outputs", ports)
     bench.finish()
 
@@ -761,12 +761,12 @@ async def test_reset_values(dut):
 
     # Read every maximum residence, which no residence has set
     for port in range(bench.ports):
-        value, _ = await bench.read(stat(port, D["REG_STAT_MAX_RES"]))
+        value, _ = await bench.read(stat(port, regs.REG_STAT_MAX_RES_OFFSET))
         if value != 0:
             bench.error(f"MAX_RES port {port} reads {value:#x} after reset, expected 0")
 
     # Check the causes and the interrupt line
-    status, _ = await bench.read(D["REG_INT_STATUS"])
+    status, _ = await bench.read(regs.REG_INT_STATUS)
     if status != 0 or get(dut.irq) != 0:
         bench.error(f"INT_STATUS {status:#04x} and irq {get(dut.irq)} after reset")
     bench.log.info("reset values: %d counters and %d maxima read zero", len(addresses), bench.ports)

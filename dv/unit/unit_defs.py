@@ -2,6 +2,7 @@
 
 import os
 import re
+import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 DEFS_FILE = os.path.join(HERE, "..", "..", "rtl", "include", "mcq_defs.vh")
@@ -33,6 +34,10 @@ def load(path=DEFS_FILE):
 
 
 D = load()
+
+# Take register names from the software header through the testbench's reader
+sys.path.append(os.path.join(HERE, "..", "env"))
+from mcq_regs import bit_index, regs
 
 # SECDED positions of the 64 data bits (non-powers of two from 3 up)
 LANE_DATA_W = D["LANE_W"]
