@@ -114,6 +114,10 @@ COUNTER_BASE = 0x800
 
 # Core cycles for a go to an idle row to show in DRAIN_STATUS
 IDLE_DRAIN_CORE = 40
+
+# Core cycles of a core reset, and its start from the start of an access
+RESET_CORE_CYCLES = 40
+CUT_OFFSETS = range(-6, 5)
 APB_LIMIT = 64
 
 
@@ -510,6 +514,33 @@ async def read_core_cycles(check, address, bit, want, limit):
             return None
 
 
+async def check_tready(check, want, why):
+    await check.env.cycles(8)
+    ready = int(check.env.dut.s_axis_tready.value)
+    check.check(ready == want, f"ingress tready {ready:#x} {why}, expected {want:#x}")
+
+
+async def drain_idle_row(check, row, what, refused=False):
+    """Drain an idle row, which applies its pending commit and toggles its epoch."""
+    await check.write(regs.REG_DRAIN_CTRL, command(row))
+    first = await check.read(regs.REG_DRAIN_STATUS)
+    check.check(not (first >> row) & 1, f"{what}: DRAIN_STATUS reads {first:#x} right after go")
+    taken = await read_core_cycles(check, regs.REG_DRAIN_STATUS, row, 1, 4 * IDLE_DRAIN_CORE)
+    check.check(taken is not None and taken <= IDLE_DRAIN_CORE + 8,
+                f"{what}: DRAIN_STATUS set after {taken} core cycles, within {IDLE_DRAIN_CORE} "
+                f"expected for an idle row")
+    check.image[regs.REG_ROW_EPOCH] ^= 1 << row
+    await check.expect(check.register("DRAIN_STATUS"), 1 << row, f" after the {what}")
+    await check.expect(check.register("ROW_PENDING"), 0, f" after the {what}")
+    await check.expect(check.register("COMMIT_ERROR"), (1 << row) if refused else 0,
+                       f" after the {what}")
+    await check.expect(check.register("ROW_EPOCH"), check.image[regs.REG_ROW_EPOCH],
+                       f" after the {what}")
+    await check.expect(check.register("INT_STATUS"), regs.INT_DRAIN_DONE, f" after the {what}")
+    await check.expect(check.register("DRAIN_CTRL"), 0)
+    await check.write(regs.REG_INT_STATUS, regs.INT_DRAIN_DONE)
+
+
 async def check_commands(check):
     env = check.env
     ports = check.ports
@@ -543,40 +574,38 @@ async def check_commands(check):
         await check.expect(errors, 0, f" after a write of 1 to row {row}")
         await check.put(mode, 0)
 
-    # Commit each row and drain it, which applies the commit and toggles its epoch
+    # Drain each row twice, the second go to the drained and held row with a new commit
     check.group = "row drain, DRAIN_STATUS and ROW_EPOCH"
     status = check.register("DRAIN_STATUS")
-    epochs = check.register("ROW_EPOCH")
-    interrupts = check.register("INT_STATUS")
     for row in range(ports):
-        await check.write(regs.REG_ROW_COMMIT, commit_command(row))
-        await check.expect(pending, 1 << row, f" after a valid commit of row {row}")
-        await check.expect(check.register("ROW_COMMIT"), 0)
-        await check.write(regs.REG_DRAIN_CTRL, command(row))
-        taken = await read_core_cycles(check, regs.REG_DRAIN_STATUS, row, 1, 4 * IDLE_DRAIN_CORE)
-        check.check(taken is not None and taken <= IDLE_DRAIN_CORE + 8,
-                    f"row {row} drained after {taken} core cycles, within {IDLE_DRAIN_CORE} "
-                    f"expected for an idle row")
-        check.image[epochs.address] ^= 1 << row
-        check.image[interrupts.address] |= regs.INT_DRAIN_DONE
-        await check.expect(status, 1 << row, f" with row {row} drained")
-        await check.expect(pending, 0, f" with row {row} drained")
-        await check.expect(epochs, check.image[epochs.address], f" after the drain of row {row}")
-        await check.expect(interrupts, regs.INT_DRAIN_DONE, f" after the drain of row {row}")
-        await check.expect(check.register("DRAIN_CTRL"), 0)
-        await env.cycles(4)
-        ready = int(env.dut.s_axis_tready.value)
-        check.check(ready == port_bits ^ (1 << row), f"ingress tready {ready:#x} with row {row} "
-                    f"drained and held")
+        await check.write(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
+        await check.expect(status, 0, f" after a resume of idle row {row}")
+        await check.expect(check.register("INT_STATUS"), 0, f" after a resume of idle row {row}")
+        await check_tready(check, port_bits, f"after a resume of idle row {row}")
+        for turn in ("first", "second"):
+            await check.write(regs.REG_ROW_COMMIT, commit_command(row))
+            await check.expect(pending, 1 << row, f" after a valid commit of row {row}")
+            await check.expect(check.register("ROW_COMMIT"), 0)
+            await drain_idle_row(check, row, f"{turn} drain of row {row}")
+            await check_tready(check, port_bits ^ (1 << row), f"with row {row} drained and held")
         await check.write(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
         await check.expect(status, 0, f" after the resume of row {row}")
-        await env.cycles(8)
-        ready = int(env.dut.s_axis_tready.value)
-        check.check(ready == port_bits, f"ingress tready {ready:#x} after the resume of row {row}")
-        await check.write(regs.REG_INT_STATUS, regs.INT_DRAIN_DONE)
-        check.image[interrupts.address] = 0
-    env.log.info("registers: every row committed, drained and resumed, ROW_EPOCH %#x",
-                 check.image[epochs.address])
+        await check_tready(check, port_bits, f"after the resume of row {row}")
+
+    # Refuse a commit at the end of the drain once its shadow has been made invalid
+    row = ports - 1
+    mode = check.by_address[regs.REG_ROW_MODE(row)]
+    await check.write(regs.REG_ROW_COMMIT, commit_command(row))
+    await check.put(mode, 3)
+    await drain_idle_row(check, row, f"drain of row {row} with mode 3 written after its commit",
+                         refused=True)
+    await check.put(mode, 0)
+    await check.write(regs.REG_COMMIT_ERROR, 1 << row)
+    await check.expect(errors, 0, f" after a write of 1 to row {row}")
+    await check.write(regs.REG_DRAIN_CTRL, command(row, regs.DRAIN_RESUME))
+    await check.expect(status, 0, f" after the resume of row {row}")
+    env.log.info("registers: every row drained twice and resumed, ROW_EPOCH %#x",
+                 check.image[regs.REG_ROW_EPOCH])
 
     # Take a column commit at once, and refuse one with a zero quantum in class 1 to 3
     check.group = "column commit"
@@ -653,11 +682,137 @@ async def check_link_reset(check):
     env.log.info("registers: every register kept through a link reset")
 
 
+async def enter_core_reset(check):
+    env = check.env
+    env.dut.core_rst_n.value = 0
+    env.in_reset = True
+    env.feeding = False
+    env.credit_open = False
+
+
+async def leave_core_reset(check):
+    env = check.env
+    env.scoreboard.core_reset()
+    for adapter in env.adapters:
+        adapter.restart()
+    for sink in env.credit_sinks:
+        while not sink.empty():
+            sink.recv_nowait()
+    env.credit_open = True
+    env.feeding = True
+    env.eg_in_packet = [False] * env.num_ports
+    env.in_reset = False
+    await RisingEdge(env.dut.core_clk)
+    env.dut.core_rst_n.value = 1
+
+
+async def held_access(check, address, value=None):
+    """Start an access during the core reset and expect it held until the release."""
+    env = check.env
+    dut = env.dut
+    for _ in range(64):
+        await RisingEdge(dut.link_clk)
+        if int(dut.s_axis_tready.value) == 0:
+            break
+    check.check(int(dut.s_axis_tready.value) == 0, "ingress tready high during the core reset")
+    await env.cycles(8)
+    access = cocotb.start_soon(check.transfer(address, value, limit=400))
+    early = False
+    for _ in range(40):
+        await FallingEdge(dut.core_clk)
+        early |= bool(int(dut.s_apb_pready.value))
+    check.check(not early, f"s_apb_pready high for an access to {address:#06x} made during the "
+                f"core reset")
+    await leave_core_reset(check)
+    data, error, waits = await access
+    kind = "read" if value is None else "write"
+    env.log.info("registers: %s of %#06x made during the core reset completed after %d wait "
+                 "states, data %#010x", kind, address, waits, data)
+    check.check(not error, f"{kind} of {address:#06x} made during the core reset: PSLVERR")
+    return data
+
+
+async def cut_access(check, address, value, offset):
+    """Assert the core reset a number of core cycles after an access starts, or before it.
+
+    Return the access's data, PSLVERR, wait states and whether it completed
+    before the reset was released.
+    """
+    env = check.env
+    dut = env.dut
+    env.in_reset = True
+    env.feeding = False
+    env.credit_open = False
+
+    async def pulse(delay):
+        for _ in range(delay):
+            await RisingEdge(dut.core_clk)
+        dut.core_rst_n.value = 0
+        for _ in range(RESET_CORE_CYCLES):
+            await RisingEdge(dut.core_clk)
+        await leave_core_reset(check)
+
+    reset = cocotb.start_soon(pulse(max(offset, 0)))
+    for _ in range(-offset):
+        await RisingEdge(dut.core_clk)
+    data, error, waits = await check.transfer(address, value, limit=400)
+    during = int(dut.core_rst_n.value) == 0
+    await reset
+    await env.wait_ready()
+    return data, error, waits, during
+
+
+async def check_reset_cuts(check):
+    """Forwarded accesses that a core reset meets before or in their wait states."""
+    check.group = "core reset and a forwarded access"
+    env = check.env
+    old = 0x3C
+    outcomes = defaultdict(int)
+    for offset in CUT_OFFSETS:
+        await check.put(check.register("INT_ENABLE"), old)
+        data, error, waits, during = await cut_access(check, regs.REG_INT_ENABLE, None, offset)
+        if not during:
+            outcome = "held"
+        elif data == 0:
+            outcome = "lost"
+        else:
+            outcome = "served"
+        outcomes[outcome] += 1
+        env.log.info("registers: read of INT_ENABLE, core reset %+d core cycles from its start: "
+                     "%s, data %#x, PSLVERR %d, %d wait states", offset, outcome, data, error,
+                     waits)
+        check.check(not error, f"read with the core reset at {offset:+d}: PSLVERR")
+        check.check(outcome != "served" or (data == old and waits <= FORWARDED_WAITS),
+                    f"read with the core reset at {offset:+d} returned {data:#x} after {waits} "
+                    f"wait states, expected {old:#x} within {FORWARDED_WAITS} or 0")
+        check.check(outcome != "held" or data == 0, f"read held through the core reset returned "
+                    f"{data:#x}, expected the reset value 0")
+        check.image = {register.address: register.reset for register in check.registers}
+        await check.expect(check.register("INT_ENABLE"), 0, " after the core reset")
+
+    # Expect at least one read lost in its wait states, or the case was never met
+    env.log.info("registers: reads met by a core reset: %s", dict(outcomes))
+    check.check(outcomes["lost"] > 0, "no read was lost to the core reset in its wait states")
+
+    # A write lost to the reset must not act after it, and a held one must
+    written = 0x0001_0102
+    for offset in CUT_OFFSETS:
+        data, error, waits, during = await cut_access(check, regs.REG_ECC_INJECT, written, offset)
+        want = 0 if during else written
+        env.log.info("registers: write of ECC_INJECT, core reset %+d core cycles from its start: "
+                     "%s, PSLVERR %d, %d wait states", offset,
+                     "completed during the reset" if during else "held", error, waits)
+        check.check(not error, f"write with the core reset at {offset:+d}: PSLVERR")
+        await check.expect(check.register("ECC_INJECT"), want,
+                           f" after a write met by a core reset at {offset:+d}")
+        await check.put(check.register("ECC_INJECT"), 0)
+    await check.expect_image(" after the accesses met by a core reset")
+
+
 async def check_core_reset(check):
     """A core reset alone returns every register to its reset value."""
     check.group = "core reset alone"
     env = check.env
-    dut = env.dut
     ports = check.ports
 
     # Leave row 0 drained and held, and a valid commit pending on the last row
@@ -673,49 +828,26 @@ async def check_core_reset(check):
     env.log.info("registers: before the core reset %s",
                  ", ".join(f"{name} {value:#x}" for name, value in state.items()))
 
-    # Assert the core reset alone
+    # Read during the reset, which must wait for the release and see the reset value
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
-    dut.core_rst_n.value = 0
-    env.in_reset = True
-    env.feeding = False
-    env.credit_open = False
-    for _ in range(64):
-        await RisingEdge(dut.link_clk)
-        if int(dut.s_axis_tready.value) == 0:
-            break
-    check.check(int(dut.s_axis_tready.value) == 0, "ingress tready high during the core reset")
-    env.scoreboard.core_reset()
-    await env.cycles(8)
-
-    # Start a read during the reset, which must wait for the release
-    held = cocotb.start_soon(check.transfer(regs.REG_IN_ENABLE, limit=400))
-    early = False
-    for _ in range(40):
-        await FallingEdge(dut.core_clk)
-        early |= bool(int(dut.s_apb_pready.value))
-    check.check(not early, "s_apb_pready high for an access made during the core reset")
-    for adapter in env.adapters:
-        adapter.restart()
-    for sink in env.credit_sinks:
-        while not sink.empty():
-            sink.recv_nowait()
-    env.credit_open = True
-    env.feeding = True
-    env.eg_in_packet = [False] * env.num_ports
-    env.in_reset = False
-    await RisingEdge(dut.core_clk)
-    dut.core_rst_n.value = 1
-    data, error, waits = await held
-    env.log.info("registers: read made during the core reset returned %#010x after %d wait "
-                 "states", data, waits)
-    check.check(not error and data == ENABLE_RESET[ports], f"read made during the core reset "
-                f"returned {data:#010x} with PSLVERR {error}, expected {ENABLE_RESET[ports]:#010x}")
-
-    # Expect every register at its reset value and every port open
+    await enter_core_reset(check)
+    data = await held_access(check, regs.REG_IN_ENABLE)
+    check.check(data == ENABLE_RESET[ports], f"read made during the core reset returned "
+                f"{data:#010x}, expected {ENABLE_RESET[ports]:#010x}")
     await env.wait_ready()
     check.image = {register.address: register.reset for register in check.registers}
     await check.expect_image(" after a core reset")
     env.log.info("registers: every register back at its reset value after a core reset")
+
+    # Write during the reset, which must reach the register after the release
+    await check.put(check.register("INT_ENABLE"), 0x5A)
+    await enter_core_reset(check)
+    await held_access(check, regs.REG_INT_ENABLE, 0x3C)
+    await env.wait_ready()
+    check.image[regs.REG_INT_ENABLE] = 0x3C
+    await check.expect_image(" after a write made during a core reset")
+
+    await check_reset_cuts(check)
 
 
 @cocotb.test()
@@ -812,8 +944,9 @@ async def test_statistics_map(dut):
             check.check(seen == want, f"{name} of port {port} at {address:#06x} reads {seen}, "
                         f"expected {want}")
 
-        # Expect a residence time that the first read clears
+        # Expect a residence time that a write leaves and the first read clears
         address = regs.REG_STAT(port, regs.REG_STAT_MAX_RES_OFFSET)
+        await check.write(address, 0)
         first = await check.read(address)
         env.stats.res_read_at[port] = env.cycle
         second = await check.read(address)
