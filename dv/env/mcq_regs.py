@@ -66,8 +66,24 @@ def tokenize(text):
 
 
 def _strip_comments(text):
-    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    # Keep the line breaks of a block comment, so line numbers stay right
+    text = re.sub(r"/\*.*?\*/", lambda match: " " + "\n" * match.group(0).count("\n"), text,
+                  flags=re.S)
     return re.sub(r"//[^\n]*", "", text)
+
+
+def _logical_lines(text):
+    """Lines joined at a trailing backslash, each with the number of its first line."""
+    lines = text.split("\n")
+    index = 0
+    while index < len(lines):
+        number = index + 1
+        line = lines[index]
+        while line.rstrip().endswith("\\") and index + 1 < len(lines):
+            index += 1
+            line = line.rstrip()[:-1] + " " + lines[index]
+        yield number, line
+        index += 1
 
 
 class Macro:
@@ -92,8 +108,8 @@ class Header:
         self.path = path
         self.macros = {}
         with open(path, encoding="ascii") as handle:
-            text = _strip_comments(handle.read().replace("\\\n", " "))
-        for number, line in enumerate(text.splitlines(), 1):
+            text = _strip_comments(handle.read())
+        for number, line in _logical_lines(text):
             line = line.strip()
             if not line.startswith("#"):
                 continue
@@ -103,7 +119,11 @@ class Header:
             params = None
             if match.group(2) is not None:
                 params = [param.strip() for param in match.group(3).split(",") if param.strip()]
-            self.macros[match.group(1)] = Macro(match.group(1), params, match.group(4), number)
+            name = match.group(1)
+            macro = Macro(name, params, match.group(4), number)
+            if name in self.macros:
+                macro.error = f"defined again after line {self.macros[name].line}"
+            self.macros[name] = macro
 
     # Look up names without the MCQ_ prefix, as the RTL include file does
     def __getattr__(self, name):

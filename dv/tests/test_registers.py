@@ -443,7 +443,7 @@ async def write_read_only(check):
             await check.write(register.address, value)
         await check.expect(register, check.image[register.address], " after writes")
 
-    # Write-only registers read zero, written with no command in them
+    # Expect write-only registers to read zero after writes without go
     idle = {"GLOBAL_COMMIT": ALL_ONES ^ regs.COMMIT_GO, "INT_SET": 0,
             "ROW_COMMIT": ALL_ONES ^ regs.COMMIT_GO, "COL_COMMIT": ALL_ONES ^ regs.COMMIT_GO,
             "DRAIN_CTRL": ALL_ONES ^ regs.DRAIN_GO}
@@ -495,7 +495,7 @@ async def check_interrupts(check):
         check.check(await irq() == 0, f"irq high after {name} was cleared")
         await check.put(enable, 0)
 
-    # Reserved bits of INT_SET set nothing
+    # Expect the reserved bits of INT_SET to set nothing
     await check.write(regs.REG_INT_SET, ALL_ONES ^ 0xFF)
     await check.expect(status, 0, " after INT_SET with reserved bits only")
     await check.expect(check.register("INT_SET"), 0)
@@ -574,7 +574,7 @@ async def check_commands(check):
         await check.expect(errors, 0, f" after a write of 1 to row {row}")
         await check.put(mode, 0)
 
-    # Drain each row twice, the second go to the drained and held row with a new commit
+    # Drain each row twice, the second time with a new commit while it is held
     check.group = "row drain, DRAIN_STATUS and ROW_EPOCH"
     status = check.register("DRAIN_STATUS")
     for row in range(ports):
@@ -794,7 +794,7 @@ async def check_reset_cuts(check):
     env.log.info("registers: reads met by a core reset: %s", dict(outcomes))
     check.check(outcomes["lost"] > 0, "no read was lost to the core reset in its wait states")
 
-    # A write lost to the reset must not act after it, and a held one must
+    # Expect a write lost to the reset to do nothing, and a held one to act
     written = 0x0001_0102
     for offset in CUT_OFFSETS:
         data, error, waits, during = await cut_access(check, regs.REG_ECC_INJECT, written, offset)
