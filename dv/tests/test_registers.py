@@ -10,7 +10,7 @@ from drain import command, commit_command
 from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS, FabricEnv
 from mcq_defs import MAX_BYTES, MIN_BYTES, MODE_FOUR
 from mcq_regs import regs
-from model import DROP_MARKED
+from model import DROP_ERROR, DROP_MARKED
 from stats_model import SETTLE
 
 # Access types of the register table
@@ -114,6 +114,10 @@ COUNTER_BASE = 0x800
 
 # Core cycles for a go to an idle row to show in DRAIN_STATUS
 IDLE_DRAIN_CORE = 40
+
+# Packets that end a word before their declared length
+SHORT_BYTES = 96
+SHORT_WORDS = 2
 
 # Core cycles of a core reset, and its start from the start of an access
 RESET_CORE_CYCLES = 40
@@ -911,6 +915,16 @@ async def test_statistics_map(dut):
             packet = env.new_packet(src, 1 << ((src + 2) % ports), 0, MIN_BYTES - 2)
             check.check(env.model.predict(packet) == DROP_MARKED, "a 30-byte packet not marked")
             env.offer(packet)
+
+    # Send src + 1 packets that end a word early from each input to the output before
+    short = {}
+    for src in range(ports):
+        short[src] = src + 1
+        for _ in range(short[src]):
+            packet = env.new_packet(src, 1 << ((src - 1) % ports), 0, SHORT_BYTES,
+                                    sent_words=SHORT_WORDS)
+            check.check(env.model.predict(packet) == DROP_ERROR, "a short packet not errored")
+            env.offer(packet)
     await env.drain(limit=20000, statistics=False)
     await env.cycles(SETTLE)
     env.log.info("registers: %d packets sent, reading the counters of %d ports",
@@ -919,9 +933,11 @@ async def test_statistics_map(dut):
     # Read every class counter through the header's addresses
     def expected(port, cls):
         source = (port - 1) % ports
-        in_packets = counts[port, cls] + (marked[port] if cls == 0 else 0)
+        in_packets = counts[port, cls]
         in_bytes = counts[port, cls] * lengths[port, cls]
-        in_bytes += marked[port] * (MIN_BYTES - 2) if cls == 0 else 0
+        if cls == 0:
+            in_packets += marked[port] + short[port]
+            in_bytes += marked[port] * (MIN_BYTES - 2) + short[port] * SHORT_BYTES
         out_packets = counts[source, cls]
         return {"IN_PKTS": in_packets, "IN_BYTES_LO": in_bytes, "IN_BYTES_HI": 0,
                 "OUT_PKTS": out_packets, "OUT_BYTES_LO": out_packets * lengths[source, cls],
@@ -934,7 +950,8 @@ async def test_statistics_map(dut):
                 seen = await check.read(address)
                 check.check(seen == want, f"{name} of port {port} class {cls} at {address:#06x} "
                             f"reads {seen}, expected {want}")
-        counters = {"IN_MARKED": marked[port], "OUT_DISC_MARKED": marked[(port - 2) % ports]}
+        counters = {"IN_MARKED": marked[port], "OUT_DISC_MARKED": marked[(port - 2) % ports],
+                    "IN_LENGTH": short[port], "OUT_DISC_ERRORED": short[(port + 1) % ports]}
         for name, offset in PORT_COUNTERS.items():
             if name == "MAX_RES":
                 continue
