@@ -6,10 +6,12 @@ from contain import ENABLE_RACE, everyone
 from drain import drain_row
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES
+from mcq_regs import bit_index, regs
 from model import DELIVER, DROP_DISABLED, DROP_ERROR, DROP_MARKED, DROP_PROTOCOL
 from stats_model import SETTLE
 
-LINK_LOSS = 1 << D["INT_LINK_LOSS"]
+LINK_LOSS = regs.INT_LINK_LOSS
+LINK_LOSS_BIT = bit_index(regs.INT_LINK_LOSS)
 INPUT_DROPS = ("IN_LINK_LOSS", "IN_LENGTH", "IN_PROTO", "IN_DISABLED")
 
 
@@ -99,7 +101,7 @@ async def test_header_disabled_output(dut):
     await env.start()
     disabled = env.rng.randrange(env.num_ports)
     enables = ((1 << env.num_ports) - 1) & ~(1 << disabled)
-    await env.write_reg(D["REG_OUT_ENABLE"], enables)
+    await env.write_reg(regs.REG_OUT_ENABLE, enables)
     env.model.out_enable = enables
     await env.cycles(64)
     cases = [("disabled output", packet(mask=1 << disabled), DROP_MARKED)] * 4
@@ -139,8 +141,8 @@ async def test_link_gap(dut):
 
 
 async def clear_link_loss(env):
-    await env.write_reg(D["REG_INT_STATUS"], LINK_LOSS)
-    status = await env.read_reg(D["REG_INT_STATUS"])
+    await env.write_reg(regs.REG_INT_STATUS, LINK_LOSS)
+    status = await env.read_reg(regs.REG_INT_STATUS)
     if status & LINK_LOSS:
         env.error(f"INT_STATUS {status:#04x}, LINK_LOSS still set after the clear")
 
@@ -168,9 +170,9 @@ async def check_inputs(env, what):
                 seen_loss += seen
 
     # Check the cause
-    status = await env.read_reg(D["REG_INT_STATUS"])
-    want = causes[D["INT_LINK_LOSS"]]
-    seen = (status >> D["INT_LINK_LOSS"]) & 1
+    status = await env.read_reg(regs.REG_INT_STATUS)
+    want = causes[LINK_LOSS_BIT]
+    seen = (status >> LINK_LOSS_BIT) & 1
     if want is None:
         env.log.info("%s: LINK_LOSS is %d, left free by timing", what, seen)
     elif seen != want:
@@ -192,7 +194,7 @@ async def lose_link_in_open_packet(env, extra=()):
     cases = [("gap in a good packet", gap(2, 4), DROP_ERROR)] + list(extra)
     await run_cases(env, cases)
     await check_inputs(env, "contrast")
-    status = await env.read_reg(D["REG_INT_STATUS"])
+    status = await env.read_reg(regs.REG_INT_STATUS)
     if not status & LINK_LOSS:
         env.error(f"contrast: INT_STATUS {status:#04x} without LINK_LOSS after a gap in an "
                   f"open packet")
@@ -210,7 +212,7 @@ async def test_gap_disabled_input(dut):
 
     # Disable the input while its link is idle
     enables = everyone(env) & ~(1 << row)
-    await env.write_reg(D["REG_IN_ENABLE"], enables)
+    await env.write_reg(regs.REG_IN_ENABLE, enables)
     env.model.in_enable = enables
     await env.cycles(ENABLE_RACE)
 
@@ -239,7 +241,7 @@ async def test_gap_disabled_input(dut):
 
     # Enable the input again through a row drain
     drain = await drain_row(env, row, commit=True, resume=False, in_step=False)
-    await env.write_reg(D["REG_IN_ENABLE"], everyone(env))
+    await env.write_reg(regs.REG_IN_ENABLE, everyone(env))
     env.model.in_enable = everyone(env)
     await drain.resume()
 
