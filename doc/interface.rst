@@ -1162,12 +1162,15 @@ Requests that meet
    * - Write to a counter, ``MAX_RES`` or a read-only register
      - Ignored with no error. ``MAX_RES`` is not cleared and no byte counter
        is latched
-   * - Core reset and a forwarded access in its wait states (the interrupt
-       registers, ``ECC_INJECT`` and 0x800 and up)
+   * - Core reset reaching the register block while a forwarded access
+       (the interrupt registers, ``ECC_INJECT`` and 0x800 and up) is in its
+       wait states
      - The access is lost. A write has no effect, and a read returns zero.
-       The access completes with no error a few core cycles after
-       ``core_rst_n`` falls, once the synchronized reset reaches the
-       register block, while the reset may still be asserted
+       The access completes with no error in the second core cycle of the
+       synchronized reset. The synchronized reset arrives about three link
+       cycles and three core cycles after ``core_rst_n`` falls (see
+       *Registers*), so an access whose wait states end before then is
+       served normally
    * - ``HOL_TIMEOUT`` committed to 0 while a timeout request stands
      - Requests stop in the second core cycle after the ``GLOBAL_COMMIT``
        write completes, because every column takes its own copy of the
