@@ -287,8 +287,8 @@ Link loss
 ~~~~~~~~~
 
 On a gap, the ingress closes the open packet with one filler word (zero data,
-last, error flag set), written to the same crosspoints in the link cycle where
-the next word would have arrived. Later words up to and including the next
+last, error flag set), written to the same crosspoints right after the last
+word that arrived. Later words up to and including the next
 ``tlast`` are discarded, because the link layer resumes a broken packet rather
 than restarting it. The ``LINK_LOSS`` interrupt cause is set. The packet
 still frees its words and advances its counts once.
@@ -377,9 +377,10 @@ inject errors by flipping bits of a stored word in the RAM wrapper's array.
 
 A corrected word is delivered corrected and counted in ``ECC_CORR``, and the
 ``CORRECTED`` cause is set. A word with an uncorrectable lane, or with a side
-parity failure, is delivered as read, its packet is marked errored on the
-last word, it is counted in ``ECC_UNCORR``, and the ``DATA_UNCORR`` cause is
-set. Each word counts once however many lanes it has in error.
+parity failure, is delivered with its uncorrectable lanes as read and its
+other lanes corrected, its packet is marked errored on the last word, it is
+counted in ``ECC_UNCORR`` only, and the ``DATA_UNCORR`` cause is set. Each
+word counts once however many lanes it has in error.
 
 The crosspoint's descriptor RAM holds 21 bits per packet: ``[6:0]`` length in
 4-byte units, ``[7]`` error, ``[8]`` discard mark, ``[16:9]`` check and
@@ -830,12 +831,16 @@ low word is read between the two.
      - Packets discarded in column ``p`` by a row drain with discard
    * - 0xAC
      - ``OUT_POISONED``
-     - Packets sent on output ``p`` with ``m_axis_tuser``
+     - Packets of output ``p`` whose last word enters the egress FIFO with
+       ``m_axis_tuser``, counted as ``OUT_PKTS`` is. A packet that a link
+       reset cuts at the port is still counted
    * - 0xB0
      - ``MAX_RES``
      - ``[15:0]`` largest residence time on output ``p`` since the last
        read, in core cycles from the first word's arrival at the core to the
-       core cycle of its read command, modulo 65,536. Cleared by a read
+       core cycle of its read command, modulo 65,536. The arrival is the
+       first word's stamp as read, so a first word with a side parity
+       failure can give a wrong residence. Cleared by a read
    * - 0xB4
      - ``ECC_DATA_CORR``
      - Corrected data words read in column ``p``
@@ -1264,10 +1269,11 @@ had moved and its last word had not) ends it with one filler word (zero data,
 ``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
 it replaces a word that was offered and had not moved. Whether it leaves
 during the reset or just after it is free. A first word that had not moved is
-lost with its packet. If ``link_rst_n`` is also asserted at any time during
-the core reset, the link reset governs the egress ports and no filler is
-sent, because the link layer outside restarts at a packet boundary and would
-take a filler as a stray one-word errored packet. The ingress
+lost with its packet. If ``link_rst_n`` is also asserted during the core
+reset before a port's filler has left, the link reset governs that port and
+its filler is not sent, because the link layer outside restarts at a packet
+boundary and would take a filler as a stray one-word errored packet. A filler
+that left first has already ended the packet the receiver was in. The ingress
 framing is cleared, so the first word accepted after the reset starts a
 packet.
 

@@ -178,6 +178,7 @@ module mcq_colread #(
   wire               tree_filler;
   wire [CLASS_W-1:0] tree_class;
   wire               word_uncorrectable;
+  wire               word_corrected;
   wire               poison;
   reg                poison_reg;
 
@@ -187,6 +188,7 @@ module mcq_colread #(
   assign tree_filler = meta_tree_data[3];
   assign tree_class = meta_tree_data[4+:CLASS_W];
   assign word_uncorrectable = lane_uncorrectable != {LANES{1'b0}} || side_parity_bad;
+  assign word_corrected = lane_corrected != {LANES{1'b0}} && !word_uncorrectable;
   assign poison = (poison_reg && !tree_first) || word_uncorrectable;
 
   always @(posedge core_clk) begin
@@ -253,7 +255,7 @@ module mcq_colread #(
       evt_res_valid_reg <= 1'b0;
     end else begin
       write_reg         <= tree_write;
-      evt_corr_reg      <= meta_tree_valid && !tree_filler && lane_corrected != {LANES{1'b0}};
+      evt_corr_reg      <= meta_tree_valid && !tree_filler && word_corrected;
       evt_uncorr_reg    <= meta_tree_valid && !tree_filler && word_uncorrectable;
       evt_packet_reg    <= tree_write && !tree_filler && tree_last;
       evt_res_valid_reg <= meta_tree_valid && tree_first;
