@@ -1,4 +1,4 @@
-# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain and the RAM wrapper
+# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain, mcq_colread and the RAM wrapper
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
@@ -22,7 +22,7 @@ endif
 
 ifeq ($(BENCH),)
 
-BENCHES := xpoint xpoint_macros osched stats stats4 contain ram_data ram_desc ram_data_macros ram_desc_macros
+BENCHES := xpoint xpoint_macros osched stats stats4 contain colread ram_data ram_desc ram_data_macros ram_desc_macros
 
 .PHONY: test list $(BENCHES) clean
 
@@ -62,6 +62,11 @@ CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv \
 SOURCES_contain := $(call flist,$(REPO)/rtl/contain/contain.f)
 CHECKERS_contain := mcq_check_arm.sv mcq_contain_check.sv mcq_contain_cover.sv
 PORTS_contain := 4
+SOURCES_colread := $(call flist,$(REPO)/rtl/common/common.f) \
+	$(call flist,$(REPO)/rtl/colread/colread.f)
+CHECKERS_colread := mcq_check_arm.sv mcq_async_fifo_check.sv mcq_colread_check.sv \
+	mcq_egress_gap_check.sv
+PORTS_colread := 4
 
 # The statistics bench runs at the full size and at the small one, where
 # the index refusals of ECC_INJECT can be reached

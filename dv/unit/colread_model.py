@@ -1,0 +1,179 @@
+# Column reader model
+
+from unit_defs import D
+
+LANES = D["LANES"]
+LANE_W = D["LANE_W"]
+LANE_CODE_W = D["LANE_CODE_W"]
+CHECK_W = D["CHECK_W"]
+CODE_W = D["CODE_W"]
+STAMP_LSB = CODE_W + D["SIDE_STAMP_LSB"]
+STAMP_W = D["SIDE_STAMP_W"]
+ERROR_BIT = CODE_W + D["SIDE_ERROR"]
+PARITY_BIT = CODE_W + D["SIDE_PARITY"]
+STAMP_MASK = (1 << STAMP_W) - 1
+LANE_MASK = (1 << LANE_W) - 1
+
+CLEAN = "clean"
+CORRECTED = "corrected"
+UNCORRECTABLE = "uncorrectable"
+
+# Code positions of the data bits, every position from 3 up that is not a power of two
+DATA_POSITIONS = [position for position in range(3, LANE_CODE_W) if position & (position - 1)]
+POSITION_TO_BIT = {position: bit for bit, position in enumerate(DATA_POSITIONS)}
+assert len(DATA_POSITIONS) == LANE_W
+
+# Worked examples of the code
+CODE_EXAMPLES = (
+    (0x0000_0000_0000_0001, 0x83),
+    (0x0123_4567_89AB_CDEF, 0x9C),
+    (0xFFFF_FFFF_FFFF_FFFF, 0xFF),
+)
+
+
+def parity(value):
+    return bin(value).count("1") & 1
+
+
+def hamming(data):
+    check = 0
+    for bit, position in enumerate(DATA_POSITIONS):
+        if (data >> bit) & 1:
+            check ^= position
+    return check
+
+
+def lane_check(data):
+    check = hamming(data)
+    return check | ((parity(data) ^ parity(check)) << 7)
+
+
+def lane_encode(data):
+    return (lane_check(data) << LANE_W) | (data & LANE_MASK)
+
+
+def lane_decode(code):
+    """Return the delivered data of one lane and its status."""
+    data = code & LANE_MASK
+    stored = (code >> LANE_W) & ((1 << CHECK_W) - 1)
+    syndrome = (stored ^ hamming(data)) & 0x7F
+    odd = parity(code)
+    if syndrome == 0 and not odd:
+        return data, CLEAN
+    if odd and syndrome < LANE_CODE_W:
+        if syndrome in POSITION_TO_BIT:
+            data ^= 1 << POSITION_TO_BIT[syndrome]
+        return data, CORRECTED
+    return data, UNCORRECTABLE
+
+
+def stored_word(data, first=False, last=False, stamp=0, error=False, flips=()):
+    word = 0
+    for lane in range(LANES):
+        word |= lane_encode((data >> (lane * LANE_W)) & LANE_MASK) << (lane * LANE_CODE_W)
+    side = 0
+    if first:
+        side |= (stamp & STAMP_MASK) << STAMP_LSB
+    if last and error:
+        side |= 1 << ERROR_BIT
+    word |= side | (parity(side) << PARITY_BIT)
+    for bit in flips:
+        word ^= 1 << bit
+    return word
+
+
+def word_decode(word):
+    """Return the delivered data, the word status and each lane's status."""
+    data = 0
+    lanes = []
+    for lane in range(LANES):
+        code = (word >> (lane * LANE_CODE_W)) & ((1 << LANE_CODE_W) - 1)
+        lane_data, status = lane_decode(code)
+        data |= lane_data << (lane * LANE_W)
+        lanes.append(status)
+    side_fail = parity((word >> STAMP_LSB) & ((1 << (PARITY_BIT - STAMP_LSB + 1)) - 1))
+    if side_fail or UNCORRECTABLE in lanes:
+        status = UNCORRECTABLE
+    elif CORRECTED in lanes:
+        status = CORRECTED
+    else:
+        status = CLEAN
+    return data, status, lanes
+
+
+# Stored bit indices of a lane's data bit and check bit
+def data_bit(lane, bit):
+    return lane * LANE_CODE_W + bit
+
+
+def check_bit(lane, bit):
+    return lane * LANE_CODE_W + LANE_W + bit
+
+
+def header(length, cls, mask=1):
+    return (mask << D["HDR_MASK_LSB"]) | (length << D["HDR_LEN_LSB"]) | (cls << D["HDR_CLASS_LSB"])
+
+
+class Word:
+    def __init__(self, data, flips=()):
+        self.data = data
+        self.flips = tuple(flips)
+
+
+class Packet:
+    def __init__(self, row, cls, words, stamp=0, error=False, name=""):
+        self.stuck = False
+        self.dropped_from = None
+        self.row = row
+        self.cls = cls
+        self.words = words
+        self.stamp = stamp
+        self.error = error
+        self.name = name
+
+    def stored(self, index):
+        return stored_word(self.words[index].data, first=index == 0,
+                           last=index == len(self.words) - 1, stamp=self.stamp,
+                           error=self.error, flips=self.words[index].flips)
+
+    def __repr__(self):
+        return (f"packet {self.name or '?'} row {self.row} class {self.cls} "
+                f"({len(self.words)} words)")
+
+
+class ColreadModel:
+    """Expected egress words and events for the packets read in order."""
+
+    def __init__(self):
+        self.egress = []          # (data, last, user, packet)
+        self.ecc_events = []      # (status, packet, word index)
+        self.packet_events = []   # (class, bytes, poisoned, packet)
+        self.residence = []       # (stamp, packet)
+
+    def read(self, packet):
+        poison = False
+        delivered_first = None
+        for index, word in enumerate(packet.words):
+            data, status, _ = word_decode(packet.stored(index))
+            last = index == len(packet.words) - 1
+            if status != CLEAN:
+                self.ecc_events.append((status, packet, index))
+            poison |= status == UNCORRECTABLE
+            if index == 0:
+                delivered_first = data
+                self.residence.append(((packet.stored(0) >> STAMP_LSB) & STAMP_MASK, packet))
+            user = last and (poison or packet.error)
+            self.egress.append((data, last, user, packet))
+            if last:
+                length = (delivered_first >> D["HDR_LEN_LSB"]) & ((1 << D["HDR_LEN_W"]) - 1)
+                self.packet_events.append((packet.cls, length, int(user), packet))
+
+    def drop_from(self, packet, index):
+        """Drop a packet's words from ``index`` on under the stuck-egress rule.
+
+        The dropped words never enter the FIFO, so the packet reports no packet event,
+        and a filler entry (zero data, last and error) ends it at the port.
+        """
+        first = next(place for place, entry in enumerate(self.egress) if entry[3] is packet)
+        self.egress[first + index:first + len(packet.words)] = [(0, True, True, packet)]
+        self.packet_events = [event for event in self.packet_events if event[3] is not packet]

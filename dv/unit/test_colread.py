@@ -1,0 +1,789 @@
+# Column reader tests
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+from colread_model import (CODE_EXAMPLES, CORRECTED, DATA_POSITIONS, ERROR_BIT, LANE_CODE_W,
+                           LANE_MASK, LANE_W, LANES, PARITY_BIT, STAMP_LSB, STAMP_MASK,
+                           UNCORRECTABLE, ColreadModel, Packet, Word, check_bit, data_bit, header,
+                           lane_check, lane_decode, lane_encode, word_decode)
+from unit_bench import CORE_PERIOD_PS, Bench, CheckError, get
+from unit_defs import D
+
+LINK_PERIOD_PS = 2560
+EG_CREDITS = D["EG_FIFO_DEPTH"]
+RAM_W = D["RAM_W"]
+
+# Core cycles from a read command to the tree output
+TREE_LATENCY = D["XP_RD_LAT"] + D["TREE_STAGES"]
+
+# Core cycles that every event must have settled in after the last egress word, and
+# the core cycles after the last command by which every egress word must be out
+SETTLE = 40
+DRAIN_LIMIT = 4000
+
+
+class ColreadBench(Bench):
+    """Column stand-in on the core side and an egress sink on the link side."""
+
+    def __init__(self, dut, seed, max_cycles):
+        super().__init__(dut, seed, max_cycles)
+        self.ports = len(dut.s_rd_valid)
+        self.model = ColreadModel()
+        self.commands = []
+        self.reads_due = {}
+        self.credits = EG_CREDITS
+        self.count = 0
+        self.in_reset = True
+        self.gap_max = 3
+        self.credit_waits = 0
+
+        # Egress sink state
+        self.ready_level = 1.0
+        self.hold_link_cycles = 0
+        self.accept_limit = None
+        self.received = 0
+        self.egress_open = False
+        self.shown = None
+        self.link_armed = False
+        self.core_resetting = False
+
+        # Expectations matched so far and the command cycle of each word
+        self.command_cycle = {}
+        self.ecc_seen = 0
+        self.packets_seen = 0
+        self.residence_seen = 0
+        self.latency = {}
+
+    # Keep running after many errors, so that a failed test still drains its reads and the
+    # read checker sees no command left without its data when the next test starts
+    def error(self, text):
+        message = f"cycle {self.cycle}: {text}"
+        self.errors.append(message)
+        if len(self.errors) <= 20:
+            self.log.error(message)
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.core_clk, CORE_PERIOD_PS, unit="ps").start()
+        await Timer(self.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
+        Clock(dut.link_clk, LINK_PERIOD_PS, unit="ps").start()
+        dut.m_axis_tready.value = 0
+        cocotb.start_soon(self.link_loop())
+        await FallingEdge(dut.core_clk)
+
+    async def step(self):
+        await FallingEdge(self.dut.core_clk)
+        self.cycle += 1
+        if not self.in_reset:
+            self.count += 1
+        if self.cycle > self.max_cycles:
+            raise CheckError(f"watchdog: test still running after {self.max_cycles} cycles")
+
+    # Drive the column inputs idle
+    def drive_idle(self):
+        dut = self.dut
+        dut.s_rd_data.value = 0
+        dut.s_rd_valid.value = 0
+        dut.s_meta_valid.value = 0
+        dut.s_meta_first.value = 0
+        dut.s_meta_last.value = 0
+        dut.s_meta_drop.value = 0
+        dut.s_meta_filler.value = 0
+        dut.s_meta_row.value = 0
+        dut.s_meta_class.value = 0
+
+    # Assert the link resets before the core reset and release them first
+    async def reset(self, cycles=8):
+        dut = self.dut
+        self.in_reset = True
+        self.drive_idle()
+        await FallingEdge(dut.link_clk)
+        dut.link_rst.value = 1
+        dut.link_core_rst.value = 1
+        self.link_armed = True
+        await FallingEdge(dut.core_clk)
+        dut.core_rst.value = 1
+        for _ in range(cycles):
+            await self.step()
+        await FallingEdge(dut.link_clk)
+        dut.link_rst.value = 0
+        dut.link_core_rst.value = 0
+        for _ in range(4):
+            await self.step()
+        dut.core_rst.value = 0
+        self.in_reset = False
+        self.count = 0
+        self.credits = EG_CREDITS
+        self.log.info("reset released at core cycle %d", self.cycle)
+
+    # Apply the core reset alone while the egress port holds off, and expect a filler
+    # only if the port was inside a packet
+    async def core_reset(self, cycles=8):
+        dut = self.dut
+        self.expect_settled("before the core reset")
+        inside = self.egress_open
+        self.cut_egress(core=True)
+        self.log.info("core reset alone at cycle %d, egress port %s a packet", self.cycle,
+                      "inside" if inside else "outside")
+        await FallingEdge(dut.link_clk)
+        self.core_resetting = True
+        dut.link_core_rst.value = 1
+        await FallingEdge(dut.core_clk)
+        self.in_reset = True
+        dut.core_rst.value = 1
+        self.accept_limit = None
+        self.drive_idle()
+        for _ in range(cycles):
+            await self.step()
+        await FallingEdge(dut.link_clk)
+        dut.link_core_rst.value = 0
+        for _ in range(4):
+            await self.step()
+        dut.core_rst.value = 0
+        self.in_reset = False
+        self.count = 0
+        self.credits = EG_CREDITS
+        self.log.info("core reset released at core cycle %d", self.cycle)
+
+    # Apply the link reset alone while the egress port holds off. The port drops the
+    # rest of a packet it was inside and keeps everything else.
+    async def link_reset(self, link_cycles=8):
+        dut = self.dut
+        self.expect_settled("before the link reset")
+        inside = self.egress_open
+        self.cut_egress(core=False)
+        self.log.info("link reset alone at cycle %d, egress port %s a packet", self.cycle,
+                      "inside" if inside else "outside")
+        released = []
+
+        async def pulse():
+            await FallingEdge(dut.link_clk)
+            dut.link_rst.value = 1
+            for _ in range(link_cycles):
+                await FallingEdge(dut.link_clk)
+            self.accept_limit = None
+            dut.link_rst.value = 0
+            released.append(self.cycle)
+
+        # Keep the core side running, because the link reset leaves it alone
+        cocotb.start_soon(pulse())
+        while not released:
+            self.sample()
+            self.issue()
+            await self.step()
+        self.log.info("link reset released at core cycle %d", released[0])
+
+    # Drop the expected rest of the packet the port is inside. A core reset also clears
+    # every later word from the FIFO and ends the packet with a filler.
+    def cut_egress(self, core):
+        egress = self.model.egress
+        kept = egress[:self.received]
+        later = egress[self.received:]
+        if self.egress_open:
+            current = kept[-1][3]
+            while later and later[0][3] is current:
+                later.pop(0)
+        if core:
+            if self.egress_open:
+                kept.append((0, True, True, kept[-1][3]))
+            later = []
+        self.model.egress = kept + later
+
+    def expect_settled(self, when):
+        model = self.model
+        pending = (len(model.ecc_events) - self.ecc_seen, len(model.packet_events)
+                   - self.packets_seen, len(model.residence) - self.residence_seen)
+        if self.commands or self.reads_due or any(pending):
+            self.error(f"stimulus: commands, reads or events (ECC, packet, residence) "
+                       f"{pending} still pending {when}")
+
+    # Queue a packet's commands behind a random gap. A stuck packet has its words
+    # dropped once egress credit runs out, and a filler follows them.
+    def send(self, packet, stuck=False):
+        self.model.read(packet)
+        packet.stuck = stuck
+        gap = self.rng.randrange(self.gap_max + 1)
+        self.commands.extend([None] * gap)
+        for index in range(len(packet.words)):
+            self.commands.append((packet, index))
+        if stuck:
+            self.commands.append((packet, None))
+
+    # Issue the next command if it has the egress credit it needs
+    def issue(self):
+        dut = self.dut
+        self.drive_idle()
+        due = self.reads_due.pop(self.cycle, None)
+        if due is not None:
+            row, word = due
+            dut.s_rd_data.value = word << (row * RAM_W)
+            dut.s_rd_valid.value = 1 << row
+        if not self.commands:
+            return
+        command = self.commands[0]
+        if command is None:
+            self.commands.pop(0)
+            return
+        packet, index = command
+
+        # Drop the rest of a stuck packet once the credit has run out
+        if packet.stuck and index is not None and packet.dropped_from is None \
+                and self.credits == 0 and index > 0:
+            packet.dropped_from = index
+            self.model.drop_from(packet, index)
+        drop = packet.dropped_from is not None and index is not None
+        if index is None and packet.dropped_from is None:
+            self.commands.pop(0)
+            return
+        if not drop and self.credits == 0:
+            self.credit_waits += 1
+            return
+        self.commands.pop(0)
+        if not drop:
+            self.credits -= 1
+        dut.s_meta_valid.value = 1
+        dut.s_meta_row.value = packet.row
+        dut.s_meta_class.value = packet.cls
+        dut.s_meta_drop.value = int(drop)
+        if index is None:
+            dut.s_meta_filler.value = 1
+            dut.s_meta_last.value = 1
+            return
+        last = index == len(packet.words) - 1
+        dut.s_meta_first.value = int(index == 0)
+        dut.s_meta_last.value = int(last)
+        self.command_cycle[(id(packet), index)] = (self.cycle, self.count)
+        self.reads_due[self.cycle + D["XP_RD_LAT"]] = (packet.row, packet.stored(index))
+
+    # Check that one kind of event keeps a fixed delay after its command
+    def check_latency(self, kind, packet, index):
+        issued = self.command_cycle.get((id(packet), index))
+        if issued is None:
+            self.error(f"{kind} event for word {index} of {packet} before its command")
+            return
+        delay = self.cycle - issued[0]
+        if delay < TREE_LATENCY:
+            self.error(f"{kind} event {delay} cycles after the command of word {index} of "
+                       f"{packet}, before the tree output")
+        expected = self.latency.setdefault(kind, delay)
+        if delay != expected:
+            self.error(f"{kind} event {delay} cycles after the command of word {index} of "
+                       f"{packet}, other words took {expected}")
+
+    # Sample the event and credit outputs of the cycle
+    def sample(self):
+        dut = self.dut
+        model = self.model
+        if self.in_reset:
+            return
+        returned = get(dut.m_eg_credit_return)
+        self.credits += returned
+        if self.credits > EG_CREDITS:
+            self.error(f"{returned} egress credits returned, {self.credits} held of {EG_CREDITS}")
+            self.credits = EG_CREDITS
+
+        # ECC events, one word per cycle and one event per word in error
+        seen = (get(dut.m_evt_data_corr), get(dut.m_evt_data_uncorr))
+        if any(seen):
+            if self.ecc_seen >= len(model.ecc_events):
+                self.error(f"ECC events (corrected, uncorrectable) {seen} with no word in error "
+                           f"pending")
+            else:
+                status, packet, index = model.ecc_events[self.ecc_seen]
+                self.ecc_seen += 1
+                expected = (int(status == CORRECTED), int(status == UNCORRECTABLE))
+                if seen != expected:
+                    self.error(f"ECC events (corrected, uncorrectable) {seen} for word {index} of "
+                               f"{packet}, expected {expected}")
+                self.check_latency("ECC", packet, index)
+
+        # Packet events, one per packet whose last word enters the FIFO
+        if get(dut.m_evt_packet_out):
+            seen = (get(dut.m_evt_out_class), get(dut.m_evt_out_bytes),
+                    get(dut.m_evt_out_poisoned))
+            if self.packets_seen >= len(model.packet_events):
+                self.error(f"packet event {seen} with no packet pending")
+            else:
+                cls, length, poisoned, packet = model.packet_events[self.packets_seen]
+                self.packets_seen += 1
+                if seen != (cls, length, poisoned):
+                    self.error(f"packet event (class, bytes, poisoned) {seen} for {packet}, "
+                               f"expected {(cls, length, poisoned)}")
+                self.check_latency("packet", packet, len(packet.words) - 1)
+
+        # Residence times, one per first word
+        if get(dut.m_evt_res_valid):
+            self.check_residence(get(dut.m_evt_res_time))
+
+    # Match a residence time against the command count and the stamp as read
+    def check_residence(self, time):
+        model = self.model
+        if self.residence_seen >= len(model.residence):
+            self.error(f"residence {time} with no first word pending")
+            return
+        stamp, packet = model.residence[self.residence_seen]
+        self.residence_seen += 1
+        self.check_latency("residence", packet, 0)
+        issued = self.command_cycle.get((id(packet), 0))
+        if issued is None:
+            return
+        expected = (issued[1] - stamp) & STAMP_MASK
+        if time != expected:
+            self.error(f"residence {time} for {packet}, expected {expected} "
+                       f"(stamp {stamp:#06x}, command at count {issued[1]})")
+
+    # Take words at the egress port and check the framing
+    async def link_loop(self):
+        dut = self.dut
+        model = self.model
+        while True:
+            await FallingEdge(dut.link_clk)
+            if self.hold_link_cycles:
+                self.hold_link_cycles -= 1
+                ready = 0
+            elif self.accept_limit is not None and self.received >= self.accept_limit:
+                ready = 0
+            else:
+                ready = int(self.rng.random() < self.ready_level)
+            dut.m_axis_tready.value = ready
+            if not self.link_armed:
+                continue
+            valid = get(dut.m_axis_tvalid)
+            if get(dut.link_rst):
+                if valid:
+                    self.error("m_axis_tvalid high during the link reset")
+                self.shown = None
+                self.egress_open = False
+                continue
+            beat = (get(dut.m_axis_tdata), get(dut.m_axis_tlast), get(dut.m_axis_tuser))
+
+            # Check the no-gap rule and a stable word while it waits. The filler of a
+            # core reset replaces the word on offer, so both checks rest until it moves.
+            if self.core_resetting:
+                self.shown = None
+                if not self.egress_open and not self.in_reset and not get(dut.link_core_rst):
+                    self.core_resetting = False
+            if self.egress_open and not valid and not self.core_resetting:
+                self.error("m_axis_tvalid low inside a packet")
+            if self.shown is not None and (not valid or beat != self.shown):
+                self.error("egress word changed or withdrawn before it moved")
+            self.shown = beat if valid and not ready else None
+            if not (valid and ready):
+                continue
+
+            data, last, user = beat
+            if user and not last:
+                self.error("m_axis_tuser on a word that is not last")
+            if self.received >= len(model.egress):
+                self.error(f"egress word {data:#x} last {last} user {user} with none expected")
+                continue
+            expected_data, expected_last, expected_user, packet = model.egress[self.received]
+            self.received += 1
+            if (data, last, user) != (expected_data, int(expected_last), int(expected_user)):
+                self.error(f"egress word {self.received - 1} of {packet}: data {data:#x} last "
+                           f"{last} user {user}, expected data {expected_data:#x} last "
+                           f"{int(expected_last)} user {int(expected_user)}")
+            self.egress_open = not last
+
+    # Run the column until a condition holds
+    async def advance(self, condition):
+        while not condition():
+            self.sample()
+            self.issue()
+            await self.step()
+
+    # Run until every command has left, every word is out and the events settle
+    async def run(self, label, words=None):
+        model = self.model
+        quiet = 0
+        draining = 0
+        while quiet < SETTLE:
+            self.sample()
+            self.issue()
+            await self.step()
+            target = len(model.egress) if words is None else words
+            issuing = self.commands or self.reads_due
+            draining = 0 if issuing else draining + 1
+            waiting = self.received < target and draining < DRAIN_LIMIT
+            quiet = 0 if issuing or waiting else quiet + 1
+        self.drive_idle()
+
+        # Expect every event and every credit back, or the words asked for with the
+        # rest held at the port
+        missing = []
+        if self.received != target:
+            missing.append(f"{target - self.received} egress words")
+        if self.ecc_seen != len(model.ecc_events):
+            missing.append(f"{len(model.ecc_events) - self.ecc_seen} ECC events")
+        if self.packets_seen != len(model.packet_events):
+            missing.append(f"{len(model.packet_events) - self.packets_seen} packet events")
+        if self.residence_seen != len(model.residence):
+            missing.append(f"{len(model.residence) - self.residence_seen} residence times")
+        if words is None and self.credits != EG_CREDITS:
+            missing.append(f"{EG_CREDITS - self.credits} egress credits")
+        if missing:
+            self.error(f"{label}: missing " + ", ".join(missing))
+        delays = ", ".join(f"{kind} {delay}" for kind, delay in sorted(self.latency.items()))
+        self.log.info("%s: event delays after the command in core cycles: %s", label,
+                      delays or "none")
+        corrected = sum(1 for event in model.ecc_events if event[0] == CORRECTED)
+        self.log.info("%s: %d words out, %d corrected and %d uncorrectable words, %d packets "
+                      "(%d poisoned), %d cycles waiting for egress credit, by cycle %d", label,
+                      self.received, corrected, len(model.ecc_events) - corrected,
+                      len(model.packet_events), sum(event[2] for event in model.packet_events),
+                      self.credit_waits, self.cycle)
+
+
+# Stimulus helpers
+def random_data(rng):
+    return rng.getrandbits(D["WORD_W"])
+
+
+def random_packet(rng, ports, words=None, cls=None, name=""):
+    words = words or rng.randrange(1, D["MAX_WORDS"] + 1)
+    cls = rng.randrange(D["CLASSES"]) if cls is None else cls
+    length = rng.randrange(max(D["MIN_BYTES"], (words - 1) * 32 + 4), words * 32 + 1, 4)
+    first = (random_data(rng) & ~((1 << 64) - 1)) | header(length, cls, rng.randrange(1, 1 << 32))
+    data = [first] + [random_data(rng) for _ in range(words - 1)]
+    return Packet(rng.randrange(ports), cls, [Word(value) for value in data],
+                  stamp=rng.randrange(1 << D["STAMP_W"]), name=name)
+
+
+def single_flip(rng, lane, position):
+    """One stored bit of a lane: a data bit for 'data', else check bit 0 to 7."""
+    if position == "data":
+        return [data_bit(lane, rng.randrange(LANE_W))]
+    return [check_bit(lane, position)]
+
+
+def double_flip(rng, lane):
+    return [lane * LANE_CODE_W + bit for bit in rng.sample(range(LANE_CODE_W), 2)]
+
+
+def high_syndrome_flip(rng, lane):
+    """Three data bits whose positions give odd parity and a syndrome above 71."""
+    while True:
+        bits = rng.sample(range(LANE_W), 3)
+        syndrome = DATA_POSITIONS[bits[0]] ^ DATA_POSITIONS[bits[1]] ^ DATA_POSITIONS[bits[2]]
+        if syndrome >= LANE_CODE_W:
+            return [data_bit(lane, bit) for bit in bits]
+
+
+def place(rng, packet, flips, where):
+    """Put flips on the first, a middle or the last word of a packet."""
+    count = len(packet.words)
+    index = {"first": 0, "last": count - 1,
+             "middle": rng.randrange(1, count - 1) if count > 2 else count - 1}[where]
+    packet.words[index].flips += tuple(flips)
+    return index
+
+
+async def start_bench(dut, seed_offset, max_cycles, ready_level=1.0):
+    bench = ColreadBench(dut, cocotb.RANDOM_SEED + seed_offset, max_cycles)
+    await bench.start()
+    await bench.reset()
+    bench.ready_level = ready_level
+    return bench
+
+
+@cocotb.test()
+async def test_code_examples(dut):
+    """The encoder gives the worked check values, and those lanes pass through intact."""
+    bench = await start_bench(dut, 0, 2000)
+    for data, check in CODE_EXAMPLES:
+        seen = lane_check(data)
+        bench.log.info("code: data %#018x check %#04x, expected %#04x", data, seen, check)
+        if seen != check:
+            bench.error(f"encoder gives check {seen:#04x} for {data:#018x}, expected {check:#04x}")
+
+    # Check the model decoder on every single and double flip of one lane
+    data = bench.rng.getrandbits(LANE_W)
+    code = lane_encode(data)
+    wrong = 0
+    for first in range(LANE_CODE_W):
+        if lane_decode(code ^ (1 << first)) != (data, CORRECTED):
+            wrong += 1
+        for second in range(first + 1, LANE_CODE_W):
+            flipped = code ^ (1 << first) ^ (1 << second)
+            if lane_decode(flipped) != (flipped & LANE_MASK, UNCORRECTABLE):
+                wrong += 1
+    bench.log.info("code: model decoder tried on %d single and %d double flips, %d wrong",
+                   LANE_CODE_W, LANE_CODE_W * (LANE_CODE_W - 1) // 2, wrong)
+    if wrong:
+        bench.error(f"model decoder wrong on {wrong} single or double flips")
+
+    # Send the example values as the lanes of a second word, clean and then with a data bit flipped
+    lanes = [CODE_EXAMPLES[lane % len(CODE_EXAMPLES)][0] for lane in range(LANES)]
+    data = sum(value << (lane * LANE_W) for lane, value in enumerate(lanes))
+    for flips in ((), (data_bit(0, 0),)):
+        packet = random_packet(bench.rng, bench.ports, words=2, name="examples")
+        packet.words[1] = Word(data, flips)
+        bench.send(packet)
+    await bench.run("code examples")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_clean_backpressure(dut):
+    """Clean packets of every size from every row arrive whole under egress backpressure."""
+    bench = await start_bench(dut, 1, 40000, ready_level=0.6)
+    rng = bench.rng
+    for number in range(120):
+        bench.send(random_packet(rng, bench.ports, name=f"clean {number}"))
+        if number % 40 == 39:
+            bench.hold_link_cycles = 200
+            await bench.run(f"clean packets {number - 39} to {number}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_single_bit_errors(dut):
+    """A single-bit error at each code position class of each lane is corrected and counted once."""
+    bench = await start_bench(dut, 2, 20000, ready_level=0.7)
+    rng = bench.rng
+    positions = ["data"] + list(range(D["CHECK_W"]))
+    number = 0
+    for lane in range(LANES):
+        for position in positions:
+            for where in ("first", "middle", "last"):
+                packet = random_packet(rng, bench.ports, words=rng.randrange(3, 11),
+                                       name=f"single {number}")
+                place(rng, packet, single_flip(rng, lane, position), where)
+                bench.send(packet)
+                number += 1
+    bench.send(random_packet(rng, bench.ports, words=1, name="single one-word"))
+    packet = random_packet(rng, bench.ports, words=1, name="single one-word flipped")
+    place(rng, packet, single_flip(rng, 3, "data"), "first")
+    bench.send(packet)
+    await bench.run(f"{number + 1} single-bit errors")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_uncorrectable_errors(dut):
+    """Double-bit, high-syndrome and side parity errors poison the packet on its last word."""
+    bench = await start_bench(dut, 3, 20000, ready_level=0.7)
+    rng = bench.rng
+    number = 0
+
+    def flip_sets(lane):
+        data = [data_bit(lane, bit) for bit in rng.sample(range(LANE_W), 2)]
+        mixed = [data_bit(lane, rng.randrange(LANE_W)), check_bit(lane, rng.randrange(8))]
+        checks = [check_bit(lane, bit) for bit in rng.sample(range(8), 2)]
+        return {"two data bits": data, "data and check bit": mixed, "two check bits": checks,
+                "random double": double_flip(rng, lane),
+                "syndrome above 71": high_syndrome_flip(rng, lane)}
+
+    # Lane errors at each place in the packet, each followed by a clean packet
+    for lane in range(LANES):
+        for kind, flips in flip_sets(lane).items():
+            for where in ("first", "middle", "last"):
+                packet = random_packet(rng, bench.ports, words=rng.randrange(3, 11),
+                                       name=f"lane {lane} {kind} {where}")
+                place(rng, packet, flips, where)
+                bench.send(packet)
+                bench.send(random_packet(rng, bench.ports, name=f"clean after {number}"))
+                number += 1
+
+    # Side parity failures on the stamp, the error flag, the parity bit and a stamp bit
+    # of a word that carries no stamp
+    sides = (("stamp of the first word", "first", STAMP_LSB + rng.randrange(D["SIDE_STAMP_W"])),
+             ("error flag of the last word", "last", ERROR_BIT),
+             ("parity bit of a middle word", "middle", PARITY_BIT),
+             ("stamp bit of a middle word", "middle", STAMP_LSB + rng.randrange(D["SIDE_STAMP_W"])))
+    for kind, where, bit in sides:
+        packet = random_packet(rng, bench.ports, words=rng.randrange(3, 11), name=f"side {kind}")
+        place(rng, packet, [bit], where)
+        bench.send(packet)
+        bench.send(random_packet(rng, bench.ports, name=f"clean after side {kind}"))
+        number += 1
+
+    # One-word packets
+    packet = random_packet(rng, bench.ports, words=1, name="one-word double")
+    place(rng, packet, double_flip(rng, 2), "first")
+    bench.send(packet)
+    packet = random_packet(rng, bench.ports, words=1, name="one-word side")
+    place(rng, packet, [PARITY_BIT], "first")
+    bench.send(packet)
+    await bench.run(f"{number + 2} uncorrectable words")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mixed_lanes(dut):
+    """A word with one correctable and one uncorrectable lane counts as uncorrectable only."""
+    bench = await start_bench(dut, 4, 20000, ready_level=0.7)
+    rng = bench.rng
+    number = 0
+    for single_lane in range(LANES):
+        for double_lane in range(LANES):
+            if single_lane == double_lane:
+                continue
+            for where in ("first", "middle", "last"):
+                packet = random_packet(rng, bench.ports, words=rng.randrange(3, 11),
+                                       name=f"single lane {single_lane} double lane "
+                                            f"{double_lane} {where}")
+                flips = single_flip(rng, single_lane, "data") + double_flip(rng, double_lane)
+                index = place(rng, packet, flips, where)
+                data, status, lanes = word_decode(packet.stored(index))
+                if status != UNCORRECTABLE or lanes[single_lane] != CORRECTED:
+                    bench.error(f"stimulus: {packet} word {index} decodes as {lanes}")
+                bench.send(packet)
+                bench.send(random_packet(rng, bench.ports, name=f"clean after {number}"))
+                number += 1
+
+    # A correctable lane in a word whose side parity fails
+    packet = random_packet(rng, bench.ports, words=4, name="single lane with side parity")
+    place(rng, packet, single_flip(rng, 1, "data") + [PARITY_BIT], "middle")
+    bench.send(packet)
+
+    # A one-word packet with both kinds of lane
+    packet = random_packet(rng, bench.ports, words=1, name="one-word mixed")
+    place(rng, packet, single_flip(rng, 0, 5) + double_flip(rng, 3), "first")
+    bench.send(packet)
+    await bench.run(f"{number + 2} words with a correctable and an uncorrectable lane")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_several_single_lanes(dut):
+    """A word with single-bit errors in two or four lanes is one corrected word."""
+    bench = await start_bench(dut, 5, 20000, ready_level=0.7)
+    rng = bench.rng
+    lane_sets = [(a, b) for a in range(LANES) for b in range(a + 1, LANES)] + [tuple(range(LANES))]
+    for lanes in lane_sets:
+        packet = random_packet(rng, bench.ports, words=rng.randrange(1, 11),
+                               name=f"single lanes {lanes}")
+        flips = []
+        for lane in lanes:
+            flips += single_flip(rng, lane, rng.choice(["data"] + list(range(D["CHECK_W"]))))
+        place(rng, packet, flips, rng.choice(("first", "middle", "last")))
+        bench.send(packet)
+    await bench.run(f"{len(lane_sets)} words with several corrected lanes")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_stored_error_flag(dut):
+    """A packet with the error flag in its stored side bits leaves with tuser and no ECC event."""
+    bench = await start_bench(dut, 6, 20000, ready_level=0.7)
+    rng = bench.rng
+    for number in range(12):
+        packet = random_packet(rng, bench.ports, words=1 if number < 3 else None,
+                               name=f"errored {number}")
+        packet.error = True
+        bench.send(packet)
+        bench.send(random_packet(rng, bench.ports, name=f"clean after errored {number}"))
+    await bench.run("24 packets, half with a stored error flag")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_stuck_filler(dut):
+    """Words dropped under the stuck-egress rule leave nothing, and a filler ends the packet."""
+    bench = await start_bench(dut, 7, 20000, ready_level=0.7)
+    rng = bench.rng
+    for number in range(6):
+        # Hold the port so that the credit runs out inside the stuck packet
+        bench.accept_limit = bench.received
+        bench.send(random_packet(rng, bench.ports, words=rng.randrange(8, D["MAX_WORDS"] + 1),
+                                 name=f"ahead of stuck {number}"))
+        stuck = random_packet(rng, bench.ports, words=D["MAX_WORDS"], name=f"stuck {number}")
+        bench.send(stuck, stuck=True)
+        await bench.advance(lambda: not bench.reads_due and all(
+            command is None or command[1] is None for command in bench.commands))
+        bench.log.info("%s: words from %s on dropped", stuck, stuck.dropped_from)
+        if stuck.dropped_from is None:
+            bench.error(f"stimulus: credit never ran out inside {stuck}")
+
+        # Let the port move again, so one credit returns and the filler follows
+        bench.accept_limit = None
+        bench.send(random_packet(rng, bench.ports, name=f"clean after stuck {number}"))
+        await bench.run(f"stuck packet {number} ended by a filler")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_random_errors(dut):
+    """Random packets with random lane and side errors under random backpressure."""
+    bench = await start_bench(dut, 8, 200000, ready_level=0.5)
+    rng = bench.rng
+    bench.gap_max = 2
+    for number in range(400):
+        packet = random_packet(rng, bench.ports, name=f"random {number}")
+        packet.error = rng.random() < 0.05
+        for index, word in enumerate(packet.words):
+            if rng.random() > 0.15:
+                continue
+            flips = []
+            for lane in rng.sample(range(LANES), rng.randrange(1, LANES + 1)):
+                flips += rng.choice((single_flip(rng, lane, "data"),
+                                     single_flip(rng, lane, rng.randrange(8)),
+                                     double_flip(rng, lane)))
+            if rng.random() < 0.1:
+                flips.append(rng.choice((STAMP_LSB + rng.randrange(D["SIDE_STAMP_W"]),
+                                         ERROR_BIT, PARITY_BIT)))
+            word.flips = tuple(flips)
+        bench.send(packet)
+        if number % 100 == 99:
+            bench.hold_link_cycles = rng.randrange(50, 400)
+            await bench.run(f"random packets {number - 99} to {number}")
+    bench.finish()
+
+
+async def hold_port(bench, moved, label):
+    """Send two packets that fit in the egress FIFO together, and let the port move
+    only ``moved`` words of the first."""
+    rng = bench.rng
+    held = random_packet(rng, bench.ports, words=D["MAX_WORDS"], name=f"{label} held")
+    bench.send(held)
+    bench.send(random_packet(rng, bench.ports, words=rng.randrange(1, EG_CREDITS - D["MAX_WORDS"]),
+                             name=f"{label} behind"))
+    bench.accept_limit = bench.received + moved
+    await bench.run(f"{label}: {moved} words of the held packet moved", words=bench.accept_limit)
+
+
+@cocotb.test()
+async def test_core_reset_mid_packet(dut):
+    """A core reset alone ends a packet cut at the port with one filler and loses the rest."""
+    bench = await start_bench(dut, 9, 40000, ready_level=0.8)
+    rng = bench.rng
+    for moved, label in ((0, "first word on offer"), (rng.randrange(1, D["MAX_WORDS"]), "inside"),
+                         (1, "after the first word")):
+        for number in range(4):
+            bench.send(random_packet(rng, bench.ports, name=f"before {label} {number}"))
+        await bench.run(f"traffic before the core reset, {label}")
+        await hold_port(bench, moved, label)
+        await bench.core_reset()
+
+        # Send at once after the reset, with the port always ready
+        bench.ready_level = 1.0
+        bench.gap_max = 0
+        for number in range(4):
+            bench.send(random_packet(rng, bench.ports, name=f"after {label} {number}"))
+        await bench.run(f"traffic after the core reset, {label}")
+        bench.ready_level = 0.8
+        bench.gap_max = 3
+    bench.finish()
+
+
+@cocotb.test()
+async def test_link_reset_mid_packet(dut):
+    """A link reset alone drops the rest of a packet cut at the port and keeps the others."""
+    bench = await start_bench(dut, 10, 40000, ready_level=0.8)
+    rng = bench.rng
+    for moved, label in ((0, "first word on offer"), (rng.randrange(1, D["MAX_WORDS"]), "inside"),
+                         (1, "after the first word")):
+        for number in range(4):
+            bench.send(random_packet(rng, bench.ports, name=f"before {label} {number}"))
+        await bench.run(f"traffic before the link reset, {label}")
+        await hold_port(bench, moved, label)
+        await bench.link_reset()
+        bench.ready_level = 1.0
+        for number in range(4):
+            bench.send(random_packet(rng, bench.ports, name=f"after {label} {number}"))
+        await bench.run(f"traffic after the link reset, {label}")
+        bench.ready_level = 0.8
+    bench.finish()
