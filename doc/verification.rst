@@ -157,6 +157,17 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
        column and statistics address of ``sw/mcq_regs.h``
      - testbench (``test_registers.py``)
      - ``test_registers``
+   * - Column reader: the three worked check values of the code, a
+       single-bit error at every position class of every lane (a data bit,
+       check bits 0 to 6 and the overall parity bit), double-bit and
+       high-syndrome errors, side parity failures, a word with one corrected
+       and one uncorrectable lane, words with two and four corrected lanes,
+       a stored error flag, a stuck-egress filler, and a core or link reset
+       alone inside an egress packet, all under ``m_axis_tready``
+       backpressure. The egress words, ECC, packet and residence events and
+       egress credits are checked against the bench's own SECDED model
+     - testbench (``dv/unit/test_colread.py``)
+     - column reader bench (``make -C dv/unit colread``)
 
 Unless the table says otherwise, the top-level tests named are the 4-port
 runs. The scheduler, crosspoint and statistics benches reach some points

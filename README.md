@@ -100,7 +100,7 @@ targets and the cores.
 | Target | What it runs |
 |---|---|
 | `make lint` | The register header `sw/mcq_regs.h` compiled as C99 with `-Wall -Wextra -Werror`, then Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, again with the bound checkers, and slang on the 32-port build with the RAM macros |
-| `make test` | Unit tests of `mcq_xpoint` (also on the RAM macros), `mcq_osched`, `mcq_stats`, `mcq_contain` and the RAM wrapper, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
+| `make test` | Unit tests of `mcq_xpoint` (also on the RAM macros), `mcq_osched`, `mcq_stats`, `mcq_contain`, `mcq_colread` and the RAM wrapper, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
 | `make coverage` | The tests of `make test`, the unit benches and 4-port modules instrumented, merged line, branch and cover-point coverage, failing under 90% or on an unhit cover point |
 | `make formal` | The SymbiYosys proofs of one column, in parallel |
