@@ -427,6 +427,14 @@ crosspoint and scheduler RTL was final.
        crosspoints when the gap comes, or that an input disable closes.
      - ``test_gap_disabled_input``, ``test_gap_protocol_drop``,
        ``test_gap_after_length``
+   * - 40
+     - A read word with a single-bit error in one lane and an uncorrectable
+       error in another was counted both as corrected and as uncorrectable,
+       and set both causes.
+     - Wrong statistics
+     - A word counts as corrected only when no lane is uncorrectable.
+     - ``test_mixed_lanes`` and ``test_random_errors`` of the column reader
+       bench
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound
