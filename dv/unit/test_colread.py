@@ -110,13 +110,17 @@ class ColreadBench(Bench):
         await FallingEdge(dut.link_clk)
         dut.link_rst.value = 0
         dut.link_core_rst.value = 0
+        await self.release_core("reset")
+
+    # Release the core reset four cycles after the link side
+    async def release_core(self, what):
         for _ in range(4):
             await self.step()
-        dut.core_rst.value = 0
+        self.dut.core_rst.value = 0
         self.in_reset = False
         self.count = 0
         self.credits = EG_CREDITS
-        self.log.info("reset released at core cycle %d", self.cycle)
+        self.log.info("%s released at core cycle %d", what, self.cycle)
 
     # Apply the core reset alone while the egress port holds off, and expect a filler
     # only if the port was inside a packet
@@ -139,13 +143,7 @@ class ColreadBench(Bench):
             await self.step()
         await FallingEdge(dut.link_clk)
         dut.link_core_rst.value = 0
-        for _ in range(4):
-            await self.step()
-        dut.core_rst.value = 0
-        self.in_reset = False
-        self.count = 0
-        self.credits = EG_CREDITS
-        self.log.info("core reset released at core cycle %d", self.cycle)
+        await self.release_core("core reset")
 
     # Apply the link reset alone while the egress port holds off. The port drops the
     # rest of a packet it was inside and keeps everything else.
