@@ -117,6 +117,8 @@ module mcq_formal_column (
   wire [ USED_W*N*CLASSES_USED-1:0] occupancy;
   wire [COUNT_W*N*CLASSES_USED-1:0] undeparted;
   wire [COUNT_W*N*CLASSES_USED-1:0] complete_undeparted;
+  wire [        N*CLASSES_USED-1:0] region_wrap;
+  wire [                     N-1:0] read_and_discard;
 
   genvar row;
   genvar class_index;
@@ -163,6 +165,8 @@ module mcq_formal_column (
       assign row_error[row] = last_now && (in_error[row] || count_now != row_words[row*WORDS_W+:WORDS_W]);
 
       // Mark the words of the tracked packets in data bits 0 and 1
+      // Only the order proof reads the marks. The others write zero data, so
+      // their RAMs can keep just the descriptor width.
       assign tracked_start = row_valid[row] && !open_reg && sel_now &&
           row == track_row_reg && class_now == {1'b0, track_class_reg};
       assign pick_first = tracked_start && in_pick_first && !first_chosen_reg;
@@ -170,7 +174,11 @@ module mcq_formal_column (
           !first_open_reg && !second_chosen_reg;
       assign row_first_tracked[row] = open_reg ? first_tracked_reg : pick_first;
       assign row_second_tracked[row] = open_reg ? second_tracked_reg : pick_second;
+`ifdef MCQ_FORMAL_ORDER
       assign lane_data = {62'd0, row_second_tracked[row], row_first_tracked[row]};
+`else
+      assign lane_data = {`MCQ_LANE_W{1'b0}};
+`endif
 
       mcq_secded_enc u_enc (
           .data(lane_data),
@@ -221,6 +229,27 @@ module mcq_formal_column (
         end
 `endif
       end
+
+`ifdef MCQ_FORMAL_COVER
+      // Note the reads and discards applied in this row
+      reg read_seen_reg;
+      reg discard_seen_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          read_seen_reg    <= 1'b0;
+          discard_seen_reg <= 1'b0;
+        end else if (apply_sel_reg[row]) begin
+          if (apply_op_reg == `MCQ_OP_READ) begin
+            read_seen_reg <= 1'b1;
+          end else begin
+            discard_seen_reg <= 1'b1;
+          end
+        end
+      end
+
+      assign read_and_discard[row] = read_seen_reg && discard_seen_reg;
+`endif
 
       // Row bookkeeping per class
       for (
@@ -296,6 +325,20 @@ module mcq_formal_column (
             a_departure_once : assert (complete_undeparted_reg != {COUNT_W{1'b0}});
           end
         end
+`endif
+
+`ifdef MCQ_FORMAL_COVER
+        // Catch a write that wraps past the region end while the class still
+        // holds words and has freed some, so the pointers did not return to
+        // the base on the way.
+        localparam [`MCQ_XP_ADDR_W-1:0] REGION_LAST = class_index * REGION_WORDS + REGION_WORDS - 1;
+
+        assign region_wrap[INDEX] =
+            u_column.g_row[row].u_xpoint.g_class[class_index].u_class.word_write &&
+            u_column.g_row[row].u_xpoint.g_class[class_index].u_class.wr_ptr_reg == REGION_LAST &&
+            u_column.g_row[row].u_xpoint.g_class[class_index].u_class.rd_ptr_reg !=
+            REGION_LAST - (REGION_WORDS - 1) &&
+            occupancy_reg != {USED_W{1'b0}};
 `endif
 
 `ifdef MCQ_FORMAL_CUT_THROUGH
@@ -551,6 +594,8 @@ module mcq_formal_column (
   // high from reset
   localparam BOUND = 8 + (N + 1) * (MAX_WORDS + 2);
 
+  wire [N-1:0] waited_behind_all;
+
   // Bound the wait of a complete head packet of the class under proof
   generate
     for (row = 0; row < N; row = row + 1) begin : g_progress
@@ -584,8 +629,79 @@ module mcq_formal_column (
           a_progress : assert (wait_reg < BOUND);
         end
       end
+
+`ifdef MCQ_FORMAL_COVER
+      // Collect the other rows of the class that start while this head waits
+      reg [N-1:0] ahead_reg;
+
+      always @(posedge clk) begin
+        if (rst || !waiting) begin
+          ahead_reg <= {N{1'b0}};
+        end else if (u_column.cmd_first && u_column.cmd_class == `MCQ_FORMAL_PROGRESS_CLASS) begin
+          ahead_reg <= ahead_reg | u_column.cmd_sel;
+        end
+      end
+
+      assign waited_behind_all[row] = waiting && (ahead_reg | (1 << row)) == {N{1'b1}};
+`endif
     end
   endgenerate
+
+`ifdef MCQ_FORMAL_COVER
+  always @(*) begin
+    if (!rst) begin
+      c_wait_behind_all_rows : cover (|waited_behind_all);
+    end
+  end
+`endif
+`endif
+
+`ifdef MCQ_FORMAL_COVER
+  // Collect the rows of each class that the round robin starts reading
+  wire [CLASSES_USED-1:0] two_rows_granted;
+
+  generate
+    for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_granted
+      reg [N-1:0] granted_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          granted_reg <= {N{1'b0}};
+        end else if (u_column.cmd_first && u_column.cmd_op == `MCQ_OP_READ &&
+                      u_column.cmd_class == class_index) begin
+          granted_reg <= granted_reg | u_column.cmd_sel;
+        end
+      end
+
+      assign two_rows_granted[class_index] = (granted_reg & (granted_reg - 1'b1)) != {N{1'b0}};
+    end
+  endgenerate
+
+  // Reach the corners that give the depth its meaning
+  always @(*) begin
+    if (!rst) begin
+      c_region_wrap : cover (|region_wrap);
+      c_read_and_discard : cover (|read_and_discard);
+`ifdef MCQ_FORMAL_PROGRESS
+      c_two_rows_granted : cover (two_rows_granted[`MCQ_FORMAL_PROGRESS_CLASS]);
+`else
+      c_two_rows_granted : cover (|two_rows_granted);
+`endif
+`ifdef MCQ_FORMAL_ORDER
+      c_second_leaves : cover (egress_second_word && egress_first_ended_reg);
+`endif
+`ifdef MCQ_FORMAL_ONCE
+      c_first_departs : cover (first_depart && first_read_reg);
+`endif
+`ifdef MCQ_FORMAL_CUT_THROUGH
+      c_read_while_open :
+      cover (first_here && track_apply && apply_op_reg == `MCQ_OP_READ && first_open_reg);
+`endif
+`ifdef MCQ_FORMAL_GAP
+      c_packet_leaves_whole : cover (inside_reg && ready_run_reg && egress_move && m_axis_tlast);
+`endif
+    end
+  end
 `endif
 
   // Quanta and settings stay legal
