@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the SymbiYosys proofs of the column in parallel and report each property."""
+"""Run the SymbiYosys proofs in parallel and report each task."""
 
 import argparse
 import os
@@ -13,52 +13,90 @@ from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 FORMAL = os.path.join(ROOT, "dv", "formal")
-SBY_FILE = "column.sby"
 
-# Property and size, sby task, the longest first so that few cores finish soonest
-PROPERTIES = [
-    ("progress class 0, 2 ports", "progress0"),
-    ("exactly once, 4 ports", "once"),
-    ("order, 2 ports", "order"),
-    ("cut-through, 4 ports", "cut_through"),
-    ("progress class 1, 2 ports", "progress1"),
-    ("egress gap, 2 ports", "gap"),
+# Property, size, sby file and task, the longest first so that few cores finish soonest
+TASKS = [
+    ("progress class 0", "4 ports", "column.sby", "progress0"),
+    ("progress class 1", "4 ports", "column.sby", "progress1"),
+    ("egress gap", "4 ports", "column.sby", "gap"),
+    ("exactly once", "4 ports", "column.sby", "once"),
+    ("cut-through", "4 ports", "column.sby", "cut_through"),
+    ("order", "4 ports", "column.sby", "order"),
+    ("egress gap reach", "4 ports", "column.sby", "gap_cover"),
+    ("order reach", "4 ports", "column.sby", "order_cover"),
+    ("progress class 0 reach", "4 ports", "column.sby", "progress0_cover"),
+    ("progress class 1 reach", "4 ports", "column.sby", "progress1_cover"),
+    ("exactly once reach", "4 ports", "column.sby", "once_cover"),
+    ("cut-through reach", "4 ports", "column.sby", "cut_through_cover"),
 ]
 
 
-def task_options(task):
-    """Read the mode and depth of a task from the sby file."""
-    mode = None
-    depth = None
-    with open(os.path.join(FORMAL, SBY_FILE)) as handle:
+class TaskSettings:
+    """Mode, depth and engine of one task as its sby file gives them."""
+
+    def __init__(self, sby_file, task):
+        self.mode = None
+        self.depth = None
+        self.engine = None
+        tags = {task}
+        sections = {}
         section = None
-        for line in handle:
-            line = line.strip()
+        skipping = False
+        with open(os.path.join(FORMAL, sby_file)) as handle:
+            lines = [line.rstrip("\n") for line in handle]
+
+        # Collect the tags of the task
+        for line in lines:
             if line.startswith("["):
-                section = line
+                section = line.strip()
                 continue
-            if section != "[options]" or not line:
+            if section == "[tasks]" and line.strip() and not line.startswith("#"):
+                names, _, rest = line.partition(":")
+                if task in names.split():
+                    tags.update(rest.split())
+
+        # Keep the lines of each section that belong to the task
+        section = None
+        for line in lines:
+            if line.startswith("["):
+                section = line.strip()
+                skipping = False
                 continue
-            match = re.match(r"(?:([\w ]+):\s*)?(mode|depth)\s+(\w+)", line)
-            if not match:
+            if section == "[tasks]":
                 continue
-            tasks = match.group(1).split() if match.group(1) else None
-            if tasks is not None and task not in tasks:
+            if line.strip() == "--":
+                skipping = False
                 continue
-            if match.group(2) == "mode":
-                mode = match.group(3)
-            else:
-                depth = int(match.group(3))
-    return mode, depth
+            match = re.match(r"(~?)([\w.]+):(.*)$", line)
+            if match and not line.startswith(" "):
+                active = (match.group(2) in tags) != (match.group(1) == "~")
+                if not match.group(3).strip():
+                    skipping = not active
+                    continue
+                if not active:
+                    continue
+                line = match.group(3).strip()
+            if skipping or not line.strip() or line.lstrip().startswith("#"):
+                continue
+            sections.setdefault(section, []).append(line.strip())
+
+        for line in sections.get("[options]", []):
+            words = line.split()
+            if words[0] == "mode":
+                self.mode = words[1]
+            elif words[0] == "depth":
+                self.depth = int(words[1])
+        engines = sections.get("[engines]", [])
+        self.engine = " / ".join(engines) if engines else None
 
 
-def run_task(task, build, timeout):
-    """Run one sby task and return its status, wall time and CPU time."""
+def run_task(sby_file, task, build, timeout):
+    """Run one sby task and return its status, wall time, CPU time and log."""
     workdir = os.path.join(build, task)
     log = os.path.join(build, f"{task}.log")
     start = time.time()
     with open(log, "w") as handle:
-        process = subprocess.Popen(["sby", "-f", "-d", workdir, SBY_FILE, task], cwd=FORMAL,
+        process = subprocess.Popen(["sby", "-f", "-d", workdir, sby_file, task], cwd=FORMAL,
                                    stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         expired = threading.Event()
@@ -84,41 +122,90 @@ def run_task(task, build, timeout):
     return status, elapsed, cpu, log
 
 
+def read_log(log):
+    """Return the log text of a task, or an empty string."""
+    if not os.path.exists(log):
+        return ""
+    with open(log, errors="replace") as handle:
+        return handle.read()
+
+
+def short_name(name):
+    """Drop the hierarchy from a property name."""
+    return name.rsplit(".", 1)[-1]
+
+
+def verdict_of(settings, status, log, workdir):
+    """Name the result of a task and say whether it passed."""
+    text = read_log(log)
+    if settings.mode == "cover":
+        reached = {}
+        for step, name in re.findall(r"Reached cover statement in step (\d+) at [^:]+: (\S+)", text):
+            reached.setdefault(short_name(name), int(step))
+        unreached = sorted({short_name(name) for name in
+                            re.findall(r"Unreached cover statement at [^:]+: (\S+)", text)})
+        steps = ", ".join(f"{name} {step}" for name, step in sorted(reached.items(),
+                                                                    key=lambda item: item[1]))
+        if status == "PASS" and reached and not unreached:
+            return f"covered ({steps})", True
+        if status == "FAIL" and unreached:
+            return f"failed, not reached: {', '.join(unreached)}", False
+    elif status == "PASS" and settings.mode == "prove":
+        return "proved", True
+    elif status == "PASS" and settings.mode == "bmc":
+        return f"bounded to depth {settings.depth}", True
+    elif status == "FAIL":
+        failures = sorted({(short_name(name), int(step)) for name, step in
+                           re.findall(r"failed assertion (\S+) at \S+ step (\d+)", text)},
+                          key=lambda item: item[1])
+        names = ", ".join(f"{name} at step {step}" for name, step in failures) or "an assertion"
+        return f"failed, {names}, trace in {workdir}", False
+    return f"failed ({status.lower()}), see {log}", False
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=8, help="proofs run at once")
-    parser.add_argument("--timeout", type=int, default=900, help="seconds per proof")
+    parser.add_argument("--jobs", type=int, default=3, help="tasks run at once")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per task")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("tasks", nargs="*", help="run only these sby tasks")
     args = parser.parse_args()
 
-    selected = [entry for entry in PROPERTIES if not args.tasks or entry[1] in args.tasks]
+    # Select the tasks and check that each one is known
+    known = {entry[3] for entry in TASKS}
+    unknown = [task for task in args.tasks if task not in known]
+    if unknown:
+        print(f"formal: unknown task {', '.join(unknown)}", flush=True)
+        return 2
+    selected = [entry for entry in TASKS if not args.tasks or entry[3] in args.tasks]
     os.makedirs(args.build, exist_ok=True)
-    print(f"formal: {len(selected)} proofs, {args.jobs} at once, "
+    print(f"formal: {len(selected)} tasks, {args.jobs} at once, "
           f"{args.timeout} s each, logs in {args.build}", flush=True)
 
+    # Run the tasks and report each one as it ends, in table order
     start = time.time()
     failed = 0
+    total_cpu = 0.0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {name: pool.submit(run_task, task, args.build, args.timeout)
-                   for name, task in selected}
-        for name, task in selected:
-            status, elapsed, cpu, log = futures[name].result()
-            mode, depth = task_options(task)
-            if status == "PASS" and mode == "prove":
-                verdict = "proved"
-            elif status == "PASS" and mode == "bmc":
-                verdict = f"bounded to depth {depth}"
-            elif status == "FAIL":
-                verdict = f"failed, counterexample in {os.path.join(args.build, task)}"
-            else:
-                verdict = f"failed ({status.lower()}), see {log}"
-            if not verdict.startswith(("proved", "bounded")):
+        futures = [pool.submit(run_task, entry[2], entry[3], args.build, args.timeout)
+                   for entry in selected]
+        for (name, size, sby_file, task), future in zip(selected, futures):
+            status, elapsed, cpu, log = future.result()
+            total_cpu += cpu
+            try:
+                settings = TaskSettings(sby_file, task)
+            except (OSError, ValueError, IndexError) as error:
+                print(f"formal: {task}: cannot read {sby_file}: {error}", flush=True)
                 failed += 1
-            print(f"formal: {name:<26} {verdict}, {elapsed:.0f} s ({cpu:.0f} s CPU)", flush=True)
+                continue
+            verdict, passed = verdict_of(settings, status, log, os.path.join(args.build, task))
+            if not passed:
+                failed += 1
+            print(f"formal: {name:<23} {size:<8} {settings.engine or '?':<16} {verdict}, "
+                  f"depth {settings.depth}, {elapsed:.0f} s ({cpu:.0f} s CPU)", flush=True)
 
     print(f"formal: {len(selected) - failed} of {len(selected)} passed in "
-          f"{time.time() - start:.0f} s", flush=True)
+          f"{time.time() - start:.0f} s ({total_cpu:.0f} s CPU)", flush=True)
     return 1 if failed else 0
 
 
