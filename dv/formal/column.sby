@@ -16,9 +16,9 @@ progress1_cover: progress1_harness cover
 bmc: mode bmc
 cover: mode cover
 order_harness: depth 21
-once_harness: depth 13
-cut_through_harness: depth 13
-gap_harness: depth 29
+once_harness: depth 14
+cut_through_harness: depth 15
+gap_harness: depth 30
 progress0_harness: depth 40
 progress1_harness: depth 40
 
@@ -36,8 +36,8 @@ progress1_harness: read_slang -D MCQ_RAM_KEEP_W=21 -D MCQ_FORMAL_PROGRESS -D MCQ
 prep -top mcq_formal_column
 flatten
 techmap -map +/techmap.v t:$shiftx
-# Resolve the undefined mux inputs of variable part-selects first, so that
-# only real undriven bits become free inputs
+# Resolve the undefined mux inputs of part-select writes as synthesis does,
+# so that only real undriven bits become free inputs
 opt -full
 setundef -anyseq
 opt -fast
