@@ -178,6 +178,7 @@ def main():
         print(f"formal: unknown task {', '.join(unknown)}", flush=True)
         return 2
     selected = [entry for entry in TASKS if not args.tasks or entry[3] in args.tasks]
+    args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
     print(f"formal: {len(selected)} tasks, {args.jobs} at once, "
           f"{args.timeout} s each, logs in {args.build}", flush=True)
