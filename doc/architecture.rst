@@ -775,8 +775,9 @@ core cycles while class 0 is idle. With every quantum at 8 (one word per
 round) at 4 ports this is about 16,600 cycles. This bound with several
 loaded classes is not proved and not checked in simulation.
 
-The progress proofs run at N = 2 with packets of at most 2 words and the
-link clock at the core rate, where the bound is 8 + 3 x 4 = 20 core cycles.
+The progress proofs run at N = 4 with packets of at most 3 words and the
+link clock at the core rate with ``tready`` high from reset (R = 1, E = 0),
+where the bound is 8 + 5 x 5 = 33 core cycles.
 
 Switch share of the credit round trip (free to sideband word, plus ingress
 port to crosspoint write):

@@ -149,25 +149,26 @@ with random stimulus, and the top-level tests reach them through the ports.
 Formal proofs
 -------------
 
-``make formal`` proves the block's invariants with SymbiYosys on one column:
-the real ``mcq_column`` with its ``mcq_xpoint`` units, its ``mcq_osched`` and
-its ``mcq_colread``. The harness is ``dv/formal/mcq_formal_column.sv``, the
-tasks are in ``dv/formal/column.sby``, and ``dv/formal/run.py`` runs them in
-parallel, one per core. It prints one line per property and size with
-proved, bounded to depth N or failed, the wall time and the CPU time, and it
-exits non-zero when any proof fails, is undecided, times out or cannot run.
-Each task has a budget of 900 seconds of wall time (``--timeout``). Logs and
-counterexample traces are in ``build/formal``.
+``make formal`` proves the block's invariants with SymbiYosys on one column
+at 4 ports: the real ``mcq_column`` with its ``mcq_xpoint`` units, its
+``mcq_osched`` and its ``mcq_colread``. The harness is
+``dv/formal/mcq_formal_column.sv`` and the tasks are in
+``dv/formal/column.sby``. ``dv/formal/run.py`` runs every task listed in its
+table, three at a time by default (``--jobs``), and prints one line per task
+with the property, the size, the engine, the result (proved, bounded to depth
+N, covered, or failed with the reason), the depth and the wall and CPU time.
+It exits non-zero when a task fails, is undecided, times out or cannot run.
+Each task has a budget of 1,200 seconds of wall time (``--timeout``). Logs,
+counterexamples and cover traces are in ``build/formal``. You can run single
+tasks by name, for example ``python3 dv/formal/run.py --jobs 2 once
+once_cover``.
 
-In the last run of ``.ci/run`` on a clean clone, ``make formal`` ran two
-proofs at a time and took 435 seconds on an 8-core machine that also ran the
-other CI targets. No proof took more than 251 seconds of CPU time.
-
-Every proof is bounded model checking with ``abc bmc3`` from reset. A
-bounded proof shows that no trace of that many core cycles after reset
-breaks the property. The unbounded engine ``abc pdr`` was tried on the
-exactly-once and cut-through tasks at 4 ports and was still at its sixth
-frame after 5 minutes, so it is not used.
+Every column proof is bounded model checking from reset with ``abc bmc3``.
+A bounded proof shows that no trace of that many core cycles after reset
+breaks the property. Each proof has a cover task of the same harness and
+depth in ``mode cover`` (``smtbmc yices``), which must reach every cover
+statement within that depth. An unreached cover fails ``make formal``,
+because a proof that never gets there shows nothing about it.
 
 Harness and size
 ~~~~~~~~~~~~~~~~
@@ -179,22 +180,22 @@ Harness and size
    * - Item
      - Setting
    * - Ports
-     - 4 (``MCQ_NUM_PORTS=4``) for exactly once and cut-through. 2 for
-       order, progress and the egress gap, because a word needs about 12
-       cycles from its row to ``m_axis`` and a 4-port column cannot be
-       unrolled that far within the budget
+     - 4 (``MCQ_NUM_PORTS=4``) for every proof
    * - Classes
-     - Two-class mode, 8 words per class region
+     - Two-class mode with regions of 8 words, class 0 at RAM rows 0 to 7
+       and class 1 at rows 8 to 15
    * - Packets
-     - 1 to 3 words at 4 ports and 1 to 2 words at 2 ports
-       (``MCQ_FORMAL_MAX_WORDS``)
-   * - Data RAM
-     - 16 rows of 72 bits, the first SECDED lane (``MCQ_RAM_KEEP_ROWS=16``,
-       ``MCQ_RAM_KEEP_W=72``). The other bits read as zero. The descriptor
-       RAM (21 bits) is kept whole
+     - 1 to 3 words (``MCQ_FORMAL_MAX_WORDS=3``)
+   * - RAMs
+     - 16 rows (``MCQ_RAM_KEEP_ROWS=16``). The order proof keeps 72 bits of
+       a data row, the first SECDED lane (``MCQ_RAM_KEEP_W=72``). The other
+       proofs write zero data and keep 21 bits (``MCQ_RAM_KEEP_W=21``), the
+       width of the descriptor RAM, which is kept whole in every proof. The
+       bits that are not kept read as zero
    * - Clocks
      - The link clock is the core clock. All three resets are asserted for
-       the first two cycles, and every other register starts at any value
+       the first two cycles, and every other register and RAM row starts at
+       any value
    * - Free inputs
      - Row words and gaps, headers, marks, link errors and packets cut
        short, the cut-through mode and threshold, quanta, output enable,
@@ -205,12 +206,21 @@ Harness and size
 
 The size reduction is made by defines that the product also builds with. The
 RAM wrapper stores only the first ``MCQ_RAM_KEEP_W`` bits of the first
-``MCQ_RAM_KEEP_ROWS`` rows, and the harness keeps its regions inside them.
-Only data lane 0 is driven, and only its bits 0 and 1, which mark the two
-tracked packets. The other data bits, the arrival stamp, the side error flag
-and the side parity are abstracted as zero, so ``m_axis_tuser``, the
-residence time and the ECC and output events are not checked by the proofs.
-None of them steers a command or the egress framing.
+``MCQ_RAM_KEEP_ROWS`` rows, and the harness keeps its regions inside them. In
+the order proof only data lane 0 is driven, and only its bits 0 and 1, which
+mark the two tracked packets. The arrival stamp, the side error flag and the
+side parity are abstracted as zero, so ``m_axis_tuser``, the residence time
+and the ECC and output events are not checked by the proofs. None of them
+steers a command or the egress framing.
+
+The sby script runs ``opt -full`` before ``setundef -anyseq``. The
+frontend leaves about 3,500 undefined mux inputs in the variable
+part-select writes of the crosspoint age queue and the per-entry writes of
+the scheduler windows. ``opt -full`` resolves them as synthesis does, and
+without it each would become a free input in every cycle. The script also
+maps the RAMs to flops (``memory_map``). With SMT arrays the cover tasks did
+not get past step 10 in five minutes, and mapped they finish in about a
+minute.
 
 Assumptions
 ~~~~~~~~~~~
@@ -241,31 +251,28 @@ Assumptions
        row drains and no head-of-line tick comes. For class 1, no class 0
        packet is sent
      - The conditions of the bound in *Progress bound* of *Memmingen-CICQ
-       architecture*. Class 0 is
-       strict and can hold class 1 off without bound
+       architecture*. Class 0 is strict and can hold class 1 off without
+       bound
 
 Properties
 ~~~~~~~~~~
 
 Two packets of one row and class are tracked, picked by the solver: the
-first and any later one. Their words carry marker bits 0 and 1 in the data.
-The harness follows the first through its crosspoint by counting the older
-packets of its class ahead of it, so every read, discard and departure of the
-first is known.
+first and any later one. The harness follows the first through its
+crosspoint by counting the older packets of its class ahead of it, so every
+read, discard and departure of the first is known.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 40 20 26
+   :widths: 14 46 40
 
    * - Property
      - Assertions
-     - Result
      - SVA twin
    * - Order
      - ``a_order``: a word of the second packet leaves ``m_axis`` only after
        the first packet's last word has left or the first was discarded.
        ``a_first_leaves_once``: no word of the first leaves after that
-     - Bounded to depth 22 at 2 ports, 197 s CPU
      - ``mcq_xpoint_ledger_check`` ``a_order``: the first word read after a
        departure carries the arrival stamp of the oldest packet
    * - Exactly once
@@ -275,7 +282,6 @@ first is known.
        departed), ``a_read_or_discard``, ``a_words_freed_once`` and
        ``a_words_freed_all`` (the first tracked packet frees exactly its own
        words, by reads or by one discard, at its departure)
-     - Bounded to depth 13 at 4 ports, 231 s CPU
      - ``mcq_xpoint_ledger_check``, same names, with a queue of every
        written packet
    * - Cut-through
@@ -283,24 +289,55 @@ first is known.
        freed. ``a_read_behind_write``: each read of the first tracked packet
        names a word written in an earlier cycle. Cut-through and
        store-and-forward are both open to the solver
-     - Bounded to depth 13 at 4 ports, 100 s CPU
      - ``mcq_xpoint_ledger_check`` ``a_read_behind_write``
    * - Progress
-     - ``a_progress``: a complete head of the class waits less than the
-       bound of *Progress bound* (20 core cycles at this size) for its
-       first command. Run for class 0, and for class 1 with class 0 idle
-     - Bounded to depth 30 at 2 ports, class 0 302 s CPU, class 1 70 s CPU
+     - ``a_progress``: a complete head of the class waits less than
+       B\ :sub:`0` of *Progress bound* for its first command, 33 core cycles
+       at N = 4, W = 3, R = 1 and E = 0. Run for class 0, and for class 1
+       with class 0 idle
      - ``mcq_xpoint_progress_check`` ``a_progress`` for class 0, with the
        bound for the build's port count
    * - Egress gap
      - ``a_no_gap``: inside a packet, ``m_axis_tvalid`` stays high while
        ``m_axis_tready`` has stayed high since the packet's first word
-     - Bounded to depth 26 at 2 ports, 70 s CPU
      - ``mcq_egress_gap_check`` ``a_no_gap``
 
 Every twin is concurrent SVA in ``rtl/check``, bound to the real unit and
 listed in ``rtl/check/check.f``, so it runs in every Verilator build of
 ``make test`` and in ``make lint``.
+
+Every cover task reaches these statements:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cover
+     - Reached when
+   * - ``c_region_wrap``
+     - A class region's write pointer steps past the region end while the
+       class still holds words and has freed some, so the pointers did not
+       fall back to the base on the way
+   * - ``c_read_and_discard``
+     - One crosspoint has applied a read and a discard
+   * - ``c_two_rows_granted``
+     - The round robin has started reads of two rows of one class (in the
+       progress proofs, of the class under proof)
+   * - ``c_wait_behind_all_rows``
+     - Progress only. A complete head of the class under proof is still
+       waiting after a packet of each of the other three rows of its class
+       has started
+   * - ``c_second_leaves``
+     - Order only. A word of the second tracked packet leaves after the
+       first has left
+   * - ``c_first_departs``
+     - Exactly once only. The first tracked packet departs after a read
+   * - ``c_read_while_open``
+     - Cut-through only. The first tracked packet is read while its last
+       word is not yet written
+   * - ``c_packet_leaves_whole``
+     - Egress gap only. The last word of a packet of two or more words
+       leaves with ``m_axis_tready`` high since its first word
 
 The exactly-once and cut-through proofs found one fault. A cut-through packet
 that a row drain or a disabled output discarded in the cycle its early close
@@ -308,20 +345,205 @@ arrived was discarded with the declared words of its push, so the crosspoint
 freed words of the next packet. The scheduler now takes the final words of
 a candidate that closes in the cycle it starts.
 
+Depths
+~~~~~~
+
+The depths follow from the column's latencies as the cover traces show them.
+Reset takes steps 0 and 1, so the first row word is at step 2. A row word
+is written into its crosspoint one cycle later, reaches the command bus six
+cycles after the row bus in cut-through, and leaves ``m_axis`` seventeen
+cycles after the row bus.
+
+A class region of 8 words wraps at the earliest when a row sends 8 words of
+one class back to back from step 2 and the first packet is read before the
+eighth word is written, which is step 10. A read and a discard in one row
+come at the earliest at step 11, one command after the first read. The
+round robin has started packets of two rows by step 10. Every cover task
+therefore needs a depth of at least 12, and every proof is at least that
+deep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Proof
+     - Depth
+     - Reason
+   * - Exactly once
+     - 14
+     - The covers need 12, and the first packet departs at step 10. Depth
+       14 checks the ledger on every command up to three steps after the
+       region wraps
+   * - Cut-through
+     - 15
+     - The first tracked packet is read while open at step 9. Depth 15
+       checks every read up to four steps after the region wraps
+   * - Order
+     - 21
+     - The second tracked packet leaves at the earliest at step 20, when two
+       one-word packets of one row follow each other from step 2, so depth 21
+       is the least that checks ``a_order`` at all
+   * - Egress gap
+     - 30
+     - The first word leaves at step 19, and a packet of two words ends at
+       step 20. Depth 30 lets eleven cycles of egress pass, enough for
+       packets of several rows to leave back to back while
+       ``m_axis_tready`` toggles
+   * - Progress
+     - 40
+     - The first complete head exists at step 3, so its wait can reach
+       B\ :sub:`0` = 33 at step 36, and a depth below 37 checks nothing.
+       A head waits behind a packet of each other row at step 11. Depth 40
+       checks the whole bound for every head complete by step 6, which
+       includes a head behind a three-word packet of each other row sent
+       from step 2
+
+Results
+~~~~~~~
+
+The figures are from ``python3 dv/formal/run.py --jobs 3 --timeout 2400``
+on an 8-core machine that also ran other jobs (load average about 20). The
+12 tasks took 687 s of wall time and 1,935 s of CPU time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 8 30 12 12
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Wall (s)
+     - CPU (s)
+   * - ``progress0``
+     - ``abc bmc3``
+     - 40
+     - Bounded to depth 40
+     - 335
+     - 323
+   * - ``progress1``
+     - ``abc bmc3``
+     - 40
+     - Bounded to depth 40
+     - 381
+     - 368
+   * - ``gap``
+     - ``abc bmc3``
+     - 30
+     - Bounded to depth 30
+     - 281
+     - 273
+   * - ``once``
+     - ``abc bmc3``
+     - 14
+     - Bounded to depth 14
+     - 301
+     - 292
+   * - ``cut_through``
+     - ``abc bmc3``
+     - 15
+     - Bounded to depth 15
+     - 240
+     - 232
+   * - ``order``
+     - ``abc bmc3``
+     - 21
+     - Bounded to depth 21
+     - 116
+     - 111
+   * - ``gap_cover``
+     - ``smtbmc yices``
+     - 30
+     - Covered, the last at step 20
+     - 84
+     - 78
+   * - ``order_cover``
+     - ``smtbmc yices``
+     - 21
+     - Covered, the last at step 20
+     - 77
+     - 71
+   * - ``progress0_cover``
+     - ``smtbmc yices``
+     - 40
+     - Covered, the last at step 11
+     - 54
+     - 50
+   * - ``progress1_cover``
+     - ``smtbmc yices``
+     - 40
+     - Covered, the last at step 11
+     - 51
+     - 46
+   * - ``once_cover``
+     - ``smtbmc yices``
+     - 14
+     - Covered, the last at step 11
+     - 47
+     - 44
+   * - ``cut_through_cover``
+     - ``smtbmc yices``
+     - 15
+     - Covered, the last at step 11
+     - 52
+     - 48
+
+The steps at which each cover was reached:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover
+     - Step
+   * - ``c_read_while_open``
+     - 9
+   * - ``c_region_wrap``, ``c_two_rows_granted``, ``c_first_departs``
+     - 10
+   * - ``c_read_and_discard``, ``c_wait_behind_all_rows``
+     - 11
+   * - ``c_second_leaves``, ``c_packet_leaves_whole``
+     - 20
+
+``abc bmc3`` is the fastest engine tried for the proofs. On the
+exactly-once task, ``smtbmc`` with ``yices`` and with ``bitwuzla`` took
+minutes per step from steps 11 and 12 on, where ``abc bmc3`` took 21 s and
+89 s for those steps.
+
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A bounded proof holds only up to its depth after reset. A head can wait 20
-cycles at the earliest from about cycle 5, so the progress proofs at depth
-30 cover only the heads completed in the first few cycles after reset. The
-link clock runs at the core rate, so the clock ratio and the crossing jitter
-of the egress FIFO are left to simulation (``test_cut_through`` and the
-egress checkers in every test). The proofs at 2 ports leave out round robin
-among more than two rows and packets of 3 words, which the 4-port proofs of
-exactly once and cut-through still cover to their smaller depth. Four-class
-mode, the byte-deficit bound with several loaded classes, repartition,
-descriptor and data ECC errors, credit violations and packets longer than 3
-words are not covered.
+A bounded proof holds only up to its depth after reset. The depths reach
+every cover but not much further, because the time per step grows quickly
+past the covers. For exactly once, steps 12 and 13 took 52 s and 225 s of
+CPU time, and each step of the cut-through proof past step 11 took about
+four times the one before.
+
+* The exactly-once proof at depth 14 and the cut-through proof at depth 15
+  check the commands of the first three and four steps after a region
+  wraps. The packet written across the region end is not read within the
+  depth, and neither proof reaches the 17 cycles from a row word to
+  ``m_axis``, so a read that waits for egress credit is not seen.
+* The order proof at depth 21 sees the second tracked packet leave only
+  right behind the first. A packet of another row between the two needs a
+  deeper trace, and step 21 ran for 8 minutes without an answer.
+* The egress gap proof at depth 30 sees the first eleven egress cycles, so
+  the egress FIFO never fills and no read waits for egress credit.
+* The progress proofs at depth 40 check the whole bound only for heads that
+  are complete by step 6. A head complete later is checked only for the
+  part of its wait inside the depth. Depth 45, which would hold the whole
+  wait of a head complete at step 11, misses the budget of about 40 CPU
+  minutes (2,400 s) for all column proofs. For class 0, depth 41 took
+  1,172 s of CPU time and step 41 did not finish in 600 s more. As every
+  step from 38 on took longer than the one before, depth 45 needs at least
+  3,500 s for each progress task, 7,000 s for the two, which is about
+  4,600 s over the budget before any other task runs.
+
+The link clock runs at the core rate, so the clock ratio and the crossing
+jitter of the egress FIFO are left to simulation (``test_cut_through`` and
+the egress checkers in every test). Four-class mode, the byte-deficit bound
+with several loaded classes, repartition, descriptor and data ECC errors,
+credit violations and packets longer than 3 words are not covered.
 
 Corner cases and seeds
 ----------------------

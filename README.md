@@ -189,11 +189,12 @@ the corner cases and the seeds.
 | Line coverage of the RTL, unit benches and 4-port top-level tests merged | at least 90% | 99.9% (1,612 of 1,614) | `make coverage` |
 | Branch coverage, the same | at least 90% | 99.6% (537 of 539) | `make coverage` |
 | Cover points of the test plan | every point hit | 61 of 61 (59 in the RTL, 2 sideband events in the testbench) | `make coverage` |
-| Order of packets per input, output and class, 2 ports | proved | bounded to depth 22 | `make formal` |
-| Exactly once: each packet frees its words and advances its count once, 4 ports | proved | bounded to depth 13 | `make formal` |
-| Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 13 | `make formal` |
-| Progress of a class 0 head, and of a class 1 head with class 0 idle, 2 ports | within the stated bound | bounded to depth 30 | `make formal` |
-| No egress gap inside a packet while `m_axis_tready` is high, 2 ports | proved | bounded to depth 26 | `make formal` |
+| Order of packets per input, output and class, 4 ports | proved | bounded to depth 21 | `make formal` |
+| Exactly once: each packet frees its words and advances its count once, 4 ports | proved | bounded to depth 14 | `make formal` |
+| Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 15 | `make formal` |
+| Progress of a class 0 head, and of a class 1 head with class 0 idle, 4 ports | within the stated bound (33 core cycles at this size) | bounded to depth 40 | `make formal` |
+| No egress gap inside a packet while `m_axis_tready` is high, 4 ports | proved | bounded to depth 30 | `make formal` |
+| Reach of every column proof: a region wrap, a read and a discard in one row, two rows granted, and a progress head behind every other row | reached within the proof's depth | reached by step 20 at the latest | `make formal` |
 | Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs of `test_uniform`, `test_classes`, `test_drain` and `test_contain` pass on the current RTL | `make seeds` |
 
 Coverage by unit (`make coverage` in the last `.ci/run`, lines and branches
@@ -407,16 +408,16 @@ or by reading.
   corner only (0.7 V, 25 C) and is used at both corners. The macro model
   `rtl/common/fakeregfile_128x64.v` carries the PDK cell's name, outside the
   `mcq_` prefix rule, so that a netlist simulates against it.
-- Every proof of `make formal` is bounded, at the depths in the table above.
-  The progress proofs at depth 30 cover only heads that are complete within
-  the first few cycles after reset. The bound for classes 1 to 3 with
-  several classes loaded is stated in `doc/architecture.rst` but not proved,
-  and the class 1 proof assumes class 0 idle. Order, progress and the
-  egress gap are proved at 2 ports, which leaves out round robin among more
-  than two rows and 3-word packets. The proofs run the link clock at the
-  core rate and leave out four-class mode, repartition, ECC errors and
-  credit violations. `abc pdr` did not converge on the exactly-once and
-  cut-through tasks.
+- Every column proof of `make formal` is bounded, at the depths in the table
+  above. The progress proofs at depth 40 check the whole bound only for
+  heads complete by step 6 after reset. Depth 45, which would hold the
+  whole wait of a head complete at step 11, misses the formal time budget.
+  The exactly-once and cut-through proofs end before a word reaches
+  `m_axis`, and the order proof sees the two tracked packets only back to
+  back. The bound for classes 1 to 3 with several classes loaded is stated
+  in `doc/architecture.rst` but not proved, and the class 1 proof assumes
+  class 0 idle. The proofs run the link clock at the core rate and leave
+  out four-class mode, repartition, ECC errors and credit violations.
 - `make coverage` runs the 32-port modules uninstrumented, so lines that
   only a 32-port build elaborates are not measured. Verilator puts no line
   point on a continuous assignment, so the line figures measure procedural
