@@ -15,6 +15,7 @@ rtl/check/mcq_stats_check.sv
 rtl/check/mcq_cfg_check.sv
 rtl/check/mcq_contain_check.sv
 rtl/check/mcq_xpoint_ledger_check.sv
+rtl/check/mcq_xpoint_queue_check.sv
 rtl/check/mcq_xpoint_progress_check.sv
 rtl/check/mcq_egress_gap_check.sv
 rtl/check/mcq_ingress_cover.sv
