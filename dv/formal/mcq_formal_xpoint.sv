@@ -34,10 +34,11 @@ module mcq_formal_xpoint (
   localparam CREDIT_W = `MCQ_WIN_CREDIT_W;
   localparam DESC_ENTRY_W = `MCQ_DESC_W + TAG_W;
 
-  // Two classes of 8 words, class 0 at row 0 and class 1 at row 8
+  // Two classes of REGION_WORDS words each, class 1 right above class 0
   localparam CLASSES_USED = 2;
-  localparam SLOTS = 8;
-  localparam SLOT_W = 3;
+  localparam [WORDS_W-1:0] REGION_WORDS = `MCQ_FORMAL_REGION_WORDS;
+  localparam SLOTS = REGION_WORDS;
+  localparam SLOT_W = $clog2(SLOTS);
   localparam COUNT_W = 4;
   localparam SUM_W = 8;
   localparam BASE_W = ADDR_W - SLOT_W;
@@ -81,6 +82,7 @@ module mcq_formal_xpoint (
   reg  [        TAG_W-1:0] tag_reg;
   reg  [      WORDS_W-1:0] done_words_reg;
   reg                      viol_expect_reg;
+  reg  [              2:0] history_reg;
 
   wire                     row_valid;
   wire                     row_first;
@@ -120,7 +122,7 @@ module mcq_formal_xpoint (
 
   // Refuse a first word larger than the free words of its class
   assign first_here = row_valid && row_first && row_sel;
-  assign fits = {1'b0, header_words} <= 5'd8 - {1'b0, class_occupancy[in_class[0]*COUNT_W+:COUNT_W]};
+  assign fits = {1'b0, header_words} <= {1'b0, REGION_WORDS} - {1'b0, class_occupancy[in_class[0]*COUNT_W+:COUNT_W]};
   assign take_first = first_here && fits;
   assign take_word = take_first || (row_valid && open_taken);
   assign take_end = take_word && row_last;
@@ -135,6 +137,7 @@ module mcq_formal_xpoint (
       tag_reg         <= {TAG_W{1'b0}};
       done_words_reg  <= {WORDS_W{1'b0}};
       viol_expect_reg <= 1'b0;
+      history_reg     <= 3'd0;
     end else begin
       if (row_valid) begin
         row_open_reg  <= !row_last;
@@ -148,8 +151,10 @@ module mcq_formal_xpoint (
         row_sel_reg   <= in_sel;
         row_mark_reg  <= in_mark;
       end
+      // Keep the classes of the last three packets taken
       if (take_first) begin
-        tag_reg <= tag_reg + 1'b1;
+        tag_reg     <= tag_reg + 1'b1;
+        history_reg <= {history_reg[1:0], in_class[0]};
       end
       if (take_end) begin
         done_words_reg <= count_now;
@@ -320,8 +325,8 @@ module mcq_formal_xpoint (
       .s_row_error        (row_error),
       .s_row_stamp        ({`MCQ_STAMP_W{1'b0}}),
       .cfg_mode           (`MCQ_MODE_TWO),
-      .cfg_base           ({7'd0, 7'd0, 7'd8, 7'd0}),
-      .cfg_size           ({8'd0, 8'd0, 8'd8, 8'd8}),
+      .cfg_base           ({7'd0, 7'd0, ADDR_W'(REGION_WORDS), 7'd0}),
+      .cfg_size           ({8'd0, 8'd0, USED_W'(REGION_WORDS), USED_W'(REGION_WORDS)}),
       .cfg_ct_enable      (in_ct_enable),
       .cfg_ct_threshold   (in_ct_threshold),
       .s_apply            (apply),
@@ -400,6 +405,7 @@ module mcq_formal_xpoint (
       reg  [      COUNT_W-1:0] pushed_reg;
       reg  [      WORDS_W-1:0] read_reg;
       reg  [SLOTS*ENTRY_W-1:0] ring_reg;
+      reg  [SLOTS*DESC_ENTRY_W-1:0] ring_desc_reg;
 
       wire                     open_here;
       wire                     idle;
@@ -461,6 +467,7 @@ module mcq_formal_xpoint (
           end
           if (end_here) begin
             ring_reg[tail*ENTRY_W+:ENTRY_W] <= end_entry;
+            ring_desc_reg[tail*DESC_ENTRY_W+:DESC_ENTRY_W] <= u_xpoint.desc_wr_data;
           end
           index_reg <= index_reg + {{(SLOT_W - 1) {1'b0}}, depart_here};
           complete_reg <= complete_reg + {{(COUNT_W - 1) {1'b0}}, end_here} -
@@ -514,7 +521,7 @@ module mcq_formal_xpoint (
             held_words = held_words + SUM_W'(words_of(entry(place)[UNITS_W-1:0])) -
                 (place == 0 ? SUM_W'(read_reg) : {SUM_W{1'b0}});
             entries_legal = entries_legal && entry(place)[UNITS_W-1:0] != {UNITS_W{1'b0}} &&
-                entry(place)[UNITS_W-1:0] <= 7'd64;
+                entry(place)[UNITS_W-1:0] <= {REGION_WORDS[UNITS_W-4:0], 3'd0};
           end
         end
       end
@@ -539,13 +546,18 @@ module mcq_formal_xpoint (
       assign stage_entry = entry(stage_place);
       assign track_entry = entry(pushed_reg - 1'b1);
 
-      // Expected descriptor entries
+      // Descriptor of every packet in the ring, as written
+      // The ring keeps the written entry beside its fields, and one lemma per
+      // slot ties the two, so the descriptor RAM lemma only moves data.
       wire [SLOTS*DESC_ENTRY_W-1:0] expected_desc;
       wire [DESC_ENTRY_W-1:0] stage_desc;
 
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+        localparam [SLOT_W-1:0] SLOT = slot;
+
         wire [ENTRY_W-1:0] slot_entry;
         wire [`MCQ_LANE_CODE_W-1:0] code;
+        wire [SLOT_W-1:0] age = SLOT - index_reg;
 
         assign slot_entry = ring_reg[slot*ENTRY_W+:ENTRY_W];
 
@@ -557,11 +569,18 @@ module mcq_formal_xpoint (
         assign expected_desc[slot*DESC_ENTRY_W+:DESC_ENTRY_W] = {
           code[`MCQ_DESC_DATA_W+:TAG_W], code[`MCQ_LANE_W+:`MCQ_CHECK_W], code[`MCQ_DESC_DATA_W-1:0]
         };
+
+        always @(*) begin
+          if (!rst && {1'b0, age} < complete_reg) begin
+            l_ring_desc : assert (ring_desc_reg[slot*DESC_ENTRY_W+:DESC_ENTRY_W] ==
+                expected_desc[slot*DESC_ENTRY_W+:DESC_ENTRY_W]);
+          end
+        end
       end
 
       wire [SLOT_W-1:0] stage_position = index_reg + stage_place[SLOT_W-1:0];
 
-      assign stage_desc = expected_desc[stage_position*DESC_ENTRY_W+:DESC_ENTRY_W];
+      assign stage_desc = ring_desc_reg[stage_position*DESC_ENTRY_W+:DESC_ENTRY_W];
 
       // Design state of the class
       wire [ADDR_W-1:0] wr_ptr = u_xpoint.g_class[class_index].u_class.wr_ptr_reg;
@@ -635,11 +654,11 @@ module mcq_formal_xpoint (
       // Lemmas
       always @(*) begin
         if (!rst) begin
-          l_counts : assert (complete_reg <= 4'd8 && occupancy_reg <= 4'd8 &&
+          l_counts : assert (complete_reg <= REGION_WORDS && occupancy_reg <= REGION_WORDS &&
               pushed_reg <= complete_reg + {3'd0, open_here});
           if (open_here) begin
             l_open_fits : assert ({1'b0, occupancy_reg} + {1'b0, row_words_reg} -
-                {1'b0, row_count_reg} <= 5'd8);
+                {1'b0, row_count_reg} <= {1'b0, REGION_WORDS});
           end
           l_held : assert (held_words == SUM_W'(occupancy_reg));
           l_entries : assert (entries_legal);
@@ -664,7 +683,7 @@ module mcq_formal_xpoint (
               push_ptr[ADDR_W-1:SLOT_W] == BASE);
           l_desc_count : assert (desc_wr_ptr[SLOT_W-1:0] - push_ptr[SLOT_W-1:0] ==
               unpushed[SLOT_W-1:0]);
-          l_region_end : assert (region_end == {BASE, 3'd0} + 8'd8);
+          l_region_end : assert (region_end == {1'b0, BASE, {SLOT_W{1'b0}}} + USED_W'(REGION_WORDS));
 
           // Push accounting
           if (open_here && u_xpoint.open_pushed_reg) begin
@@ -684,9 +703,10 @@ module mcq_formal_xpoint (
             l_track_closed : assert (pushed_reg != 4'd0 &&
                 track_tag_reg == track_entry[ENTRY_TAG+:TAG_W] &&
                 track_written_reg < words_of(track_entry[UNITS_W-1:0]));
-            l_track_younger : assert (tag_reg - track_tag_reg != 4'd0 &&
-                tag_reg - track_tag_reg <= 4'd3 && !push_reg_here &&
-                complete_reg - pushed_reg <= tag_reg - track_tag_reg - 4'd1);
+            l_track_younger : assert (history_reg[tag_reg-track_tag_reg-4'd1] == class_index &&
+                tag_reg - track_tag_reg != 4'd0 &&
+                tag_reg - track_tag_reg <= 4'd3 && !push_reg_here && (!stage_here || close_now) &&
+                complete_reg - pushed_reg <= tag_reg - track_tag_reg - 4'd1 - {3'd0, open_taken});
             l_track_recent : assert (
                 (track_tag_reg == done_tag && done_words_reg == words_of(track_entry[UNITS_W-1:0])) ||
                 (track_tag_reg == export_done_tag_reg[0+:TAG_W] &&
@@ -703,6 +723,7 @@ module mcq_formal_xpoint (
             end else if (stage_place < complete_reg) begin
               l_stage_closed : assert (stage_tag == stage_entry[ENTRY_TAG+:TAG_W] &&
                   stage_tag == done_tag && !open_taken && stage_place + 4'd1 == complete_reg &&
+                  history_reg[0] == class_index &&
                   done_words_reg == words_of(stage_entry[UNITS_W-1:0]));
             end else begin
               l_stage_open : assert (open_here && stage_place == complete_reg &&
@@ -711,9 +732,13 @@ module mcq_formal_xpoint (
           end
 
           // Registered push of a packet that closed on its way
+          if (push_reg_here && !m_push_complete) begin
+            l_push_open_alone : assert (!stage_here);
+          end
           if (push_reg_here && !m_push_complete && pushed_reg < complete_reg) begin
-            l_push_closed_younger : assert (tag_reg - m_push_tag <= 4'd2 &&
-                complete_reg - pushed_reg <= tag_reg - m_push_tag);
+            l_push_closed_younger : assert (history_reg[tag_reg-m_push_tag-4'd1] == class_index &&
+                tag_reg - m_push_tag != 4'd0 && tag_reg - m_push_tag <= 4'd2 &&
+                complete_reg - pushed_reg <= tag_reg - m_push_tag - {3'd0, open_taken});
             l_push_closed : assert (
                 (m_push_tag == done_tag && done_words_reg == words_of(push_entry[UNITS_W-1:0])) ||
                 (m_push_tag == export_done_tag_reg[0+:TAG_W] &&
@@ -723,11 +748,15 @@ module mcq_formal_xpoint (
           // Applied command
           if (command_here) begin
             l_command_pushed : assert (pushed_reg != 4'd0);
+            if (track_open_reg && track_class_reg == class_index && pushed_reg == 4'd1) begin
+              l_command_tracked : assert (!depart_here && read_reg < track_written_reg);
+            end
             if (command_op_reg == `MCQ_OP_DISCARD) begin
               l_discard : assert (complete_reg != 4'd0 && read_reg == '0 &&
                   command_words_reg == words_of(entry(0)[UNITS_W-1:0]));
             end else if (complete_reg != 4'd0) begin
-              l_read_complete : assert (read_reg < words_of(entry(0)[UNITS_W-1:0]));
+              l_read_complete : assert (read_reg + {3'd0, !command_last_reg} <
+                  words_of(entry(0)[UNITS_W-1:0]));
             end else begin
               l_read_behind : assert (open_here && read_reg < row_count_reg);
             end
@@ -740,14 +769,28 @@ module mcq_formal_xpoint (
       end
 
       // Descriptor RAM holds every unpushed descriptor
+      // Each row is checked at its fixed address, so that only the ring is
+      // looked up by position.
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_desc
-        wire [SLOT_W-1:0] row = push_ptr[SLOT_W-1:0] + slot;
-        wire [SLOT_W-1:0] position = index_reg + granted[SLOT_W-1:0] + slot;
+        localparam [SLOT_W-1:0] ROW = slot;
+
+        wire [SLOT_W-1:0] offset = ROW - push_ptr[SLOT_W-1:0];
+        wire [SLOT_W-1:0] position = index_reg + granted[SLOT_W-1:0] + offset;
+        reg  [DESC_ENTRY_W-1:0] expected;
 
         always @(*) begin
-          if (!rst && slot < unpushed && !(open_here && u_xpoint.open_pushed_reg)) begin
-            l_desc_entry : assert (u_xpoint.u_desc_ram.mem[{BASE, row}] ==
-                expected_desc[position*DESC_ENTRY_W+:DESC_ENTRY_W]);
+          expected = {DESC_ENTRY_W{1'b0}};
+          for (integer place = 0; place < SLOTS; place = place + 1) begin
+            if (position == place) begin
+              expected = ring_desc_reg[place*DESC_ENTRY_W+:DESC_ENTRY_W];
+            end
+          end
+        end
+
+        always @(*) begin
+          if (!rst && {{(USED_W - SLOT_W) {1'b0}}, offset} < unpushed &&
+              !(open_here && u_xpoint.open_pushed_reg)) begin
+            l_desc_entry : assert (u_xpoint.u_desc_ram.mem[{BASE, ROW}] == expected);
           end
         end
       end
@@ -798,7 +841,7 @@ module mcq_formal_xpoint (
             row_units_reg <= MAX_UNITS && row_class_reg < CLASSES_USED);
       end
       if (open_taken) begin
-        l_open_record : assert (row_sel_reg && row_words_reg <= 4'd8 && u_xpoint.open_class_reg == row_class_reg &&
+        l_open_record : assert (row_sel_reg && history_reg[0] == row_class_reg[0] && row_words_reg <= REGION_WORDS && u_xpoint.open_class_reg == row_class_reg &&
             u_xpoint.open_words_reg == row_count_reg &&
             u_xpoint.open_declared_reg == row_words_reg &&
             u_xpoint.open_units_reg == row_units_reg &&
@@ -851,9 +894,7 @@ module mcq_formal_xpoint (
       l_open_pushes : assert (!(stage_valid && !stage_complete && push_valid &&
           !u_xpoint.u_push.push_complete_reg));
       if (stage_valid && !stage_complete && track_open_reg) begin
-        l_stage_untracked : assert (track_class_reg ?
-            g_class[1].pushed_reg <= g_class[1].complete_reg :
-            g_class[0].pushed_reg <= g_class[0].complete_reg);
+        l_stage_untracked : assert (close_now);
       end
       l_idle_classes : assert (u_xpoint.g_class[2].u_class.used_reg == '0 &&
           u_xpoint.g_class[3].u_class.used_reg == '0 &&
@@ -909,10 +950,11 @@ module mcq_formal_xpoint (
   always @(*) begin
     if (!rst) begin
       c_wrap_held : cover (g_class[0].write_here && !g_class[0].idle &&
-          u_xpoint.data_wr_addr[SLOT_W-1:0] == 3'd0 && g_class[0].occupancy_reg != 4'd0);
+          u_xpoint.data_wr_addr[SLOT_W-1:0] == {SLOT_W{1'b0}} &&
+          g_class[0].occupancy_reg != 4'd0);
       c_read_and_discard : cover (seen_read_reg && seen_discard_reg);
-      c_queue_full : cover (g_class[1].complete_reg == 4'd8);
-      c_window_full : cover (g_class[0].credit == '0);
+      c_queue_full : cover (g_class[1].complete_reg == REGION_WORDS);
+      c_window_full : cover ({1'b0, g_class[0].credit} == 5'd8 - {1'b0, REGION_WORDS});
       c_cut_through_read : cover (g_class[1].read_here && g_class[1].complete_reg == 4'd0);
       c_truncated : cover (take_end && row_error && count_now != row_words);
       c_violation : cover (m_evt_credit_viol);

@@ -151,7 +151,10 @@ module mcq_xpoint_queue_check (
   logic [  TAG_W-1:0] export_done_tag_reg   [2];
   logic [WORDS_W-1:0] export_done_words_reg [2];
 
+  logic [TAG_W-1:0] track_distance;
+
   assign open_tag = tag_count_reg - 1'b1;
+  assign track_distance = tag_count_reg - track_tag_reg;
   assign done_tag = tag_count_reg - 1'b1 - TAG_W'(open_reg);
 
   always_comb begin
@@ -420,14 +423,18 @@ module mcq_xpoint_queue_check (
           track_written_reg <= open_words :
           pushed_reg[CLASS] != 0 && track_tag_reg == youngest_push.tag &&
           track_written_reg < words_of(youngest_push.units) &&
-          tag_count_reg - track_tag_reg != '0 && tag_count_reg - track_tag_reg <= TAG_W'(3) &&
-          !push_reg_here &&
-          complete - pushed_reg[CLASS] <= int'(tag_count_reg - track_tag_reg) - 1);
+          track_distance != '0 && track_distance <= TAG_W'(3) &&
+          !push_reg_here && (!stage_here || close_now) &&
+          complete - pushed_reg[CLASS] <= int'(track_distance) - 1 - int'(open_reg));
 
       l_pushed_complete :
       assert property (@(posedge clk) disable iff (rst || !armed)
           !(track_open_reg && track_class_reg == CLASS_W'(CLASS)) |->
           pushed_reg[CLASS] <= complete);
+
+      l_push_open_alone :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          push_reg_here && !m_push_complete |-> !stage_here);
 
       l_stage :
       assert property (@(posedge clk) disable iff (rst || !armed)
@@ -444,6 +451,16 @@ module mcq_xpoint_queue_check (
       l_read_behind :
       assert property (@(posedge clk) disable iff (rst || !armed)
           read_here && complete == 0 |-> open_here && reads_reg[CLASS] < int'(open_words));
+
+      l_read_complete :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          read_here && complete != 0 |->
+          reads_reg[CLASS] + int'(!command_last_reg) < int'(words_of(head.units)));
+
+      l_command_tracked :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          command_here && track_open_reg && track_class_reg == CLASS_W'(CLASS) &&
+          pushed_reg[CLASS] == 1 |-> !command_ends && reads_reg[CLASS] < int'(track_written_reg));
 
       l_read_last :
       assert property (@(posedge clk) disable iff (rst || !armed)
@@ -534,8 +551,7 @@ module mcq_xpoint_queue_check (
 
   l_stage_untracked :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      stage_valid && !stage_complete && track_open_reg |->
-      pushed_reg[track_class_reg] <= packets_q[track_class_reg].size());
+      stage_valid && !stage_complete && track_open_reg |-> close_now);
 
   // Open packet record
   l_tag :
