@@ -23,7 +23,7 @@ flatten
 # Each split task proves its own group one cycle after every group held, with
 # the other groups turned into assumptions delayed by one cycle. The four
 # tasks together make the whole set inductive. One task with every group
-# asserted at once did not finish in 15 minutes.
+# asserted at once did not finish within 5 minutes.
 select -set desc c:*l_desc_entry c:*l_ring_desc c:*l_stage_desc %u %u
 prove: select -set others @desc
 desc_ram: select -set others t:$check c:*l_desc_entry %d
