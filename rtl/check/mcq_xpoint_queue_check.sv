@@ -110,9 +110,9 @@ module mcq_xpoint_queue_check (
   endfunction
 
   // Row bus as the crosspoint should take it
-  logic               open_reg;
-  logic [CLASS_W-1:0] open_class;
-  logic [WORDS_W-1:0] open_words;
+  logic               row_open_reg;
+  logic [CLASS_W-1:0] row_class_reg;
+  logic [WORDS_W-1:0] row_count_reg;
   logic [  TAG_W-1:0] tag_count_reg;
   logic [WORDS_W-1:0] done_words_expect_reg;
   logic               viol_expect_reg;
@@ -155,13 +155,13 @@ module mcq_xpoint_queue_check (
 
   assign open_tag = tag_count_reg - 1'b1;
   assign track_distance = tag_count_reg - track_tag_reg;
-  assign done_tag = tag_count_reg - 1'b1 - TAG_W'(open_reg);
+  assign done_tag = tag_count_reg - 1'b1 - TAG_W'(row_open_reg);
 
   always_comb begin
     free_expect = class_size[s_row_class*USED_W+:USED_W] - USED_W'(occupancy_reg[s_row_class]);
     first_here = s_row_valid && s_row_sel && s_row_first;
     fits = USED_W'(s_row_words) <= free_expect;
-    take_word = (first_here && fits) || (s_row_valid && s_row_sel && !s_row_first && open_reg);
+    take_word = (first_here && fits) || (s_row_valid && s_row_sel && !s_row_first && row_open_reg);
     open_hit = m_prog_open_valid && m_prog_open_tag == track_tag_reg;
     done_hit = !open_hit && m_prog_done_tag == track_tag_reg;
     close_now = track_open_reg && done_hit;
@@ -183,7 +183,7 @@ module mcq_xpoint_queue_check (
   // Follow the row, the commands and the pushes
   always_ff @(posedge clk) begin
     if (rst) begin
-      open_reg              <= 1'b0;
+      row_open_reg              <= 1'b0;
       tag_count_reg         <= '0;
       done_words_expect_reg <= '0;
       viol_expect_reg       <= 1'b0;
@@ -196,21 +196,21 @@ module mcq_xpoint_queue_check (
     end else begin
       if (first_here && fits) begin
         tag_count_reg <= tag_count_reg + 1'b1;
-        open_class    <= s_row_class;
+        row_class_reg    <= s_row_class;
       end
       if (take_word) begin
-        open_reg   <= !s_row_last;
-        open_words <= s_row_first ? WORDS_W'(1) : open_words + 1'b1;
+        row_open_reg   <= !s_row_last;
+        row_count_reg <= s_row_first ? WORDS_W'(1) : row_count_reg + 1'b1;
         if (s_row_last) begin
-          done_words_expect_reg <= s_row_first ? WORDS_W'(1) : open_words + 1'b1;
+          done_words_expect_reg <= s_row_first ? WORDS_W'(1) : row_count_reg + 1'b1;
         end
       end
       viol_expect_reg          <= first_here && !fits;
-      export_open_valid_reg    <= {export_open_valid_reg[0], open_reg};
+      export_open_valid_reg    <= {export_open_valid_reg[0], row_open_reg};
       export_open_tag_reg[1]   <= export_open_tag_reg[0];
       export_open_tag_reg[0]   <= open_tag;
       export_open_words_reg[1] <= export_open_words_reg[0];
-      export_open_words_reg[0] <= open_words;
+      export_open_words_reg[0] <= row_count_reg;
       export_done_tag_reg[1]   <= export_done_tag_reg[0];
       export_done_tag_reg[0]   <= done_tag;
       export_done_words_reg[1] <= export_done_words_reg[0];
@@ -248,7 +248,7 @@ module mcq_xpoint_queue_check (
         automatic logic [USED_W-1:0] size = class_size[index*USED_W+:USED_W];
         automatic logic write_here = word_write && write_class == CLASS_W'(index);
         automatic logic command_here = cmd_valid_reg && cmd_class_reg == CLASS_W'(index);
-        automatic logic open_here = open_reg && open_class == CLASS_W'(index);
+        automatic logic open_here = row_open_reg && row_class_reg == CLASS_W'(index);
         automatic int freed = command_here ? int'(command_free) : 0;
 
         occupancy_reg[index] <= occupancy_reg[index] + int'(write_here) - freed;
@@ -310,7 +310,7 @@ module mcq_xpoint_queue_check (
       wire               push_here = m_push_valid && m_push_class == CLASS_W'(CLASS);
       wire               stage_here = stage_valid && stage_class == CLASS_W'(CLASS);
       wire               push_reg_here = push_valid_reg && m_push_class == CLASS_W'(CLASS);
-      wire               open_here = open_reg && open_class == CLASS_W'(CLASS);
+      wire               open_here = row_open_reg && row_class_reg == CLASS_W'(CLASS);
 
       int                complete;
       int                held;
@@ -332,7 +332,7 @@ module mcq_xpoint_queue_check (
         next_push = pushed_reg[CLASS] < complete ? packets_q[CLASS][pushed_reg[CLASS]] : '0;
         youngest_push = pushed_reg[CLASS] != 0 && pushed_reg[CLASS] <= complete ?
             packets_q[CLASS][pushed_reg[CLASS]-1] : '0;
-        held = open_here ? int'(open_words) - (complete == 0 ? reads_reg[CLASS] : 0) : 0;
+        held = open_here ? int'(row_count_reg) - (complete == 0 ? reads_reg[CLASS] : 0) : 0;
         foreach (packets_q[CLASS][place]) begin
           held += int'(words_of(packets_q[CLASS][place].units)) -
               (place == 0 ? reads_reg[CLASS] : 0);
@@ -420,12 +420,12 @@ module mcq_xpoint_queue_check (
           track_open_reg && track_class_reg == CLASS_W'(CLASS) |->
           pushed_reg[CLASS] > complete ?
           open_here && pushed_reg[CLASS] == complete + 1 && track_tag_reg == open_tag &&
-          track_written_reg <= open_words :
+          track_written_reg <= row_count_reg :
           pushed_reg[CLASS] != 0 && track_tag_reg == youngest_push.tag &&
           track_written_reg < words_of(youngest_push.units) &&
           track_distance != '0 && track_distance <= TAG_W'(3) &&
           !push_reg_here && (!stage_here || close_now) &&
-          complete - pushed_reg[CLASS] <= int'(track_distance) - 1 - int'(open_reg));
+          complete - pushed_reg[CLASS] <= int'(track_distance) - 1 - int'(row_open_reg));
 
       l_pushed_complete :
       assert property (@(posedge clk) disable iff (rst || !armed)
@@ -440,7 +440,7 @@ module mcq_xpoint_queue_check (
       assert property (@(posedge clk) disable iff (rst || !armed)
           stage_here && !stage_complete |-> granted - 1 == complete ?
           open_here && stage_tag == open_tag :
-          stage_tag == done_tag && !open_reg && granted == complete);
+          stage_tag == done_tag && !row_open_reg && granted == complete);
 
       // Commands as the crosspoint applies them
       l_discard :
@@ -450,7 +450,7 @@ module mcq_xpoint_queue_check (
 
       l_read_behind :
       assert property (@(posedge clk) disable iff (rst || !armed)
-          read_here && complete == 0 |-> open_here && reads_reg[CLASS] < int'(open_words));
+          read_here && complete == 0 |-> open_here && reads_reg[CLASS] < int'(row_count_reg));
 
       l_read_complete :
       assert property (@(posedge clk) disable iff (rst || !armed)
@@ -561,11 +561,11 @@ module mcq_xpoint_queue_check (
 
   l_open_record :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      open_valid_reg == open_reg && (!open_reg || open_class_reg == open_class &&
-      open_words_reg == open_words && open_tag_reg == open_tag));
+      open_valid_reg == row_open_reg && (!row_open_reg || open_class_reg == row_class_reg &&
+      open_words_reg == row_count_reg && open_tag_reg == open_tag));
 
   l_open_pushed :
-  assert property (@(posedge clk) disable iff (rst || !armed) open_pushed_reg |-> open_reg);
+  assert property (@(posedge clk) disable iff (rst || !armed) open_pushed_reg |-> row_open_reg);
 
 endmodule
 
