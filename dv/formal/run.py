@@ -22,12 +22,18 @@ TASKS = [
     ("exactly once", "4 ports", "column.sby", "once"),
     ("cut-through", "4 ports", "column.sby", "cut_through"),
     ("order", "4 ports", "column.sby", "order"),
+    ("crosspoint exactly once, read behind write, in-order frees", "2 classes of 4 words",
+     "xpoint.sby", "prove"),
+    ("crosspoint descriptor RAM lemma", "2 classes of 4 words", "xpoint.sby", "desc_ram"),
+    ("crosspoint descriptor ring lemma", "2 classes of 4 words", "xpoint.sby", "desc_ring"),
+    ("crosspoint descriptor read lemma", "2 classes of 4 words", "xpoint.sby", "desc_read"),
     ("egress gap reach", "4 ports", "column.sby", "gap_cover"),
     ("order reach", "4 ports", "column.sby", "order_cover"),
     ("progress class 0 reach", "4 ports", "column.sby", "progress0_cover"),
     ("progress class 1 reach", "4 ports", "column.sby", "progress1_cover"),
     ("exactly once reach", "4 ports", "column.sby", "once_cover"),
     ("cut-through reach", "4 ports", "column.sby", "cut_through_cover"),
+    ("crosspoint harness reach", "2 classes of 4 words", "xpoint.sby", "cover"),
 ]
 
 
@@ -90,10 +96,16 @@ class TaskSettings:
         self.engine = " / ".join(engines) if engines else None
 
 
+def task_key(sby_file, task):
+    """Name a task by its sby file and task, such as xpoint:prove."""
+    return f"{os.path.splitext(sby_file)[0]}:{task}"
+
+
 def run_task(sby_file, task, build, timeout):
     """Run one sby task and return its status, wall time, CPU time and log."""
-    workdir = os.path.join(build, task)
-    log = os.path.join(build, f"{task}.log")
+    name = task_key(sby_file, task).replace(":", "_")
+    workdir = os.path.join(build, name)
+    log = os.path.join(build, f"{name}.log")
     start = time.time()
     with open(log, "w") as handle:
         process = subprocess.Popen(["sby", "-f", "-d", workdir, sby_file, task], cwd=FORMAL,
@@ -168,16 +180,18 @@ def main():
     parser.add_argument("--jobs", type=int, default=3, help="tasks run at once")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per task")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
-    parser.add_argument("tasks", nargs="*", help="run only these sby tasks")
+    parser.add_argument("tasks", nargs="*",
+                        help="run only these tasks, by task (order) or file and task (xpoint:prove)")
     args = parser.parse_args()
 
     # Select the tasks and check that each one is known
-    known = {entry[3] for entry in TASKS}
+    known = {entry[3] for entry in TASKS} | {task_key(entry[2], entry[3]) for entry in TASKS}
     unknown = [task for task in args.tasks if task not in known]
     if unknown:
         print(f"formal: unknown task {', '.join(unknown)}", flush=True)
         return 2
-    selected = [entry for entry in TASKS if not args.tasks or entry[3] in args.tasks]
+    selected = [entry for entry in TASKS if not args.tasks or entry[3] in args.tasks
+                or task_key(entry[2], entry[3]) in args.tasks]
     args.build = os.path.abspath(args.build)
     os.makedirs(args.build, exist_ok=True)
     print(f"formal: {len(selected)} tasks, {args.jobs} at once, "
