@@ -1,0 +1,744 @@
+// Output scheduler proof harness
+
+`include "mcq_defs.vh"
+
+module mcq_formal_osched (
+    input wire                                   clk,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_start,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_class,
+    input wire [`MCQ_NUM_PORTS*`MCQ_UNITS_W-1:0] in_units,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_mark,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_write,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_cut,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_pick,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_pick_class,
+    input wire [  `MCQ_NUM_PORTS*`MCQ_TAG_W-1:0] in_push_tag,
+    input wire [`MCQ_NUM_PORTS*`MCQ_UNITS_W-1:0] in_push_units,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_push_mark,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_push_errored,
+    input wire                                   in_ct_enable,
+    input wire [        `MCQ_COL_MODE_THR_W-1:0] in_ct_threshold,
+    input wire [`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] in_quanta,
+    input wire                                   in_out_enable,
+    input wire [             `MCQ_NUM_PORTS-1:0] in_row_discard,
+    input wire [                            1:0] in_credit_return,
+    input wire                                   in_track_pick,
+    input wire [     $clog2(`MCQ_NUM_PORTS)-1:0] in_track_row,
+    input wire                                   in_track_class
+);
+
+  localparam N = `MCQ_NUM_PORTS;
+  localparam ROW_W = $clog2(N);
+  localparam CLASS_W = `MCQ_CLASS_W;
+  localparam TAG_W = `MCQ_TAG_W;
+  localparam WORDS_W = `MCQ_WORDS_W;
+  localparam UNITS_W = `MCQ_UNITS_W;
+  localparam CREDIT_W = `MCQ_EG_CREDIT_W;
+  localparam COUNT_W = 4;
+  localparam CLASSES_USED = 2;
+  localparam [COUNT_W-1:0] WINDOW_CREDIT = `MCQ_WIN_DEPTH;
+  localparam [WORDS_W-1:0] MAX_WORDS = `MCQ_FORMAL_MAX_WORDS;
+  localparam [UNITS_W-1:0] MAX_UNITS = MAX_WORDS * 8;
+  localparam [CREDIT_W-1:0] EGRESS_CREDITS = `MCQ_EG_FIFO_DEPTH;
+
+  // Reset for the first two cycles
+  reg  [1:0] reset_count_reg = 2'd0;
+  wire       rst;
+
+  always @(posedge clk) begin
+    if (reset_count_reg != 2'd2) begin
+      reset_count_reg <= reset_count_reg + 2'd1;
+    end
+  end
+
+  assign rst = reset_count_reg != 2'd2;
+
+  // Hold the settings from reset on
+  reg                                   ct_enable_reg;
+  reg [        `MCQ_COL_MODE_THR_W-1:0] ct_threshold_reg;
+  reg [`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] quanta_reg;
+  reg [                      ROW_W-1:0] track_row_reg;
+  reg                                   track_class_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ct_enable_reg    <= in_ct_enable;
+      ct_threshold_reg <= in_ct_threshold;
+      quanta_reg       <= in_quanta;
+      track_row_reg    <= in_track_row;
+      track_class_reg  <= in_track_class;
+    end
+  end
+
+  // Scheduler inputs driven by the crosspoint models
+  wire [      N-1:0] push_valid;
+  wire [N*CLASS_W-1:0] push_class;
+  wire [  N*TAG_W-1:0] push_tag;
+  wire [N*WORDS_W-1:0] push_words;
+  wire [N*UNITS_W-1:0] push_units;
+  wire [      N-1:0] push_mark;
+  wire [      N-1:0] push_errored;
+  wire [      N-1:0] push_complete;
+  wire [      N-1:0] prog_open_valid;
+  wire [  N*TAG_W-1:0] prog_open_tag;
+  wire [N*WORDS_W-1:0] prog_open_words;
+  wire [  N*TAG_W-1:0] prog_done_tag;
+  wire [N*WORDS_W-1:0] prog_done_words;
+  wire [      N-1:0] early_view;
+  wire [      N-1:0] early_view_class;
+
+  // Scheduler outputs
+  wire [        N-1:0] cmd_sel;
+  wire                 cmd_op;
+  wire [  CLASS_W-1:0] cmd_class;
+  wire                 cmd_first;
+  wire                 cmd_last;
+  wire [  WORDS_W-1:0] cmd_words;
+  wire                 meta_valid;
+  wire                 meta_drop;
+  wire                 meta_filler;
+  wire                 out_enable;
+  wire [        N-1:0] row_discard;
+
+  // Free an entry of window credit per ending command
+  wire [        N-1:0] cmd_end;
+
+  assign cmd_end = cmd_sel & {N{cmd_last || cmd_op == `MCQ_OP_DISCARD}};
+
+  genvar row;
+  genvar class_index;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_row
+      // Row writes of the crosspoint
+      reg                open_valid_reg;
+      reg                open_class_reg;
+      reg  [  TAG_W-1:0] open_tag_reg;
+      reg  [WORDS_W-1:0] open_written_reg;
+      reg  [WORDS_W-1:0] open_declared_reg;
+      reg  [UNITS_W-1:0] open_units_reg;
+      reg                open_mark_reg;
+      reg                open_pushed_reg;
+      reg  [  TAG_W-1:0] tag_reg;
+      reg  [  TAG_W-1:0] done_tag_reg;
+      reg  [WORDS_W-1:0] done_words_reg;
+
+      wire [UNITS_W-1:0] start_units;
+      wire [WORDS_W-1:0] start_words;
+      wire               first_take;
+      wire               next_take;
+      wire               word_write;
+      wire [WORDS_W-1:0] words_total;
+      wire [WORDS_W-1:0] declared;
+      wire               write_class;
+      wire               packet_end;
+      wire               packet_pushed;
+
+      assign start_units = in_units[row*UNITS_W+:UNITS_W];
+      assign start_words = start_units[UNITS_W-1:3] + {{(WORDS_W - 1) {1'b0}}, |start_units[2:0]};
+      assign first_take = !rst && !open_valid_reg && in_start[row];
+      assign next_take = !rst && open_valid_reg && in_write[row];
+      assign word_write = first_take || next_take;
+      assign words_total = open_valid_reg ? open_written_reg + 1'b1 : {{(WORDS_W - 1) {1'b0}}, 1'b1};
+      assign declared = open_valid_reg ? open_declared_reg : start_words;
+      assign write_class = open_valid_reg ? open_class_reg : in_class[row];
+      assign packet_end = word_write && (words_total == declared || in_cut[row]);
+
+      // Pushes, complete packets of a class before its open packet
+      wire [CLASSES_USED*COUNT_W-1:0] unpushed;
+      wire [CLASSES_USED*COUNT_W-1:0] window_used;
+      wire               ct_ready;
+      wire [CLASSES_USED-1:0] eligible;
+      wire               pick;
+      wire               pick_class;
+      wire               pick_complete;
+      wire               pick_open;
+
+      assign ct_ready = ct_enable_reg && open_valid_reg && !open_pushed_reg && !open_mark_reg &&
+          open_written_reg >= ct_threshold_reg;
+
+      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_eligible
+        assign eligible[class_index] = window_used[class_index*COUNT_W+:COUNT_W] < WINDOW_CREDIT &&
+            (unpushed[class_index*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}} ||
+            (ct_ready && open_class_reg == class_index));
+      end
+
+      assign pick_class = in_pick_class[row];
+      assign pick = !rst && in_pick[row] && eligible[pick_class];
+      assign pick_complete = unpushed[pick_class*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}};
+      assign pick_open = pick && !pick_complete;
+      assign packet_pushed = open_valid_reg && (open_pushed_reg || pick_open);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          open_valid_reg    <= 1'b0;
+          open_class_reg    <= 1'b0;
+          open_tag_reg      <= {TAG_W{1'b0}};
+          open_written_reg  <= {WORDS_W{1'b0}};
+          open_declared_reg <= {WORDS_W{1'b0}};
+          open_units_reg    <= {UNITS_W{1'b0}};
+          open_mark_reg     <= 1'b0;
+          open_pushed_reg   <= 1'b0;
+          tag_reg           <= {TAG_W{1'b0}};
+          done_tag_reg      <= {TAG_W{1'b1}};
+          done_words_reg    <= {WORDS_W{1'b0}};
+        end else begin
+          if (word_write) begin
+            open_valid_reg   <= !packet_end;
+            open_written_reg <= words_total;
+          end
+          if (first_take) begin
+            open_class_reg    <= in_class[row];
+            open_tag_reg      <= tag_reg;
+            open_declared_reg <= start_words;
+            open_units_reg    <= start_units;
+            open_mark_reg     <= in_mark[row];
+            tag_reg           <= tag_reg + 1'b1;
+          end
+          if (first_take || packet_end) begin
+            open_pushed_reg <= 1'b0;
+          end else if (pick_open) begin
+            open_pushed_reg <= 1'b1;
+          end
+          if (packet_end) begin
+            done_tag_reg   <= open_valid_reg ? open_tag_reg : tag_reg;
+            done_words_reg <= words_total;
+          end
+        end
+      end
+
+      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_count
+        reg  [COUNT_W-1:0] unpushed_reg;
+        reg  [COUNT_W-1:0] window_used_reg;
+        wire               stored;
+        wire               taken;
+        wire               picked;
+
+        assign stored = packet_end && !packet_pushed && write_class == class_index;
+        assign taken = pick && pick_complete && pick_class == class_index;
+        assign picked = pick && pick_class == class_index;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            unpushed_reg    <= {COUNT_W{1'b0}};
+            window_used_reg <= {COUNT_W{1'b0}};
+          end else begin
+            unpushed_reg <= unpushed_reg +
+                {{(COUNT_W - 1) {1'b0}}, stored} - {{(COUNT_W - 1) {1'b0}}, taken};
+            window_used_reg <= window_used_reg +
+                {{(COUNT_W - 1) {1'b0}}, picked} -
+                {{(COUNT_W - 1) {1'b0}}, cmd_end[row] && cmd_class == class_index};
+          end
+        end
+
+        assign unpushed[class_index*COUNT_W+:COUNT_W] = unpushed_reg;
+        assign window_used[class_index*COUNT_W+:COUNT_W] = window_used_reg;
+      end
+
+      // Descriptor read stage and push register
+      reg                stage_valid_reg;
+      reg                stage_class_reg;
+      reg                stage_complete_reg;
+      reg  [  TAG_W-1:0] stage_tag_reg;
+      reg  [WORDS_W-1:0] stage_words_reg;
+      reg  [UNITS_W-1:0] stage_units_reg;
+      reg                push_valid_reg;
+      reg                push_class_reg;
+      reg                push_complete_reg;
+      reg  [  TAG_W-1:0] push_tag_reg;
+      reg  [WORDS_W-1:0] push_words_reg;
+      reg  [UNITS_W-1:0] push_units_reg;
+      reg                push_mark_reg;
+      reg                push_errored_reg;
+      wire [UNITS_W-1:0] stored_units;
+      wire [WORDS_W-1:0] stored_words;
+
+      assign stored_units = in_push_units[row*UNITS_W+:UNITS_W];
+      assign stored_words = stored_units[UNITS_W-1:3] + {{(WORDS_W - 1) {1'b0}}, |stored_units[2:0]};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          stage_valid_reg <= 1'b0;
+          push_valid_reg  <= 1'b0;
+        end else begin
+          stage_valid_reg <= pick;
+          push_valid_reg  <= stage_valid_reg;
+        end
+        stage_class_reg    <= pick_class;
+        stage_complete_reg <= pick_complete;
+        stage_tag_reg      <= open_tag_reg;
+        stage_words_reg    <= open_declared_reg;
+        stage_units_reg    <= open_units_reg;
+        if (stage_valid_reg) begin
+          push_class_reg    <= stage_class_reg;
+          push_complete_reg <= stage_complete_reg;
+          if (stage_complete_reg) begin
+            push_tag_reg     <= in_push_tag[row*TAG_W+:TAG_W];
+            push_words_reg   <= stored_words;
+            push_units_reg   <= stored_units;
+            push_mark_reg    <= in_push_mark[row] || in_push_errored[row];
+            push_errored_reg <= in_push_errored[row] && !in_push_mark[row];
+          end else begin
+            push_tag_reg     <= stage_tag_reg;
+            push_words_reg   <= stage_words_reg;
+            push_units_reg   <= stage_units_reg;
+            push_mark_reg    <= 1'b0;
+            push_errored_reg <= 1'b0;
+          end
+        end
+      end
+
+      // Progress export, two cycles late to line up with the push
+      reg [        1:0] export_open_valid_reg;
+      reg [2*TAG_W-1:0] export_open_tag_reg;
+      reg [2*WORDS_W-1:0] export_open_words_reg;
+      reg [2*TAG_W-1:0] export_done_tag_reg;
+      reg [2*WORDS_W-1:0] export_done_words_reg;
+      reg [        1:0] early_reg;
+      reg [        1:0] early_class_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          export_open_valid_reg <= 2'b00;
+          export_open_tag_reg   <= {(2 * TAG_W) {1'b0}};
+          export_open_words_reg <= {(2 * WORDS_W) {1'b0}};
+          export_done_tag_reg   <= {(2 * TAG_W) {1'b1}};
+          export_done_words_reg <= {(2 * WORDS_W) {1'b0}};
+          early_reg             <= 2'b00;
+          early_class_reg       <= 2'b00;
+        end else begin
+          export_open_valid_reg <= {export_open_valid_reg[0], open_valid_reg};
+          export_open_tag_reg   <= {export_open_tag_reg[TAG_W-1:0], open_tag_reg};
+          export_open_words_reg <= {export_open_words_reg[WORDS_W-1:0], open_written_reg};
+          export_done_tag_reg   <= {export_done_tag_reg[TAG_W-1:0], done_tag_reg};
+          export_done_words_reg <= {export_done_words_reg[WORDS_W-1:0], done_words_reg};
+          early_reg             <= {early_reg[0], packet_pushed};
+          early_class_reg       <= {early_class_reg[0], open_class_reg};
+        end
+      end
+
+      assign push_valid[row] = push_valid_reg;
+      assign push_class[row*CLASS_W+:CLASS_W] = {1'b0, push_class_reg};
+      assign push_tag[row*TAG_W+:TAG_W] = push_tag_reg;
+      assign push_words[row*WORDS_W+:WORDS_W] = push_words_reg;
+      assign push_units[row*UNITS_W+:UNITS_W] = push_units_reg;
+      assign push_mark[row] = push_mark_reg;
+      assign push_errored[row] = push_errored_reg;
+      assign push_complete[row] = push_complete_reg;
+      assign prog_open_valid[row] = export_open_valid_reg[1];
+      assign prog_open_tag[row*TAG_W+:TAG_W] = export_open_tag_reg[2*TAG_W-1:TAG_W];
+      assign prog_open_words[row*WORDS_W+:WORDS_W] = export_open_words_reg[2*WORDS_W-1:WORDS_W];
+      assign prog_done_tag[row*TAG_W+:TAG_W] = export_done_tag_reg[2*TAG_W-1:TAG_W];
+      assign prog_done_words[row*WORDS_W+:WORDS_W] = export_done_words_reg[2*WORDS_W-1:WORDS_W];
+      assign early_view[row] = early_reg[1];
+      assign early_view_class[row] = early_class_reg[1];
+
+      // Packet rules of the row
+      always @(*) begin
+        if (!rst && !open_valid_reg && in_start[row]) begin
+          assume (start_units != {UNITS_W{1'b0}});
+          assume (start_units <= MAX_UNITS);
+`ifdef MCQ_FORMAL_PROGRESS_ONE
+          assume (in_class[row]);
+`endif
+        end
+        if (!rst && stage_valid_reg && stage_complete_reg) begin
+          assume (stored_units != {UNITS_W{1'b0}});
+          assume (stored_units <= MAX_UNITS);
+        end
+`ifdef MCQ_FORMAL_PROGRESS
+        if (!rst && open_valid_reg) begin
+          assume (in_write[row]);
+        end
+`endif
+      end
+    end
+  endgenerate
+
+  // Scheduler under proof
+  wire [1:0] credit_return;
+
+`ifdef MCQ_FORMAL_PROGRESS
+  assign out_enable  = 1'b1;
+  assign row_discard = {N{1'b0}};
+`else
+  assign out_enable  = in_out_enable;
+  assign row_discard = in_row_discard;
+`endif
+  assign credit_return = in_credit_return;
+
+  mcq_osched #(
+      .NUM_PORTS(N)
+  ) u_osched (
+      .clk                 (clk),
+      .rst                 (rst),
+      .s_push_valid        (push_valid),
+      .s_push_class        (push_class),
+      .s_push_tag          (push_tag),
+      .s_push_words        (push_words),
+      .s_push_units        (push_units),
+      .s_push_mark         (push_mark),
+      .s_push_errored      (push_errored),
+      .s_push_complete     (push_complete),
+      .s_prog_open_valid   (prog_open_valid),
+      .s_prog_open_tag     (prog_open_tag),
+      .s_prog_open_words   (prog_open_words),
+      .s_prog_done_tag     (prog_done_tag),
+      .s_prog_done_words   (prog_done_words),
+      .s_tmo_valid         ({(N * `MCQ_CLASSES) {1'b0}}),
+      .s_tmo_tag           ({(N * `MCQ_CLASSES * TAG_W) {1'b0}}),
+      .s_eg_credit_return  (credit_return),
+      .cfg_ct_enable       (ct_enable_reg),
+      .cfg_ct_threshold    (ct_threshold_reg),
+      .cfg_quanta          (quanta_reg),
+      .cfg_out_enable      (out_enable),
+      .ctl_row_discard     (row_discard),
+      .m_cmd_sel           (cmd_sel),
+      .m_cmd_op            (cmd_op),
+      .m_cmd_class         (cmd_class),
+      .m_cmd_first         (cmd_first),
+      .m_cmd_last          (cmd_last),
+      .m_cmd_words         (cmd_words),
+      .m_meta_valid        (meta_valid),
+      .m_meta_first        (),
+      .m_meta_last         (),
+      .m_meta_drop         (meta_drop),
+      .m_meta_filler       (meta_filler),
+      .m_meta_row          (),
+      .m_meta_class        (),
+      .m_evt_discard       (),
+      .m_evt_discard_reason()
+  );
+
+  // Egress credits held by the column
+  reg  [CREDIT_W-1:0] outstanding_reg;
+  wire                egress_read;
+
+  assign egress_read = meta_valid && !meta_drop;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      outstanding_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      outstanding_reg <= outstanding_reg + {{(CREDIT_W - 1) {1'b0}}, egress_read} -
+          {{(CREDIT_W - 2) {1'b0}}, credit_return};
+    end
+  end
+
+  // The column returns only credits of words it was sent
+  always @(*) begin
+    if (!rst) begin
+      assume ({{(CREDIT_W - 2) {1'b0}}, in_credit_return} <= outstanding_reg);
+    end else begin
+      assume (in_credit_return == 2'd0);
+    end
+  end
+
+`ifdef MCQ_FORMAL_PROGRESS
+  // Return every credit within EGRESS_RETURN cycles of its read
+  // With the link at the core rate and tready high, a read word passes the
+  // read pipeline, the egress FIFO and both pointer crossings in a fixed
+  // time, plus one cycle when a first word waits for its second.
+  localparam EGRESS_RETURN = `MCQ_FORMAL_EGRESS_RETURN;
+
+  reg  [EGRESS_RETURN-1:0] read_history_reg;
+  wire [EGRESS_RETURN-1:0] read_history;
+  reg  [       CREDIT_W-1:0] recent_reads;
+  integer                    history_index;
+
+  assign read_history = {read_history_reg[EGRESS_RETURN-2:0], egress_read};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      read_history_reg <= {EGRESS_RETURN{1'b0}};
+    end else begin
+      read_history_reg <= read_history;
+    end
+  end
+
+  always @(*) begin
+    recent_reads = {CREDIT_W{1'b0}};
+    for (history_index = 0; history_index < EGRESS_RETURN - 1; history_index = history_index + 1) begin
+      recent_reads = recent_reads + {{(CREDIT_W - 1) {1'b0}}, read_history[history_index]};
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      assume (outstanding_reg + {{(CREDIT_W - 1) {1'b0}}, egress_read} -
+              {{(CREDIT_W - 2) {1'b0}}, in_credit_return} <= recent_reads);
+    end
+  end
+`endif
+
+  // Settings stay legal
+  integer quantum_index;
+
+  always @(*) begin
+    if (rst) begin
+      assume (in_ct_threshold != {`MCQ_COL_MODE_THR_W{1'b0}});
+      assume (in_ct_threshold <= MAX_WORDS);
+      for (quantum_index = 1; quantum_index < `MCQ_CLASSES; quantum_index = quantum_index + 1) begin
+        assume (in_quanta[quantum_index*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != {`MCQ_QUANTUM_W{1'b0}});
+      end
+    end
+  end
+
+  // Follow commands per row and class
+  reg drain_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_seen_reg <= 1'b0;
+    end else if (!out_enable || row_discard != {N{1'b0}}) begin
+      drain_seen_reg <= 1'b1;
+    end
+  end
+
+  wire [N*CLASSES_USED-1:0] start_here;
+  wire [N*CLASSES_USED-1:0] push_here;
+  wire [N*CLASSES_USED-1:0] head_ready;
+  wire [N*CLASSES_USED*COUNT_W-1:0] pending;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_order
+      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_class
+        localparam INDEX = row * CLASSES_USED + class_index;
+
+        reg  [COUNT_W-1:0] pending_reg;
+        reg                sequence_reg;
+        reg  [WORDS_W-1:0] read_count_reg;
+        wire               command_here;
+        wire [WORDS_W-1:0] read_count;
+
+        assign command_here = cmd_sel[row] && cmd_class == class_index;
+        assign start_here[INDEX] = command_here && cmd_first;
+        assign push_here[INDEX] = push_valid[row] && push_class[row*CLASS_W+:CLASS_W] == class_index;
+        assign read_count = (cmd_first ? {WORDS_W{1'b0}} : read_count_reg) + 1'b1;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            pending_reg    <= {COUNT_W{1'b0}};
+            sequence_reg   <= 1'b0;
+            read_count_reg <= {WORDS_W{1'b0}};
+          end else begin
+            pending_reg <= pending_reg + {{(COUNT_W - 1) {1'b0}}, push_here[INDEX]} -
+                {{(COUNT_W - 1) {1'b0}}, start_here[INDEX]};
+            if (command_here) begin
+              sequence_reg   <= cmd_op == `MCQ_OP_READ && !cmd_last;
+              read_count_reg <= read_count;
+            end
+          end
+        end
+
+        assign pending[INDEX*COUNT_W+:COUNT_W] = pending_reg;
+
+        // The head is complete unless it is the early push still open
+        assign head_ready[INDEX] = pending_reg != {COUNT_W{1'b0}} &&
+            !(pending_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1} && early_view[row] &&
+            early_view_class[row] == class_index);
+
+`ifdef MCQ_FORMAL_ONCE
+        always @(*) begin
+          if (!rst && start_here[INDEX]) begin
+            // Start only a packet that is pushed and not yet started
+            a_start_pushed : assert (pending_reg != {COUNT_W{1'b0}});
+            // Start no packet while the one before it is still being read
+            a_start_after_end : assert (!sequence_reg);
+          end
+          if (!rst && command_here && !cmd_first) begin
+            a_read_continues : assert (sequence_reg && cmd_op == `MCQ_OP_READ);
+          end
+          if (!rst && command_here && cmd_op == `MCQ_OP_READ && cmd_last) begin
+            a_read_length : assert (read_count == cmd_words);
+          end
+        end
+`endif
+      end
+    end
+  endgenerate
+
+`ifdef MCQ_FORMAL_ORDER
+  // Follow one pushed packet, picked by the solver
+  localparam TRACK_INDEX_W = ROW_W + 1;
+
+  wire [TRACK_INDEX_W-1:0] track_index;
+  wire                     track_push;
+  wire                     track_start;
+  wire                     track_command;
+  wire                     track_close;
+  wire [WORDS_W-1:0]       track_read_count;
+
+  reg                      chosen_reg;
+  reg                      started_reg;
+  reg                      reading_reg;
+  reg  [COUNT_W-1:0]       ahead_reg;
+  reg  [TAG_W-1:0]         track_tag_reg;
+  reg  [WORDS_W-1:0]       track_words_reg;
+  reg                      track_mark_reg;
+  reg                      track_complete_reg;
+  reg  [WORDS_W-1:0]       track_count_reg;
+
+  assign track_index = {track_row_reg, track_class_reg};
+  assign track_push = push_here[track_index] && in_track_pick && !chosen_reg;
+  assign track_start = chosen_reg && !started_reg && ahead_reg == {COUNT_W{1'b0}} &&
+      start_here[track_index];
+  assign track_command = cmd_sel[track_row_reg] && cmd_class == {1'b0, track_class_reg};
+  assign track_close = prog_done_tag[track_row_reg*TAG_W+:TAG_W] == track_tag_reg &&
+      !(prog_open_valid[track_row_reg] &&
+      prog_open_tag[track_row_reg*TAG_W+:TAG_W] == track_tag_reg);
+  assign track_read_count = (cmd_first ? {WORDS_W{1'b0}} : track_count_reg) + 1'b1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      chosen_reg         <= 1'b0;
+      started_reg        <= 1'b0;
+      reading_reg        <= 1'b0;
+      ahead_reg          <= {COUNT_W{1'b0}};
+      track_tag_reg      <= {TAG_W{1'b0}};
+      track_words_reg    <= {WORDS_W{1'b0}};
+      track_mark_reg     <= 1'b0;
+      track_complete_reg <= 1'b0;
+      track_count_reg    <= {WORDS_W{1'b0}};
+    end else begin
+      if (track_push) begin
+        chosen_reg         <= 1'b1;
+        ahead_reg          <= pending[track_index*COUNT_W+:COUNT_W] -
+            {{(COUNT_W - 1) {1'b0}}, start_here[track_index]};
+        track_tag_reg      <= push_tag[track_row_reg*TAG_W+:TAG_W];
+        track_mark_reg     <= push_mark[track_row_reg];
+        track_complete_reg <= push_complete[track_row_reg];
+        track_words_reg    <= push_words[track_row_reg*WORDS_W+:WORDS_W];
+        // A push whose close is already exported is stored complete
+        if (!push_complete[track_row_reg] &&
+            prog_done_tag[track_row_reg*TAG_W+:TAG_W] == push_tag[track_row_reg*TAG_W+:TAG_W] &&
+            !(prog_open_valid[track_row_reg] &&
+            prog_open_tag[track_row_reg*TAG_W+:TAG_W] == push_tag[track_row_reg*TAG_W+:TAG_W])) begin
+          track_complete_reg <= 1'b1;
+          track_words_reg    <= prog_done_words[track_row_reg*WORDS_W+:WORDS_W];
+        end
+      end else if (chosen_reg && !track_complete_reg && track_close) begin
+        track_complete_reg <= 1'b1;
+        track_words_reg    <= prog_done_words[track_row_reg*WORDS_W+:WORDS_W];
+      end
+      if (chosen_reg && !started_reg && start_here[track_index] && ahead_reg != {COUNT_W{1'b0}}) begin
+        ahead_reg <= ahead_reg - 1'b1;
+      end
+      if (track_start) begin
+        started_reg <= 1'b1;
+      end
+      if ((track_start || reading_reg) && track_command) begin
+        reading_reg     <= cmd_op == `MCQ_OP_READ && !cmd_last;
+        track_count_reg <= track_read_count;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!rst && track_start) begin
+      // A marked packet is discarded, never read
+      a_marked_discarded : assert (!track_mark_reg || cmd_op == `MCQ_OP_DISCARD);
+      // A discard frees exactly the words of the complete packet
+      if (cmd_op == `MCQ_OP_DISCARD) begin
+        a_discard_words : assert (track_complete_reg && cmd_words == track_words_reg);
+        a_discard_reason : assert (track_mark_reg || drain_seen_reg);
+      end
+    end
+    if (!rst && (track_start || reading_reg) && track_command &&
+        cmd_op == `MCQ_OP_READ && cmd_last) begin
+      // A read ends on the last word of the complete packet
+      a_read_words : assert (track_complete_reg && track_read_count == track_words_reg);
+    end
+  end
+`endif
+
+`ifdef MCQ_FORMAL_PROGRESS
+  // Wait bound in core cycles at the scheduler boundary
+  localparam BOUND = `MCQ_FORMAL_BOUND;
+  localparam WAIT_W = 6;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_progress
+      localparam INDEX = row * CLASSES_USED + `MCQ_FORMAL_PROGRESS_CLASS;
+
+      reg  [WAIT_W-1:0] wait_reg;
+      wire              waiting;
+
+      assign waiting = head_ready[INDEX] && !start_here[INDEX];
+
+      always @(posedge clk) begin
+        if (rst) begin
+          wait_reg <= {WAIT_W{1'b0}};
+        end else begin
+          wait_reg <= waiting ? wait_reg + 1'b1 : {WAIT_W{1'b0}};
+        end
+      end
+
+      always @(*) begin
+        if (!rst) begin
+          a_progress : assert (wait_reg <= BOUND);
+        end
+      end
+    end
+  endgenerate
+`endif
+
+`ifdef MCQ_FORMAL_COVER
+  // Two rows of class 0 granted in turn
+  reg both_pending_reg;
+  reg row_one_first_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_one_first_reg <= 1'b0;
+    end else if (start_here[1*CLASSES_USED] &&
+                 pending[0*CLASSES_USED*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}}) begin
+      row_one_first_reg <= 1'b1;
+    end
+  end
+
+  // Starts of other rows while the class 0 head of row 0 waits
+  reg [N-1:0] behind_reg;
+  integer     behind_index;
+
+  always @(posedge clk) begin
+    if (rst || g_progress[0].wait_reg == {WAIT_W{1'b0}}) begin
+      behind_reg <= {N{1'b0}};
+    end
+    if (!rst) begin
+      for (behind_index = 1; behind_index < N; behind_index = behind_index + 1) begin
+        if (g_progress[0].waiting && (start_here[behind_index*CLASSES_USED] ||
+            start_here[behind_index*CLASSES_USED+1])) begin
+          behind_reg[behind_index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A discard and a read of row 0
+  reg discard_seen_reg;
+  reg read_seen_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      discard_seen_reg <= 1'b0;
+      read_seen_reg    <= 1'b0;
+    end else if (cmd_sel[0] && cmd_first) begin
+      if (cmd_op == `MCQ_OP_DISCARD) begin
+        discard_seen_reg <= 1'b1;
+      end else begin
+        read_seen_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      c_two_rows : cover (row_one_first_reg && start_here[0]);
+      c_behind_every_row : cover (behind_reg[N-1:1] == {(N - 1) {1'b1}} && start_here[0]);
+      c_discard_and_read : cover (discard_seen_reg && read_seen_reg);
+    end
+  end
+`endif
+
+endmodule
