@@ -21,7 +21,25 @@ module mcq_osched_check #(
     input wire [          `MCQ_CLASSES-1:0] next_ready,
     input wire [          `MCQ_CLASSES-1:0] backlog,
     input wire                              m_evt_discard,
-    input wire [           `MCQ_DISC_W-1:0] m_evt_discard_reason
+    input wire [           `MCQ_DISC_W-1:0] m_evt_discard_reason,
+    input wire [             NUM_PORTS-1:0] s_push_valid,
+    input wire [NUM_PORTS*`MCQ_CLASS_W-1:0] s_push_class,
+    input wire [  NUM_PORTS*`MCQ_TAG_W-1:0] s_push_tag,
+    input wire [NUM_PORTS*`MCQ_WORDS_W-1:0] s_push_words,
+    input wire [             NUM_PORTS-1:0] s_push_mark,
+    input wire [             NUM_PORTS-1:0] s_push_complete,
+    input wire [             NUM_PORTS-1:0] s_prog_open_valid,
+    input wire [  NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_open_tag,
+    input wire [  NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_done_tag,
+    input wire [NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_done_words,
+    input wire [NUM_PORTS*`MCQ_CLASSES-1:0] s_tmo_valid,
+    input wire                              cfg_out_enable,
+    input wire [             NUM_PORTS-1:0] ctl_row_discard,
+    input wire [          `MCQ_CLASS_W-1:0] m_cmd_class,
+    input wire                              m_cmd_first,
+    input wire                              m_cmd_last,
+    input wire [          `MCQ_WORDS_W-1:0] m_cmd_words,
+    input wire [      `MCQ_EG_CREDIT_W-1:0] credit_reg
 );
 
   // Arm the checks after the first reset
@@ -86,6 +104,210 @@ module mcq_osched_check #(
     end
   endgenerate
 
+
+  // Pushed packets per row and class, in push order
+  // Each first command must name the oldest packet of its row and class, and
+  // the packet stays at the front until its read sequence or discard ends.
+  localparam N = NUM_PORTS;
+  localparam CLASSES = `MCQ_CLASSES;
+  localparam CLASS_W = `MCQ_CLASS_W;
+  localparam TAG_W = `MCQ_TAG_W;
+  localparam WORDS_W = `MCQ_WORDS_W;
+  localparam ADDR_W = `MCQ_WIN_ADDR_W;
+  localparam QUEUES = N * CLASSES;
+
+  // Wait bound of a head at this boundary, in core cycles
+  // The bound of a complete head counts from its last word written, and the
+  // crosspoint takes 3 of its 8 pipeline cycles before the scheduler sees
+  // the head complete.
+  localparam WORD_CYCLES = (`MCQ_MAX_WORDS * 5 + 3) / 4 + 2;
+  localparam WAIT_BOUND = 8 - 3 + (N + 1) * WORD_CYCLES + (`MCQ_EG_FIFO_DEPTH * 5 + 3) / 4;
+  localparam WAIT_W = 12;
+
+  logic              drain_seen_reg;
+  logic [QUEUES-1:0] start_here;
+  logic [QUEUES-1:0] head_waiting;
+  logic [QUEUES-1:0] queue_busy;
+  logic [     N-1:0] open_reg;
+  logic [CLASS_W-1:0] open_class_reg[N];
+  logic [ TAG_W-1:0] open_tag_reg[N];
+  logic [ADDR_W-1:0] open_index_reg[N];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      drain_seen_reg <= 1'b0;
+    end else if (!cfg_out_enable || ctl_row_discard != '0 || s_tmo_valid != '0) begin
+      drain_seen_reg <= 1'b1;
+    end
+  end
+
+  genvar row;
+  genvar class_index;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_row
+      wire [TAG_W-1:0] push_tag;
+      wire [TAG_W-1:0] done_tag;
+      wire             push_closed;
+      wire             open_closed;
+      wire [ADDR_W-1:0] back_index[CLASSES];
+
+      // The open record wins over the done record for the same tag
+      assign push_tag = s_push_tag[row*TAG_W+:TAG_W];
+      assign done_tag = s_prog_done_tag[row*TAG_W+:TAG_W];
+      assign push_closed = done_tag == push_tag &&
+          !(s_prog_open_valid[row] && s_prog_open_tag[row*TAG_W+:TAG_W] == push_tag);
+      assign open_closed = open_reg[row] && done_tag == open_tag_reg[row] &&
+          !(s_prog_open_valid[row] && s_prog_open_tag[row*TAG_W+:TAG_W] == open_tag_reg[row]);
+
+      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_class
+        localparam INDEX = row * CLASSES + class_index;
+
+        logic [WORDS_W-1:0] words_reg    [2**ADDR_W];
+        logic [2**ADDR_W-1:0] mark_reg;
+        logic [2**ADDR_W-1:0] complete_reg;
+        logic [ ADDR_W-1:0] front_reg;
+        logic [ ADDR_W-1:0] back_reg;
+        logic [   ADDR_W:0] count_reg;
+        logic               sequence_reg;
+        logic [WORDS_W-1:0] read_count_reg;
+        wire                command_here;
+        wire                push_here;
+        wire                end_here;
+        wire [ ADDR_W-1:0]  waiting_index;
+        wire [WORDS_W-1:0]  read_count;
+
+        assign command_here = m_cmd_sel[row] && m_cmd_class == class_index;
+        assign start_here[INDEX] = command_here && m_cmd_first;
+        assign end_here = command_here && (m_cmd_last || m_cmd_op == `MCQ_OP_DISCARD);
+        assign push_here = s_push_valid[row] && s_push_class[row*CLASS_W+:CLASS_W] == class_index;
+        assign read_count = (m_cmd_first ? '0 : read_count_reg) + 1'b1;
+        assign waiting_index = front_reg + ADDR_W'(sequence_reg);
+        assign head_waiting[INDEX] = count_reg > (ADDR_W + 1)'(sequence_reg) &&
+            complete_reg[waiting_index];
+        assign queue_busy[INDEX] = count_reg != '0;
+
+        always_ff @(posedge clk) begin
+          if (rst) begin
+            front_reg      <= '0;
+            back_reg       <= '0;
+            count_reg      <= '0;
+            sequence_reg   <= 1'b0;
+            read_count_reg <= '0;
+          end else begin
+            if (push_here) begin
+              words_reg[back_reg] <= s_push_complete[row] ? s_push_words[row*WORDS_W+:WORDS_W] :
+                  push_closed ? s_prog_done_words[row*WORDS_W+:WORDS_W] :
+                  s_push_words[row*WORDS_W+:WORDS_W];
+              mark_reg[back_reg] <= s_push_mark[row];
+              complete_reg[back_reg] <= s_push_complete[row] || push_closed;
+              back_reg <= back_reg + 1'b1;
+            end
+            if (open_closed && open_class_reg[row] == class_index) begin
+              words_reg[open_index_reg[row]] <= s_prog_done_words[row*WORDS_W+:WORDS_W];
+              complete_reg[open_index_reg[row]] <= 1'b1;
+            end
+            if (end_here) begin
+              front_reg <= front_reg + 1'b1;
+            end
+            count_reg <= count_reg + (ADDR_W + 1)'(push_here) - (ADDR_W + 1)'(end_here);
+            if (command_here) begin
+              sequence_reg   <= m_cmd_op == `MCQ_OP_READ && !m_cmd_last;
+              read_count_reg <= read_count;
+            end
+          end
+        end
+
+        assign back_index[class_index] = back_reg;
+
+        // Start only a pushed packet, and only once the one before has ended
+        a_start_pushed :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            start_here[INDEX] |-> count_reg != '0 && !sequence_reg);
+
+        a_read_continues :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            command_here && !m_cmd_first |-> sequence_reg && m_cmd_op == `MCQ_OP_READ);
+
+        // A marked packet is discarded, and a discard frees the whole packet
+        a_marked_discarded :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            start_here[INDEX] && mark_reg[front_reg] |-> m_cmd_op == `MCQ_OP_DISCARD);
+
+        a_discard_words :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            start_here[INDEX] && m_cmd_op == `MCQ_OP_DISCARD |->
+            complete_reg[front_reg] && m_cmd_words == words_reg[front_reg] &&
+            (mark_reg[front_reg] || drain_seen_reg));
+
+        // A read sequence covers exactly the words of the complete packet
+        a_read_words :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            command_here && m_cmd_op == `MCQ_OP_READ && m_cmd_last |->
+            complete_reg[front_reg] && read_count == words_reg[front_reg] &&
+            m_cmd_words == words_reg[front_reg]);
+      end
+
+      // Follow the row's packet pushed before its close
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          open_reg[row] <= 1'b0;
+        end else if (s_push_valid[row] && !s_push_complete[row] && !push_closed) begin
+          open_reg[row]       <= 1'b1;
+          open_class_reg[row] <= s_push_class[row*CLASS_W+:CLASS_W];
+          open_tag_reg[row]   <= push_tag;
+          open_index_reg[row] <= back_index[s_push_class[row*CLASS_W+:CLASS_W]];
+        end else if (open_closed) begin
+          open_reg[row] <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  // Wait of a complete head of class 0, and of class 1 with the other classes idle
+  // The wait restarts whenever the column has no egress credit, the output
+  // is disabled, a row drains or a timeout stands, because the bound holds
+  // only while egress credit is available.
+  wire free_run;
+  logic others_idle;
+
+  assign free_run = cfg_out_enable && ctl_row_discard == '0 && s_tmo_valid == '0 &&
+      credit_reg != '0;
+
+  always_comb begin
+    others_idle = 1'b1;
+    for (int index = 0; index < QUEUES; index++) begin
+      if (index % CLASSES != 1 && queue_busy[index]) begin
+        others_idle = 1'b0;
+      end
+    end
+  end
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_wait
+      logic [WAIT_W-1:0] wait_zero_reg;
+      logic [WAIT_W-1:0] wait_one_reg;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          wait_zero_reg <= '0;
+          wait_one_reg  <= '0;
+        end else begin
+          wait_zero_reg <= free_run && head_waiting[row*CLASSES] && !start_here[row*CLASSES] ?
+              wait_zero_reg + 1'b1 : '0;
+          wait_one_reg <= free_run && others_idle && head_waiting[row*CLASSES+1] &&
+              !start_here[row*CLASSES+1] ? wait_one_reg + 1'b1 : '0;
+        end
+      end
+
+      a_progress_zero :
+      assert property (@(posedge clk) disable iff (rst || !armed) wait_zero_reg <= WAIT_BOUND);
+
+      a_progress_one :
+      assert property (@(posedge clk) disable iff (rst || !armed) wait_one_reg <= WAIT_BOUND);
+    end
+  endgenerate
+
   c_timeout_discard :
   cover property (@(posedge clk) disable iff (rst || !armed)
       m_evt_discard && m_evt_discard_reason == `MCQ_DISC_TIMEOUT);
@@ -111,5 +333,23 @@ bind mcq_osched mcq_osched_check #(
     .next_ready          (next_ready),
     .backlog             (backlog),
     .m_evt_discard       (m_evt_discard),
-    .m_evt_discard_reason(m_evt_discard_reason)
+    .m_evt_discard_reason(m_evt_discard_reason),
+    .s_push_valid        (s_push_valid),
+    .s_push_class        (s_push_class),
+    .s_push_tag          (s_push_tag),
+    .s_push_words        (s_push_words),
+    .s_push_mark         (s_push_mark),
+    .s_push_complete     (s_push_complete),
+    .s_prog_open_valid   (s_prog_open_valid),
+    .s_prog_open_tag     (s_prog_open_tag),
+    .s_prog_done_tag     (s_prog_done_tag),
+    .s_prog_done_words   (s_prog_done_words),
+    .s_tmo_valid         (s_tmo_valid),
+    .cfg_out_enable      (cfg_out_enable),
+    .ctl_row_discard     (ctl_row_discard),
+    .m_cmd_class         (m_cmd_class),
+    .m_cmd_first         (m_cmd_first),
+    .m_cmd_last          (m_cmd_last),
+    .m_cmd_words         (m_cmd_words),
+    .credit_reg          (u_cmd.credit_reg)
 );
