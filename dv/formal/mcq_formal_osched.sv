@@ -294,8 +294,9 @@ module mcq_formal_osched (
       reg [2*WORDS_W-1:0] export_open_words_reg;
       reg [2*TAG_W-1:0] export_done_tag_reg;
       reg [2*WORDS_W-1:0] export_done_words_reg;
-      reg [        1:0] early_reg;
-      reg [        1:0] early_class_reg;
+      reg [        2:0] early_reg;
+      reg [        2:0] early_class_reg;
+      reg [3*TAG_W-1:0] early_tag_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -304,16 +305,18 @@ module mcq_formal_osched (
           export_open_words_reg <= {(2 * WORDS_W) {1'b0}};
           export_done_tag_reg   <= {(2 * TAG_W) {1'b1}};
           export_done_words_reg <= {(2 * WORDS_W) {1'b0}};
-          early_reg             <= 2'b00;
-          early_class_reg       <= 2'b00;
+          early_reg             <= 3'b000;
+          early_class_reg       <= 3'b000;
+          early_tag_reg         <= {(3 * TAG_W) {1'b0}};
         end else begin
           export_open_valid_reg <= {export_open_valid_reg[0], open_valid_reg};
           export_open_tag_reg   <= {export_open_tag_reg[TAG_W-1:0], open_tag_reg};
           export_open_words_reg <= {export_open_words_reg[WORDS_W-1:0], open_written_reg};
           export_done_tag_reg   <= {export_done_tag_reg[TAG_W-1:0], done_tag_reg};
           export_done_words_reg <= {export_done_words_reg[WORDS_W-1:0], done_words_reg};
-          early_reg             <= {early_reg[0], packet_pushed};
-          early_class_reg       <= {early_class_reg[0], open_class_reg};
+          early_reg             <= {early_reg[1:0], packet_pushed};
+          early_class_reg       <= {early_class_reg[1:0], open_class_reg};
+          early_tag_reg         <= {early_tag_reg[2*TAG_W-1:0], open_tag_reg};
         end
       end
 
@@ -654,29 +657,305 @@ module mcq_formal_osched (
 
 `ifdef MCQ_FORMAL_PROGRESS
   // Wait bound in core cycles at the scheduler boundary
+  // One row, picked by the solver, is watched. Every row is served by the
+  // same round robin, so any row can take its place.
   localparam BOUND = `MCQ_FORMAL_BOUND;
   localparam WAIT_W = 6;
 
+  wire [ROW_W:0]      watch_index;
+  reg  [WAIT_W-1:0]   wait_reg;
+  wire                waiting;
+
+  assign watch_index = {track_row_reg, 1'b0} + `MCQ_FORMAL_PROGRESS_CLASS;
+  assign waiting = head_ready[watch_index] && !start_here[watch_index];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wait_reg <= {WAIT_W{1'b0}};
+    end else begin
+      wait_reg <= waiting ? wait_reg + 1'b1 : {WAIT_W{1'b0}};
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      a_progress : assert (wait_reg <= BOUND);
+    end
+  end
+`endif
+
+`ifdef MCQ_FORMAL_LEMMAS
+  // Invariants that make the proofs inductive
+  localparam CLASSES = `MCQ_CLASSES;
+  localparam WIN_DEPTH = `MCQ_WIN_DEPTH;
+  localparam WIN_ADDR_W = `MCQ_WIN_ADDR_W;
+
+  wire cur_valid;
+  wire [N-1:0] cur_sel;
+  wire [CLASS_W-1:0] cur_class;
+  wire [WORDS_W-1:0] cur_index;
+  wire [WORDS_W-1:0] cur_words;
+  wire cur_complete;
+
+  assign cur_valid = u_osched.u_cmd.cur_valid_reg;
+  assign cur_sel = u_osched.u_cmd.cur_sel_reg;
+  assign cur_class = u_osched.u_cmd.cur_class_reg;
+  assign cur_index = u_osched.u_cmd.cur_index_reg;
+  assign cur_words = u_osched.u_cmd.cur_words_reg;
+  assign cur_complete = u_osched.u_cmd.cur_complete_reg;
+
+  wire [CLASSES*N-1:0] side_grant;
+
+  assign side_grant = u_osched.u_side.side_grant_reg;
+
+  // Classes 2 and 3 stay empty, and every select is one-hot
+  always @(*) begin
+    if (!rst) begin
+      l_unused_next : assert (u_osched.next_valid_reg[CLASSES-1:CLASSES_USED] == {(CLASSES - CLASSES_USED) {1'b0}});
+      l_cmd_onehot : assert ((cmd_sel & (cmd_sel - 1'b1)) == {N{1'b0}});
+      l_cur_onehot : assert (!cur_valid || (cur_sel != {N{1'b0}} && (cur_sel & (cur_sel - 1'b1)) == {N{1'b0}} &&
+                                           cur_class < CLASSES_USED));
+      l_choice_class : assert (!u_osched.choice_valid || u_osched.choice_class < CLASSES_USED);
+      l_cur_words : assert (!cur_valid || (cur_words != {WORDS_W{1'b0}} && cur_words <= MAX_WORDS));
+      l_cur_index : assert (!cur_valid || (cur_index != {WORDS_W{1'b0}} &&
+                                           (!cur_complete || cur_index < cur_words)));
+      l_side_valid : assert (u_osched.u_side.side_valid_reg ==
+                             (u_osched.u_side.side_grant_reg != {(CLASSES * N) {1'b0}}));
+      l_side_onehot : assert ((side_grant & (side_grant - 1'b1)) == {(CLASSES * N) {1'b0}});
+    end
+  end
+
   generate
-    for (row = 0; row < N; row = row + 1) begin : g_progress
-      localparam INDEX = row * CLASSES_USED + `MCQ_FORMAL_PROGRESS_CLASS;
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_lemma_next
+      wire [N-1:0] next_sel;
 
-      reg  [WAIT_W-1:0] wait_reg;
-      wire              waiting;
+      assign next_sel = u_osched.next_sel_reg[class_index*N+:N];
 
-      assign waiting = head_ready[INDEX] && !start_here[INDEX];
-
-      always @(posedge clk) begin
-        if (rst) begin
-          wait_reg <= {WAIT_W{1'b0}};
-        end else begin
-          wait_reg <= waiting ? wait_reg + 1'b1 : {WAIT_W{1'b0}};
+      always @(*) begin
+        if (!rst) begin
+          l_next_words : assert (!u_osched.next_valid_reg[class_index] ||
+              (u_osched.next_words_reg[class_index*WORDS_W+:WORDS_W] != {WORDS_W{1'b0}} &&
+               u_osched.next_words_reg[class_index*WORDS_W+:WORDS_W] <= MAX_WORDS));
+          l_next_sel : assert ((next_sel & (next_sel - 1'b1)) == {N{1'b0}} &&
+                               u_osched.next_valid_reg[class_index] == (next_sel != {N{1'b0}}));
         end
+      end
+    end
+
+
+    for (row = 0; row < N; row = row + 1) begin : g_lemma_export
+      wire               tracker_open;
+      wire [  TAG_W-1:0] tracker_tag;
+      wire [WORDS_W-1:0] tracker_written;
+      wire               open_valid;
+      wire [  TAG_W-1:0] open_tag;
+      wire [WORDS_W-1:0] open_written;
+      wire [  TAG_W-1:0] done_tag;
+      wire [WORDS_W-1:0] done_words;
+      wire               open_valid_1;
+      wire [  TAG_W-1:0] open_tag_1;
+      wire [WORDS_W-1:0] open_words_1;
+      wire [  TAG_W-1:0] done_tag_1;
+      wire [WORDS_W-1:0] done_words_1;
+      wire               open_valid_2;
+      wire [  TAG_W-1:0] open_tag_2;
+      wire [WORDS_W-1:0] open_words_2;
+      wire [  TAG_W-1:0] done_tag_2;
+      wire [WORDS_W-1:0] done_words_2;
+      wire               current_open;
+      wire [  TAG_W-1:0] next_tag;
+      wire [  TAG_W-1:0] early_tag_0;
+      wire [  TAG_W-1:0] early_tag_1;
+      wire [  TAG_W-1:0] early_tag_2;
+      reg  [        4:0] incomplete;
+      integer            window_entry;
+
+      assign tracker_open = u_osched.g_row[row].u_tracker.open_reg;
+      assign tracker_tag = u_osched.g_row[row].u_tracker.tag_reg;
+      assign tracker_written = u_osched.g_row[row].u_tracker.written_reg;
+      assign open_valid = g_row[row].open_valid_reg;
+      assign open_tag = g_row[row].open_tag_reg;
+      assign open_written = g_row[row].open_written_reg;
+      assign done_tag = g_row[row].done_tag_reg;
+      assign done_words = g_row[row].done_words_reg;
+      assign open_valid_1 = g_row[row].export_open_valid_reg[0];
+      assign open_tag_1 = g_row[row].export_open_tag_reg[TAG_W-1:0];
+      assign open_words_1 = g_row[row].export_open_words_reg[WORDS_W-1:0];
+      assign done_tag_1 = g_row[row].export_done_tag_reg[TAG_W-1:0];
+      assign done_words_1 = g_row[row].export_done_words_reg[WORDS_W-1:0];
+      assign open_valid_2 = g_row[row].export_open_valid_reg[1];
+      assign open_tag_2 = g_row[row].export_open_tag_reg[2*TAG_W-1:TAG_W];
+      assign open_words_2 = g_row[row].export_open_words_reg[2*WORDS_W-1:WORDS_W];
+      assign done_tag_2 = g_row[row].export_done_tag_reg[2*TAG_W-1:TAG_W];
+      assign done_words_2 = g_row[row].export_done_words_reg[2*WORDS_W-1:WORDS_W];
+      assign current_open = cur_valid && cur_sel[row] && !cur_complete;
+      assign next_tag = g_row[row].tag_reg;
+      assign early_tag_0 = g_row[row].early_tag_reg[TAG_W-1:0];
+      assign early_tag_1 = g_row[row].early_tag_reg[2*TAG_W-1:TAG_W];
+      assign early_tag_2 = g_row[row].early_tag_reg[3*TAG_W-1:2*TAG_W];
+
+      // Count the packets of the row that the scheduler holds open
+      always @(*) begin
+        incomplete = {4'b0000, current_open};
+        for (window_entry = 0; window_entry < WIN_DEPTH; window_entry = window_entry + 1) begin
+          incomplete = incomplete +
+              {4'b0000, u_osched.g_row[row].g_class[0].u_window.valid_reg[window_entry] &&
+               !u_osched.g_row[row].g_class[0].u_window.complete_reg[window_entry]} +
+              {4'b0000, u_osched.g_row[row].g_class[1].u_window.valid_reg[window_entry] &&
+               !u_osched.g_row[row].g_class[1].u_window.complete_reg[window_entry]};
+        end
+        incomplete = incomplete +
+            {4'b0000, u_osched.next_valid_reg[0] && u_osched.next_sel_reg[row] &&
+             !u_osched.u_next.next_complete_reg[0]} +
+            {4'b0000, u_osched.next_valid_reg[1] && u_osched.next_sel_reg[N+row] &&
+             !u_osched.u_next.next_complete_reg[1]};
       end
 
       always @(*) begin
         if (!rst) begin
-          a_progress : assert (wait_reg <= BOUND);
+          // Tags count up by one per packet, and each record lags by one cycle
+          l_tag_order : assert (done_tag == next_tag - 1'b1 - {{(TAG_W - 1) {1'b0}}, open_valid} &&
+                                (!open_valid || open_tag == next_tag - 1'b1));
+          l_done_lag : assert ((done_tag_1 == done_tag && done_words_1 == done_words) ||
+                               done_tag_1 == done_tag - 1'b1);
+          l_done_lag_2 : assert ((done_tag_2 == done_tag_1 && done_words_2 == done_words_1) ||
+                                 done_tag_2 == done_tag_1 - 1'b1);
+          if (open_valid_1) begin
+            l_open_lag : assert ((open_valid && open_tag == open_tag_1 && open_written >= open_words_1) ||
+                                 (done_tag == open_tag_1 && done_words > open_words_1));
+          end
+          if (open_valid_2) begin
+            l_open_lag_2 : assert ((open_valid_1 && open_tag_1 == open_tag_2 && open_words_1 >= open_words_2) ||
+                                   (done_tag_1 == open_tag_2 && done_words_1 > open_words_2));
+          end
+          if (tracker_open) begin
+            l_tracker : assert ((open_valid_2 && open_tag_2 == tracker_tag && tracker_written <= open_words_2) ||
+                                (open_valid_1 && open_tag_1 == tracker_tag && tracker_written <= open_words_1) ||
+                                (open_valid && open_tag == tracker_tag && tracker_written <= open_written) ||
+                                (done_tag_2 == tracker_tag && tracker_written < done_words_2) ||
+                                (done_tag_1 == tracker_tag && tracker_written < done_words_1) ||
+                                (done_tag == tracker_tag && tracker_written < done_words));
+          end
+          l_incomplete : assert (incomplete <= {4'b0000, tracker_open});
+          l_early : assert ((!g_row[row].open_pushed_reg ||
+                              (open_valid && g_row[row].early_reg[0] && early_tag_0 == open_tag)) &&
+                             (!g_row[row].early_reg[0] ||
+                              (open_valid && g_row[row].open_pushed_reg && open_tag == early_tag_0) ||
+                              (!open_valid && done_tag == early_tag_0)) &&
+                             (!g_row[row].early_reg[1] ||
+                              (g_row[row].early_reg[0] && early_tag_0 == early_tag_1) ||
+                              (!g_row[row].early_reg[0] && done_tag_1 == early_tag_1)) &&
+                             (!g_row[row].early_reg[2] ||
+                              (g_row[row].early_reg[1] && early_tag_1 == early_tag_2) ||
+                              (!g_row[row].early_reg[1] && done_tag_2 == early_tag_2)));
+          l_tracker_open : assert (tracker_open == g_row[row].early_reg[2] &&
+                                   (!tracker_open || tracker_tag == g_row[row].early_tag_reg[3*TAG_W-1:2*TAG_W]));
+          if (g_row[row].push_valid_reg && !g_row[row].push_complete_reg) begin
+            l_push_open : assert (g_row[row].early_reg[1] && !g_row[row].early_reg[2] &&
+                                  g_row[row].push_tag_reg == g_row[row].early_tag_reg[2*TAG_W-1:TAG_W] &&
+                                  g_row[row].push_class_reg == g_row[row].early_class_reg[1]);
+          end
+          if (g_row[row].stage_valid_reg && !g_row[row].stage_complete_reg) begin
+            l_stage_open : assert (g_row[row].early_reg[0] && !g_row[row].early_reg[1] &&
+                                   g_row[row].stage_tag_reg == g_row[row].early_tag_reg[TAG_W-1:0] &&
+                                   g_row[row].stage_class_reg == g_row[row].early_class_reg[0]);
+          end
+          l_words_range : assert ((!open_valid || (open_written != {WORDS_W{1'b0}} &&
+                                   open_written < g_row[row].open_declared_reg &&
+                                   g_row[row].open_declared_reg <= MAX_WORDS)) &&
+                                  done_words <= MAX_WORDS && done_words_1 <= MAX_WORDS &&
+                                  done_words_2 <= MAX_WORDS && open_words_1 <= MAX_WORDS &&
+                                  open_words_2 <= MAX_WORDS && tracker_written <= MAX_WORDS);
+          if (current_open) begin
+            l_current_written : assert (cur_index <= tracker_written);
+          end
+        end
+      end
+    end
+
+    for (row = 0; row < N; row = row + 1) begin : g_lemma_row
+      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_class
+        localparam WINDOW = class_index * N + row;
+        localparam INDEX = row * CLASSES_USED + class_index;
+
+        wire [WIN_ADDR_W-1:0] rd_ptr;
+        wire [WIN_ADDR_W-1:0] wr_ptr;
+        wire [ WIN_DEPTH-1:0] valid;
+        reg  [  WIN_ADDR_W:0] count;
+        reg                   shape;
+        integer               entry;
+
+        assign rd_ptr = u_osched.g_row[row].g_class[class_index].u_window.rd_ptr_reg;
+        assign wr_ptr = u_osched.g_row[row].g_class[class_index].u_window.wr_ptr_reg;
+        assign valid = u_osched.g_row[row].g_class[class_index].u_window.valid_reg;
+
+        // Count the window and check its entries run from the read pointer
+        always @(*) begin
+          count = {(WIN_ADDR_W + 1) {1'b0}};
+          shape = 1'b1;
+          for (entry = 0; entry < WIN_DEPTH; entry = entry + 1) begin
+            count = count + {{WIN_ADDR_W{1'b0}}, valid[entry]};
+            if (valid[entry] && (u_osched.g_row[row].g_class[class_index].u_window.words_reg[entry] ==
+                                 {WORDS_W{1'b0}} ||
+                                 u_osched.g_row[row].g_class[class_index].u_window.words_reg[entry] >
+                                 MAX_WORDS)) begin
+              shape = 1'b0;
+            end
+          end
+          for (entry = 0; entry < WIN_DEPTH; entry = entry + 1) begin
+            if (valid[WIN_ADDR_W'(rd_ptr + entry)] != (entry < count)) begin
+              shape = 1'b0;
+            end
+          end
+        end
+
+        if (class_index >= CLASSES_USED) begin : g_unused
+          always @(*) begin
+            if (!rst) begin
+              l_window_unused : assert (valid == {WIN_DEPTH{1'b0}} && wr_ptr == rd_ptr);
+            end
+          end
+        end else begin : g_used
+          wire held;
+          wire in_command;
+          wire current;
+          wire [WORDS_W-1:0] reads;
+
+          assign held = u_osched.next_valid_reg[class_index] &&
+              u_osched.next_sel_reg[class_index*N+row];
+          assign in_command = start_here[INDEX];
+          assign current = cur_valid && cur_sel[row] && cur_class == class_index;
+          assign reads = (cmd_first ? {WORDS_W{1'b0}} : g_order[row].g_class[class_index].read_count_reg) +
+              1'b1;
+
+          always @(*) begin
+            if (!rst) begin
+              l_window_shape : assert (shape && wr_ptr == WIN_ADDR_W'(rd_ptr + count));
+              l_pending : assert (g_order[row].g_class[class_index].pending_reg ==
+                                  count + {{WIN_ADDR_W{1'b0}}, held} + {{WIN_ADDR_W{1'b0}}, in_command});
+              l_window_credit : assert (g_row[row].g_count[class_index].window_used_reg ==
+                  g_order[row].g_class[class_index].pending_reg +
+                  {{(COUNT_W - 1) {1'b0}}, g_order[row].g_class[class_index].sequence_reg} +
+                  {{(COUNT_W - 1) {1'b0}}, g_row[row].stage_valid_reg && g_row[row].stage_class_reg == class_index} +
+                  {{(COUNT_W - 1) {1'b0}}, g_row[row].push_valid_reg && g_row[row].push_class_reg == class_index} &&
+                  g_row[row].g_count[class_index].window_used_reg <= WINDOW_CREDIT);
+              l_current : assert (current ==
+                  ((g_order[row].g_class[class_index].sequence_reg ||
+                    (in_command && cmd_op == `MCQ_OP_READ && !cmd_last)) &&
+                   !(cmd_sel[row] && cmd_class == class_index && cmd_last)));
+              if (current) begin
+                l_current_index : assert (cur_index == (cmd_sel[row] && cmd_class == class_index ?
+                    reads : g_order[row].g_class[class_index].read_count_reg));
+              end
+              if (u_osched.u_side.side_grant_reg[WINDOW]) begin
+                l_side_pick : assert (u_osched.u_side.side_sel_reg == (N'(1) << row) &&
+                    u_osched.u_side.side_class_reg == class_index &&
+                    (count != {(WIN_ADDR_W + 1) {1'b0}} || held || current ||
+                     (cmd_sel[row] && cmd_class == class_index) ||
+                     (u_osched.u_cmd.cmd_prev_sel_reg[row] && u_osched.u_cmd.cmd_prev_class_reg == class_index)));
+              end
+            end
+          end
         end
       end
     end
@@ -702,12 +981,12 @@ module mcq_formal_osched (
   integer     behind_index;
 
   always @(posedge clk) begin
-    if (rst || g_progress[0].wait_reg == {WAIT_W{1'b0}}) begin
+    if (rst || wait_reg == {WAIT_W{1'b0}}) begin
       behind_reg <= {N{1'b0}};
     end
     if (!rst) begin
       for (behind_index = 1; behind_index < N; behind_index = behind_index + 1) begin
-        if (g_progress[0].waiting && (start_here[behind_index*CLASSES_USED] ||
+        if (waiting && track_row_reg == {ROW_W{1'b0}} && (start_here[behind_index*CLASSES_USED] ||
             start_here[behind_index*CLASSES_USED+1])) begin
           behind_reg[behind_index] <= 1'b1;
         end
