@@ -733,6 +733,8 @@ module mcq_formal_osched (
 
       always @(*) begin
         if (!rst) begin
+          l_next_mark : assert (!u_osched.next_valid_reg[class_index] || !u_osched.next_mark_reg[class_index] ||
+                                u_osched.u_next.next_complete_reg[class_index]);
           l_next_words : assert (!u_osched.next_valid_reg[class_index] ||
               (u_osched.next_words_reg[class_index*WORDS_W+:WORDS_W] != {WORDS_W{1'b0}} &&
                u_osched.next_words_reg[class_index*WORDS_W+:WORDS_W] <= MAX_WORDS));
@@ -895,6 +897,10 @@ module mcq_formal_osched (
           shape = 1'b1;
           for (entry = 0; entry < WIN_DEPTH; entry = entry + 1) begin
             count = count + {{WIN_ADDR_W{1'b0}}, valid[entry]};
+            if (valid[entry] && u_osched.g_row[row].g_class[class_index].u_window.mark_reg[entry] &&
+                !u_osched.g_row[row].g_class[class_index].u_window.complete_reg[entry]) begin
+              shape = 1'b0;
+            end
             if (valid[entry] && (u_osched.g_row[row].g_class[class_index].u_window.words_reg[entry] ==
                                  {WORDS_W{1'b0}} ||
                                  u_osched.g_row[row].g_class[class_index].u_window.words_reg[entry] >
@@ -960,6 +966,127 @@ module mcq_formal_osched (
       end
     end
   endgenerate
+`endif
+
+`ifdef MCQ_FORMAL_ORDER
+`ifdef MCQ_FORMAL_LEMMAS
+  // Locate the tracked packet and check its copy in the scheduler
+  wire                        track_held;
+  wire                        track_in_command;
+  wire [         COUNT_W-1:0] track_position;
+  wire                        track_current;
+  wire [N*CLASSES_USED*WORDS_W-1:0] window_words_part;
+  wire [  N*CLASSES_USED-1:0] window_mark_part;
+  wire [  N*CLASSES_USED-1:0] window_complete_part;
+  wire [  N*CLASSES_USED-1:0] sequence_part;
+  wire [N*CLASSES_USED*WORDS_W-1:0] read_count_part;
+  wire [               N-1:0] tracker_part;
+  wire [             WORDS_W-1:0] window_words;
+  wire                        window_mark;
+  wire                        window_complete;
+  wire                        track_sequence;
+  wire [             WORDS_W-1:0] track_read_count_reg;
+  wire                        track_tracker;
+  reg  [             WORDS_W-1:0] words_or;
+  reg  [             WORDS_W-1:0] count_or;
+  integer                     part;
+
+  assign track_held = u_osched.next_valid_reg[track_class_reg] &&
+      u_osched.next_sel_reg[{track_class_reg, track_row_reg}];
+  assign track_in_command = start_here[track_index];
+  assign track_position = ahead_reg - {{(COUNT_W - 1) {1'b0}}, track_in_command} -
+      {{(COUNT_W - 1) {1'b0}}, track_held};
+  assign track_current = cur_valid && cur_sel[track_row_reg] && cur_class == {1'b0, track_class_reg};
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_track_part
+      assign tracker_part[row] = track_row_reg == row && g_lemma_export[row].tracker_open &&
+          g_lemma_export[row].tracker_tag == track_tag_reg;
+
+      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_class
+        localparam INDEX = row * CLASSES_USED + class_index;
+
+        wire                  here;
+        wire [WIN_ADDR_W-1:0] entry;
+
+        assign here = track_row_reg == row && track_class_reg == class_index;
+        assign entry = u_osched.g_row[row].g_class[class_index].u_window.rd_ptr_reg +
+            track_position[WIN_ADDR_W-1:0];
+        assign window_words_part[INDEX*WORDS_W+:WORDS_W] = here ?
+            u_osched.g_row[row].g_class[class_index].u_window.words_reg[entry] : {WORDS_W{1'b0}};
+        assign window_mark_part[INDEX] = here &&
+            u_osched.g_row[row].g_class[class_index].u_window.mark_reg[entry];
+        assign window_complete_part[INDEX] = here &&
+            u_osched.g_row[row].g_class[class_index].u_window.complete_reg[entry];
+        assign sequence_part[INDEX] = here && g_order[row].g_class[class_index].sequence_reg;
+        assign read_count_part[INDEX*WORDS_W+:WORDS_W] = here ?
+            g_order[row].g_class[class_index].read_count_reg : {WORDS_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    words_or = {WORDS_W{1'b0}};
+    count_or = {WORDS_W{1'b0}};
+    for (part = 0; part < N * CLASSES_USED; part = part + 1) begin
+      words_or = words_or | window_words_part[part*WORDS_W+:WORDS_W];
+      count_or = count_or | read_count_part[part*WORDS_W+:WORDS_W];
+    end
+  end
+
+  assign window_words = words_or;
+  assign track_read_count_reg = count_or;
+  assign window_mark = window_mark_part != {(N * CLASSES_USED) {1'b0}};
+  assign window_complete = window_complete_part != {(N * CLASSES_USED) {1'b0}};
+  assign track_sequence = sequence_part != {(N * CLASSES_USED) {1'b0}};
+  assign track_tracker = tracker_part != {N{1'b0}};
+
+  always @(*) begin
+    if (!rst) begin
+      l_drain_seen : assert (!u_osched.u_cmd.drain_reg || drain_seen_reg);
+      l_track_state : assert ((!started_reg || chosen_reg) && (!reading_reg || started_reg) &&
+                              (!track_mark_reg || track_complete_reg));
+    end
+    if (!rst && chosen_reg && !started_reg) begin
+      l_track_ahead : assert (ahead_reg < pending[track_index*COUNT_W+:COUNT_W]);
+      if (ahead_reg >= {{(COUNT_W - 1) {1'b0}}, track_in_command} + {{(COUNT_W - 1) {1'b0}}, track_held}) begin
+        l_track_window : assert (window_mark == track_mark_reg && window_complete == track_complete_reg &&
+                                 window_words == track_words_reg);
+      end else if (!track_in_command || ahead_reg != {COUNT_W{1'b0}}) begin
+        l_track_next : assert (u_osched.next_mark_reg[track_class_reg] == track_mark_reg &&
+                               u_osched.next_complete_reg[track_class_reg] == track_complete_reg &&
+                               u_osched.next_words_reg[track_class_reg*WORDS_W+:WORDS_W] == track_words_reg);
+      end
+    end
+    if (!rst && reading_reg) begin
+      l_track_reading : assert (track_sequence && track_count_reg == track_read_count_reg);
+    end
+    if (!rst && reading_reg && track_current) begin
+      l_track_current : assert (cur_complete == track_complete_reg &&
+                                (!cur_complete || cur_words == track_words_reg));
+    end
+    if (!rst && chosen_reg && !track_complete_reg) begin
+      l_track_open : assert (track_tracker);
+    end
+  end
+
+  // Check the registered window-head pick against its head
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_lemma_side
+      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_class
+        localparam WINDOW = class_index * N + row;
+
+        always @(*) begin
+          if (!rst && side_grant[WINDOW] && u_osched.u_side.side_free[WINDOW]) begin
+            l_side_head : assert (u_osched.head_valid[WINDOW] && u_osched.head_stored[WINDOW] &&
+                u_osched.u_side.side_words_reg == u_osched.head_words[WINDOW*WORDS_W+:WORDS_W] &&
+                u_osched.u_side.side_mark_reg == u_osched.head_mark[WINDOW]);
+          end
+        end
+      end
+    end
+  endgenerate
+`endif
 `endif
 
 `ifdef MCQ_FORMAL_COVER

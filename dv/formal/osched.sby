@@ -2,6 +2,7 @@
 order order_defs prove
 once once_defs prove
 once_ind once_defs induct
+order_ind order_defs induct
 progress0 progress0_defs prove
 progress1 progress1_defs prove
 cover cover_defs
@@ -29,7 +30,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-order_defs: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_MAX_WORDS=3 -D MCQ_FORMAL_ORDER -f rtl/common/common.f -f rtl/osched/osched.f +incdir+rtl/include mcq_formal_osched.sv --top mcq_formal_osched
+order_defs: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_MAX_WORDS=3 -D MCQ_FORMAL_ORDER -D MCQ_FORMAL_LEMMAS -f rtl/common/common.f -f rtl/osched/osched.f +incdir+rtl/include mcq_formal_osched.sv --top mcq_formal_osched
 once_defs: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_MAX_WORDS=3 -D MCQ_FORMAL_ONCE -D MCQ_FORMAL_LEMMAS -f rtl/common/common.f -f rtl/osched/osched.f +incdir+rtl/include mcq_formal_osched.sv --top mcq_formal_osched
 progress0_defs: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_MAX_WORDS=3 -D MCQ_FORMAL_PROGRESS -D MCQ_FORMAL_PROGRESS_CLASS=0 -D MCQ_FORMAL_BOUND=30 -D MCQ_FORMAL_EGRESS_RETURN=15 -f rtl/common/common.f -f rtl/osched/osched.f +incdir+rtl/include mcq_formal_osched.sv --top mcq_formal_osched
 progress1_defs: read_slang -D MCQ_NUM_PORTS=4 -D MCQ_FORMAL_MAX_WORDS=3 -D MCQ_FORMAL_PROGRESS -D MCQ_FORMAL_PROGRESS_ONE -D MCQ_FORMAL_PROGRESS_CLASS=1 -D MCQ_FORMAL_BOUND=30 -D MCQ_FORMAL_EGRESS_RETURN=15 -f rtl/common/common.f -f rtl/osched/osched.f +incdir+rtl/include mcq_formal_osched.sv --top mcq_formal_osched
