@@ -110,7 +110,9 @@ module mcq_formal_osched (
 
   generate
     for (row = 0; row < N; row = row + 1) begin : g_row
-      // Row writes of the crosspoint
+      // Model the row writes of the crosspoint
+      // A row writes one packet at a time and tags every packet with the next
+      // sequence number (*Crosspoint* in *Memmingen-CICQ architecture*).
       reg                open_valid_reg;
       reg                open_class_reg;
       reg  [  TAG_W-1:0] open_tag_reg;
@@ -144,7 +146,9 @@ module mcq_formal_osched (
       assign write_class = open_valid_reg ? open_class_reg : in_class[row];
       assign packet_end = word_write && (words_total == declared || in_cut[row]);
 
-      // Pushes, complete packets of a class before its open packet
+      // Pick pushes in arrival order per class, one a cycle, within the window
+      // credit of 8. An open packet is pushed only as the oldest unpushed packet
+      // of its class (*Crosspoint* in *Memmingen-CICQ architecture*).
       wire [CLASSES_USED*COUNT_W-1:0] unpushed;
       wire [CLASSES_USED*COUNT_W-1:0] window_used;
       wire               ct_ready;
@@ -288,7 +292,9 @@ module mcq_formal_osched (
         end
       end
 
-      // Progress export, two cycles late to line up with the push
+      // Export progress two cycles late to line up with the push, with the done
+      // tag at all ones after reset (*Output scheduler* in *Memmingen-CICQ
+      // architecture*)
       reg [        1:0] export_open_valid_reg;
       reg [2*TAG_W-1:0] export_open_tag_reg;
       reg [2*WORDS_W-1:0] export_open_words_reg;
@@ -336,7 +342,9 @@ module mcq_formal_osched (
       assign early_view[row] = early_reg[1];
       assign early_view_class[row] = early_class_reg[1];
 
-      // Packet rules of the row
+      // Keep packets of 1 to MCQ_FORMAL_MAX_WORDS words in classes 0 and 1
+      // For progress the words arrive on consecutive cycles, as the ingress
+      // sends them at equal clocks (*Ingress* in *Memmingen-CICQ interface*).
       always @(*) begin
         if (!rst && !open_valid_reg && in_start[row]) begin
           assume (start_units != {UNITS_W{1'b0}});
@@ -361,6 +369,8 @@ module mcq_formal_osched (
   // Scheduler under proof
   wire [1:0] credit_return;
 
+  // Keep the output enabled and rows undrained for progress, the conditions of
+  // *Progress bound* in *Memmingen-CICQ architecture*
 `ifdef MCQ_FORMAL_PROGRESS
   assign out_enable  = 1'b1;
   assign row_discard = {N{1'b0}};
@@ -388,6 +398,7 @@ module mcq_formal_osched (
       .s_prog_open_words   (prog_open_words),
       .s_prog_done_tag     (prog_done_tag),
       .s_prog_done_words   (prog_done_words),
+      // Head-of-line timeouts are left out of these proofs
       .s_tmo_valid         ({(N * `MCQ_CLASSES) {1'b0}}),
       .s_tmo_tag           ({(N * `MCQ_CLASSES * TAG_W) {1'b0}}),
       .s_eg_credit_return  (credit_return),
@@ -428,7 +439,8 @@ module mcq_formal_osched (
     end
   end
 
-  // The column returns only credits of words it was sent
+  // Return only credits of words sent to the column, which holds one per
+  // egress FIFO entry (*Output scheduler* in *Memmingen-CICQ architecture*)
   always @(*) begin
     if (!rst) begin
       assume ({{(CREDIT_W - 2) {1'b0}}, in_credit_return} <= outstanding_reg);
@@ -439,9 +451,11 @@ module mcq_formal_osched (
 
 `ifdef MCQ_FORMAL_PROGRESS
   // Return every credit within EGRESS_RETURN cycles of its read
-  // With the link at the core rate and tready high, a read word passes the
-  // read pipeline, the egress FIFO and both pointer crossings in a fixed
-  // time, plus one cycle when a first word waits for its second.
+  // This is tready high at equal clocks. A word takes 5 cycles from its
+  // command to the tree output and one into the egress FIFO, each pointer
+  // crossing takes 2, a first word waits one more for its second, and the
+  // count and return registers take 2 (*Column read and egress* in
+  // *Memmingen-CICQ architecture*).
   localparam EGRESS_RETURN = `MCQ_FORMAL_EGRESS_RETURN;
 
   reg  [EGRESS_RETURN-1:0] read_history_reg;
@@ -474,7 +488,8 @@ module mcq_formal_osched (
   end
 `endif
 
-  // Settings stay legal
+  // Hold settings legal, as commits allow (*Commit and safe points* in
+  // *Memmingen-CICQ interface*)
   integer quantum_index;
 
   always @(*) begin
@@ -966,6 +981,51 @@ module mcq_formal_osched (
       end
     end
   endgenerate
+`ifdef MCQ_FORMAL_PROGRESS
+  // Egress credit held or returning, and no drain or stuck egress
+  reg [CREDIT_W-1:0] history_reads;
+  integer            history_bit;
+
+  always @(*) begin
+    history_reads = {CREDIT_W{1'b0}};
+    for (history_bit = 0; history_bit < EGRESS_RETURN - 1; history_bit = history_bit + 1) begin
+      history_reads = history_reads + {{(CREDIT_W - 1) {1'b0}}, read_history_reg[history_bit]};
+    end
+  end
+
+  always @(*) begin
+    if (!rst) begin
+      l_credit : assert (u_osched.u_cmd.credit_reg + outstanding_reg +
+                         {{(CREDIT_W - 1) {1'b0}}, egress_read} == EGRESS_CREDITS);
+      l_credit_return : assert (outstanding_reg <= history_reads);
+      l_no_stuck : assert (!u_osched.u_cmd.drain_reg && !u_osched.u_cmd.stuck_reg &&
+                           u_osched.u_cmd.stuck_count_reg == 10'd0 &&
+                           !u_osched.u_cmd.filler_pending_reg && !meta_drop && !meta_filler);
+`ifdef MCQ_FORMAL_PROGRESS_ONE
+      l_class_one : assert (!u_osched.next_valid_reg[0] && (!cur_valid || cur_class == 2'd1) &&
+                            (cmd_sel == {N{1'b0}} || cmd_class == 2'd1));
+`endif
+    end
+  end
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_lemma_class_one
+`ifdef MCQ_FORMAL_PROGRESS_ONE
+      always @(*) begin
+        if (!rst) begin
+          l_row_class_one : assert ((!g_row[row].open_valid_reg || g_row[row].open_class_reg) &&
+              g_row[row].g_count[0].unpushed_reg == {COUNT_W{1'b0}} &&
+              g_row[row].g_count[0].window_used_reg == {COUNT_W{1'b0}} &&
+              (!g_row[row].stage_valid_reg || g_row[row].stage_class_reg) &&
+              (!g_row[row].push_valid_reg || g_row[row].push_class_reg) &&
+              (g_row[row].early_reg == 3'b000 || g_row[row].early_class_reg == 3'b111 ||
+               (g_row[row].early_class_reg | ~g_row[row].early_reg) == 3'b111));
+        end
+      end
+`endif
+    end
+  endgenerate
+`endif
 `endif
 
 `ifdef MCQ_FORMAL_ORDER
