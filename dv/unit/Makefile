@@ -54,7 +54,7 @@ CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv \
 SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/osched/osched.f)
 CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv mcq_osched_side_check.sv \
-	mcq_osched_cmd_check.sv mcq_osched_cover.sv mcq_osched_class_cover.sv \
+	mcq_osched_cmd_check.sv mcq_osched_window_check.sv mcq_osched_cover.sv mcq_osched_class_cover.sv \
 	mcq_osched_window_cover.sv
 SOURCES_stats := $(call flist,$(REPO)/rtl/stats/stats.f)
 CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv \

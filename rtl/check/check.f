@@ -7,6 +7,7 @@ rtl/check/mcq_xpoint_check.sv
 rtl/check/mcq_osched_check.sv
 rtl/check/mcq_osched_side_check.sv
 rtl/check/mcq_osched_cmd_check.sv
+rtl/check/mcq_osched_window_check.sv
 rtl/check/mcq_colread_check.sv
 rtl/check/mcq_credit_check.sv
 rtl/check/mcq_top_check.sv

@@ -39,7 +39,11 @@ module mcq_osched_check #(
     input wire                              m_cmd_first,
     input wire                              m_cmd_last,
     input wire [          `MCQ_WORDS_W-1:0] m_cmd_words,
-    input wire [      `MCQ_EG_CREDIT_W-1:0] credit_reg
+    input wire [      `MCQ_EG_CREDIT_W-1:0] credit_reg,
+    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] next_sel_reg,
+    input wire [`MCQ_CLASSES*`MCQ_WORDS_W-1:0] next_words_reg,
+    input wire [          `MCQ_CLASSES-1:0] next_mark_reg,
+    input wire [          `MCQ_CLASSES-1:0] next_complete_reg
 );
 
   // Arm the checks after the first reset
@@ -264,6 +268,23 @@ module mcq_osched_check #(
     end
   endgenerate
 
+  // A next register holds one head of 1 to 10 words, complete if marked
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_next
+      a_next_held :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          $onehot0(next_sel_reg[class_index*N+:N]) &&
+          next_valid_reg[class_index] == (next_sel_reg[class_index*N+:N] != '0));
+
+      a_next_packet :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          next_valid_reg[class_index] |->
+          next_words_reg[class_index*WORDS_W+:WORDS_W] != '0 &&
+          next_words_reg[class_index*WORDS_W+:WORDS_W] <= `MCQ_MAX_WORDS &&
+          (!next_mark_reg[class_index] || next_complete_reg[class_index]));
+    end
+  endgenerate
+
   // Wait of a complete head of class 0, and of class 1 with the other classes idle
   // The wait restarts whenever the column has no egress credit, the output
   // is disabled, a row drains or a timeout stands, because the bound holds
@@ -351,5 +372,9 @@ bind mcq_osched mcq_osched_check #(
     .m_cmd_first         (m_cmd_first),
     .m_cmd_last          (m_cmd_last),
     .m_cmd_words         (m_cmd_words),
-    .credit_reg          (u_cmd.credit_reg)
+    .credit_reg          (u_cmd.credit_reg),
+    .next_sel_reg        (next_sel_reg),
+    .next_words_reg      (next_words_reg),
+    .next_mark_reg       (next_mark_reg),
+    .next_complete_reg   (next_complete_reg)
 );

@@ -2,7 +2,9 @@
 
 `include "mcq_defs.vh"
 
-module mcq_osched_cmd_check (
+module mcq_osched_cmd_check #(
+    parameter NUM_PORTS = 32
+) (
     input wire                        clk,
     input wire                        rst,
     input wire [`MCQ_EG_CREDIT_W-1:0] credit_reg,
@@ -14,7 +16,9 @@ module mcq_osched_cmd_check (
     input wire [    `MCQ_WORDS_W-1:0] cur_index_reg,
     input wire                        start,
     input wire                        s_discard_valid,
-    input wire                        m_slot_idle
+    input wire                        m_slot_idle,
+    input wire [       NUM_PORTS-1:0] cur_sel_reg,
+    input wire [    `MCQ_WORDS_W-1:0] cur_words_reg
 );
 
   // Arm the checks after the first reset
@@ -47,12 +51,23 @@ module mcq_osched_cmd_check (
   a_start_busy :
   assert property (@(posedge clk) disable iff (rst || !armed) start |-> !m_slot_idle);
 
+  // The packet in progress names one row and stays inside its length
+  a_cur_sel :
+  assert property (@(posedge clk) disable iff (rst || !armed) cur_valid_reg |-> $onehot(cur_sel_reg));
+
+  a_cur_index :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      cur_valid_reg |-> cur_index_reg != '0 && cur_words_reg != '0 &&
+      cur_words_reg <= `MCQ_MAX_WORDS && (!cur_complete_reg || cur_index_reg < cur_words_reg));
+
   c_credit_empty :
   cover property (@(posedge clk) disable iff (rst || !armed) credit_reg == '0);
 
 endmodule
 
-bind mcq_osched_cmd mcq_osched_cmd_check u_mcq_osched_cmd_check (
+bind mcq_osched_cmd mcq_osched_cmd_check #(
+    .NUM_PORTS(NUM_PORTS)
+) u_mcq_osched_cmd_check (
     .clk             (clk),
     .rst             (rst),
     .credit_reg      (credit_reg),
@@ -64,5 +79,7 @@ bind mcq_osched_cmd mcq_osched_cmd_check u_mcq_osched_cmd_check (
     .cur_index_reg   (cur_index_reg),
     .start           (start),
     .s_discard_valid (s_discard_valid),
-    .m_slot_idle     (m_slot_idle)
+    .m_slot_idle     (m_slot_idle),
+    .cur_sel_reg     (cur_sel_reg),
+    .cur_words_reg   (cur_words_reg)
 );

@@ -33,7 +33,8 @@ module mcq_osched_side_check #(
     input wire [                       `MCQ_CLASS_W-1:0] s_cmd_class,
     input wire [                          NUM_PORTS-1:0] s_cmd_prev_sel,
     input wire [                       `MCQ_CLASS_W-1:0] s_cmd_prev_class,
-    input wire                                           s_slot_idle
+    input wire                                           s_slot_idle,
+    input wire [             `MCQ_CLASSES*NUM_PORTS-1:0] side_free
 );
 
   // Arm the checks after the first reset
@@ -93,6 +94,15 @@ module mcq_osched_side_check #(
             side_mark_reg == s_head_mark[INDEX] && side_errored_reg == s_head_errored[INDEX] &&
             side_sel_reg == (N'(1) << row) && side_class_reg == class_index);
 
+        // A pick that its rules still allow names the complete head it took
+        a_pick_head :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            side_grant_reg[INDEX] && side_free[INDEX] |->
+            s_head_valid[INDEX] && s_head_stored[INDEX] &&
+            side_words_reg == s_head_words[INDEX*WORDS_W+:WORDS_W] &&
+            side_mark_reg == s_head_mark[INDEX] && side_sel_reg == (N'(1) << row) &&
+            side_class_reg == class_index);
+
         a_fire_order :
         assert property (@(posedge clk) disable iff (rst || !armed)
             side_fire && side_grant_reg[INDEX] |->
@@ -144,5 +154,6 @@ bind mcq_osched_side mcq_osched_side_check #(
     .s_cmd_class       (s_cmd_class),
     .s_cmd_prev_sel    (s_cmd_prev_sel),
     .s_cmd_prev_class  (s_cmd_prev_class),
-    .s_slot_idle       (s_slot_idle)
+    .s_slot_idle       (s_slot_idle),
+    .side_free         (side_free)
 );
