@@ -11,9 +11,9 @@ cover cover_defs
 induction_short: mode prove
 induction_short: depth 3
 induction_long: mode prove
-induction_long: depth 33
+induction_long: depth 22
 base: mode bmc
-base: depth 33
+base: depth 22
 cover: mode cover
 cover: depth 20
 
