@@ -8,12 +8,18 @@ progress1_base progress1_defs base
 cover cover_defs
 
 [options]
-induction_short: mode prove
-induction_short: depth 3
-induction_long: mode prove
-induction_long: depth 22
-base: mode bmc
-base: depth 22
+order: mode prove
+order: depth 3
+once: mode prove
+once: depth 3
+progress0: mode prove
+progress0: depth 22
+progress0_base: mode bmc
+progress0_base: depth 22
+progress1: mode prove
+progress1: depth 22
+progress1_base: mode bmc
+progress1_base: depth 22
 cover: mode cover
 cover: depth 20
 
