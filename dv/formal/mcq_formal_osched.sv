@@ -71,21 +71,21 @@ module mcq_formal_osched (
   end
 
   // Scheduler inputs driven by the crosspoint models
-  wire [      N-1:0] push_valid;
+  wire [        N-1:0] push_valid;
   wire [N*CLASS_W-1:0] push_class;
   wire [  N*TAG_W-1:0] push_tag;
   wire [N*WORDS_W-1:0] push_words;
   wire [N*UNITS_W-1:0] push_units;
-  wire [      N-1:0] push_mark;
-  wire [      N-1:0] push_errored;
-  wire [      N-1:0] push_complete;
-  wire [      N-1:0] prog_open_valid;
+  wire [        N-1:0] push_mark;
+  wire [        N-1:0] push_errored;
+  wire [        N-1:0] push_complete;
+  wire [        N-1:0] prog_open_valid;
   wire [  N*TAG_W-1:0] prog_open_tag;
   wire [N*WORDS_W-1:0] prog_open_words;
   wire [  N*TAG_W-1:0] prog_done_tag;
   wire [N*WORDS_W-1:0] prog_done_words;
-  wire [      N-1:0] early_view;
-  wire [      N-1:0] early_view_class;
+  wire [        N-1:0] early_view;
+  wire [        N-1:0] early_view_class;
 
   // Scheduler outputs
   wire [        N-1:0] cmd_sel;
@@ -151,17 +151,19 @@ module mcq_formal_osched (
       // of its class (*Crosspoint* in *Memmingen-CICQ architecture*).
       wire [CLASSES_USED*COUNT_W-1:0] unpushed;
       wire [CLASSES_USED*COUNT_W-1:0] window_used;
-      wire               ct_ready;
-      wire [CLASSES_USED-1:0] eligible;
-      wire               pick;
-      wire               pick_class;
-      wire               pick_complete;
-      wire               pick_open;
+      wire                            ct_ready;
+      wire [        CLASSES_USED-1:0] eligible;
+      wire                            pick;
+      wire                            pick_class;
+      wire                            pick_complete;
+      wire                            pick_open;
 
       assign ct_ready = ct_enable_reg && open_valid_reg && !open_pushed_reg && !open_mark_reg &&
           open_written_reg >= ct_threshold_reg;
 
-      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_eligible
+      for (
+          class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1
+      ) begin : g_eligible
         assign eligible[class_index] = window_used[class_index*COUNT_W+:COUNT_W] < WINDOW_CREDIT &&
             (unpushed[class_index*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}} ||
             (ct_ready && open_class_reg == class_index));
@@ -211,7 +213,9 @@ module mcq_formal_osched (
         end
       end
 
-      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_count
+      for (
+          class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1
+      ) begin : g_count
         reg  [COUNT_W-1:0] unpushed_reg;
         reg  [COUNT_W-1:0] window_used_reg;
         wire               stored;
@@ -219,7 +223,7 @@ module mcq_formal_osched (
         wire               picked;
 
         assign stored = packet_end && !packet_pushed && write_class == class_index;
-        assign taken = pick && pick_complete && pick_class == class_index;
+        assign taken  = pick && pick_complete && pick_class == class_index;
         assign picked = pick && pick_class == class_index;
 
         always @(posedge clk) begin
@@ -295,14 +299,14 @@ module mcq_formal_osched (
       // Export progress two cycles late to line up with the push, with the done
       // tag at all ones after reset (*Output scheduler* in *Memmingen-CICQ
       // architecture*)
-      reg [        1:0] export_open_valid_reg;
-      reg [2*TAG_W-1:0] export_open_tag_reg;
+      reg [          1:0] export_open_valid_reg;
+      reg [  2*TAG_W-1:0] export_open_tag_reg;
       reg [2*WORDS_W-1:0] export_open_words_reg;
-      reg [2*TAG_W-1:0] export_done_tag_reg;
+      reg [  2*TAG_W-1:0] export_done_tag_reg;
       reg [2*WORDS_W-1:0] export_done_words_reg;
-      reg [        2:0] early_reg;
-      reg [        2:0] early_class_reg;
-      reg [3*TAG_W-1:0] early_tag_reg;
+      reg [          2:0] early_reg;
+      reg [          2:0] early_class_reg;
+      reg [  3*TAG_W-1:0] early_tag_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -458,10 +462,10 @@ module mcq_formal_osched (
   // *Memmingen-CICQ architecture*).
   localparam EGRESS_RETURN = `MCQ_FORMAL_EGRESS_RETURN;
 
-  reg  [EGRESS_RETURN-1:0] read_history_reg;
-  wire [EGRESS_RETURN-1:0] read_history;
-  reg  [       CREDIT_W-1:0] recent_reads;
-  integer                    history_index;
+  reg     [EGRESS_RETURN-1:0] read_history_reg;
+  wire    [EGRESS_RETURN-1:0] read_history;
+  reg     [     CREDIT_W-1:0] recent_reads;
+  integer                     history_index;
 
   assign read_history = {read_history_reg[EGRESS_RETURN-2:0], egress_read};
 
@@ -475,7 +479,9 @@ module mcq_formal_osched (
 
   always @(*) begin
     recent_reads = {CREDIT_W{1'b0}};
-    for (history_index = 0; history_index < EGRESS_RETURN - 1; history_index = history_index + 1) begin
+    for (
+        history_index = 0; history_index < EGRESS_RETURN - 1; history_index = history_index + 1
+    ) begin
       recent_reads = recent_reads + {{(CREDIT_W - 1) {1'b0}}, read_history[history_index]};
     end
   end
@@ -520,7 +526,9 @@ module mcq_formal_osched (
 
   generate
     for (row = 0; row < N; row = row + 1) begin : g_order
-      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_class
+      for (
+          class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1
+      ) begin : g_class
         localparam INDEX = row * CLASSES_USED + class_index;
 
         reg  [COUNT_W-1:0] pending_reg;
@@ -585,17 +593,17 @@ module mcq_formal_osched (
   wire                     track_start;
   wire                     track_command;
   wire                     track_close;
-  wire [WORDS_W-1:0]       track_read_count;
+  wire [      WORDS_W-1:0] track_read_count;
 
   reg                      chosen_reg;
   reg                      started_reg;
   reg                      reading_reg;
-  reg  [COUNT_W-1:0]       ahead_reg;
-  reg  [TAG_W-1:0]         track_tag_reg;
-  reg  [WORDS_W-1:0]       track_words_reg;
+  reg  [      COUNT_W-1:0] ahead_reg;
+  reg  [        TAG_W-1:0] track_tag_reg;
+  reg  [      WORDS_W-1:0] track_words_reg;
   reg                      track_mark_reg;
   reg                      track_complete_reg;
-  reg  [WORDS_W-1:0]       track_count_reg;
+  reg  [      WORDS_W-1:0] track_count_reg;
 
   assign track_index = {track_row_reg, track_class_reg};
   assign track_push = push_here[track_index] && in_track_pick && !chosen_reg;
@@ -620,13 +628,13 @@ module mcq_formal_osched (
       track_count_reg    <= {WORDS_W{1'b0}};
     end else begin
       if (track_push) begin
-        chosen_reg         <= 1'b1;
+        chosen_reg <= 1'b1;
         ahead_reg          <= pending[track_index*COUNT_W+:COUNT_W] -
             {{(COUNT_W - 1) {1'b0}}, start_here[track_index]};
-        track_tag_reg      <= push_tag[track_row_reg*TAG_W+:TAG_W];
-        track_mark_reg     <= push_mark[track_row_reg];
+        track_tag_reg <= push_tag[track_row_reg*TAG_W+:TAG_W];
+        track_mark_reg <= push_mark[track_row_reg];
         track_complete_reg <= push_complete[track_row_reg];
-        track_words_reg    <= push_words[track_row_reg*WORDS_W+:WORDS_W];
+        track_words_reg <= push_words[track_row_reg*WORDS_W+:WORDS_W];
         // A push whose close is already exported is stored complete
         if (!push_complete[track_row_reg] &&
             prog_done_tag[track_row_reg*TAG_W+:TAG_W] == push_tag[track_row_reg*TAG_W+:TAG_W] &&
@@ -677,9 +685,9 @@ module mcq_formal_osched (
   localparam BOUND = `MCQ_FORMAL_BOUND;
   localparam WAIT_W = 6;
 
-  wire [ROW_W:0]      watch_index;
-  reg  [WAIT_W-1:0]   wait_reg;
-  wire                waiting;
+  wire [   ROW_W:0] watch_index;
+  reg  [WAIT_W-1:0] wait_reg;
+  wire              waiting;
 
   assign watch_index = {track_row_reg, 1'b0} + `MCQ_FORMAL_PROGRESS_CLASS;
   assign waiting = head_ready[watch_index] && !start_here[watch_index];
@@ -726,15 +734,19 @@ module mcq_formal_osched (
   // Classes 2 and 3 stay empty, and every select is one-hot
   always @(*) begin
     if (!rst) begin
-      l_unused_next : assert (u_osched.next_valid_reg[CLASSES-1:CLASSES_USED] == {(CLASSES - CLASSES_USED) {1'b0}});
+      l_unused_next :
+      assert (u_osched.next_valid_reg[CLASSES-1:CLASSES_USED] == {(CLASSES - CLASSES_USED) {1'b0}});
       l_cmd_onehot : assert ((cmd_sel & (cmd_sel - 1'b1)) == {N{1'b0}});
-      l_cur_onehot : assert (!cur_valid || (cur_sel != {N{1'b0}} && (cur_sel & (cur_sel - 1'b1)) == {N{1'b0}} &&
+      l_cur_onehot :
+      assert (!cur_valid || (cur_sel != {N{1'b0}} && (cur_sel & (cur_sel - 1'b1)) == {N{1'b0}} &&
                                            cur_class < CLASSES_USED));
       l_choice_class : assert (!u_osched.choice_valid || u_osched.choice_class < CLASSES_USED);
       l_cur_words : assert (!cur_valid || (cur_words != {WORDS_W{1'b0}} && cur_words <= MAX_WORDS));
-      l_cur_index : assert (!cur_valid || (cur_index != {WORDS_W{1'b0}} &&
+      l_cur_index :
+      assert (!cur_valid || (cur_index != {WORDS_W{1'b0}} &&
                                            (!cur_complete || cur_index < cur_words)));
-      l_side_valid : assert (u_osched.u_side.side_valid_reg ==
+      l_side_valid :
+      assert (u_osched.u_side.side_valid_reg ==
                              (u_osched.u_side.side_grant_reg != {(CLASSES * N) {1'b0}}));
       l_side_onehot : assert ((side_grant & (side_grant - 1'b1)) == {(CLASSES * N) {1'b0}});
     end
@@ -748,12 +760,15 @@ module mcq_formal_osched (
 
       always @(*) begin
         if (!rst) begin
-          l_next_mark : assert (!u_osched.next_valid_reg[class_index] || !u_osched.next_mark_reg[class_index] ||
+          l_next_mark :
+          assert (!u_osched.next_valid_reg[class_index] || !u_osched.next_mark_reg[class_index] ||
                                 u_osched.u_next.next_complete_reg[class_index]);
-          l_next_words : assert (!u_osched.next_valid_reg[class_index] ||
+          l_next_words :
+          assert (!u_osched.next_valid_reg[class_index] ||
               (u_osched.next_words_reg[class_index*WORDS_W+:WORDS_W] != {WORDS_W{1'b0}} &&
                u_osched.next_words_reg[class_index*WORDS_W+:WORDS_W] <= MAX_WORDS));
-          l_next_sel : assert ((next_sel & (next_sel - 1'b1)) == {N{1'b0}} &&
+          l_next_sel :
+          assert ((next_sel & (next_sel - 1'b1)) == {N{1'b0}} &&
                                u_osched.next_valid_reg[class_index] == (next_sel != {N{1'b0}}));
         end
       end
@@ -761,31 +776,31 @@ module mcq_formal_osched (
 
 
     for (row = 0; row < N; row = row + 1) begin : g_lemma_export
-      wire               tracker_open;
-      wire [  TAG_W-1:0] tracker_tag;
-      wire [WORDS_W-1:0] tracker_written;
-      wire               open_valid;
-      wire [  TAG_W-1:0] open_tag;
-      wire [WORDS_W-1:0] open_written;
-      wire [  TAG_W-1:0] done_tag;
-      wire [WORDS_W-1:0] done_words;
-      wire               open_valid_1;
-      wire [  TAG_W-1:0] open_tag_1;
-      wire [WORDS_W-1:0] open_words_1;
-      wire [  TAG_W-1:0] done_tag_1;
-      wire [WORDS_W-1:0] done_words_1;
-      wire               open_valid_2;
-      wire [  TAG_W-1:0] open_tag_2;
-      wire [WORDS_W-1:0] open_words_2;
-      wire [  TAG_W-1:0] done_tag_2;
-      wire [WORDS_W-1:0] done_words_2;
-      wire               current_open;
-      wire [  TAG_W-1:0] next_tag;
-      wire [  TAG_W-1:0] early_tag_0;
-      wire [  TAG_W-1:0] early_tag_1;
-      wire [  TAG_W-1:0] early_tag_2;
-      reg  [        4:0] incomplete;
-      integer            window_entry;
+      wire                  tracker_open;
+      wire    [  TAG_W-1:0] tracker_tag;
+      wire    [WORDS_W-1:0] tracker_written;
+      wire                  open_valid;
+      wire    [  TAG_W-1:0] open_tag;
+      wire    [WORDS_W-1:0] open_written;
+      wire    [  TAG_W-1:0] done_tag;
+      wire    [WORDS_W-1:0] done_words;
+      wire                  open_valid_1;
+      wire    [  TAG_W-1:0] open_tag_1;
+      wire    [WORDS_W-1:0] open_words_1;
+      wire    [  TAG_W-1:0] done_tag_1;
+      wire    [WORDS_W-1:0] done_words_1;
+      wire                  open_valid_2;
+      wire    [  TAG_W-1:0] open_tag_2;
+      wire    [WORDS_W-1:0] open_words_2;
+      wire    [  TAG_W-1:0] done_tag_2;
+      wire    [WORDS_W-1:0] done_words_2;
+      wire                  current_open;
+      wire    [  TAG_W-1:0] next_tag;
+      wire    [  TAG_W-1:0] early_tag_0;
+      wire    [  TAG_W-1:0] early_tag_1;
+      wire    [  TAG_W-1:0] early_tag_2;
+      reg     [        4:0] incomplete;
+      integer               window_entry;
 
       assign tracker_open = u_osched.g_row[row].u_tracker.open_reg;
       assign tracker_tag = u_osched.g_row[row].u_tracker.tag_reg;
@@ -831,22 +846,28 @@ module mcq_formal_osched (
       always @(*) begin
         if (!rst) begin
           // Tags count up by one per packet, and each record lags by one cycle
-          l_tag_order : assert (done_tag == next_tag - 1'b1 - {{(TAG_W - 1) {1'b0}}, open_valid} &&
+          l_tag_order :
+          assert (done_tag == next_tag - 1'b1 - {{(TAG_W - 1) {1'b0}}, open_valid} &&
                                 (!open_valid || open_tag == next_tag - 1'b1));
-          l_done_lag : assert ((done_tag_1 == done_tag && done_words_1 == done_words) ||
+          l_done_lag :
+          assert ((done_tag_1 == done_tag && done_words_1 == done_words) ||
                                done_tag_1 == done_tag - 1'b1);
-          l_done_lag_2 : assert ((done_tag_2 == done_tag_1 && done_words_2 == done_words_1) ||
+          l_done_lag_2 :
+          assert ((done_tag_2 == done_tag_1 && done_words_2 == done_words_1) ||
                                  done_tag_2 == done_tag_1 - 1'b1);
           if (open_valid_1) begin
-            l_open_lag : assert ((open_valid && open_tag == open_tag_1 && open_written >= open_words_1) ||
+            l_open_lag :
+            assert ((open_valid && open_tag == open_tag_1 && open_written >= open_words_1) ||
                                  (done_tag == open_tag_1 && done_words > open_words_1));
           end
           if (open_valid_2) begin
-            l_open_lag_2 : assert ((open_valid_1 && open_tag_1 == open_tag_2 && open_words_1 >= open_words_2) ||
+            l_open_lag_2 :
+            assert ((open_valid_1 && open_tag_1 == open_tag_2 && open_words_1 >= open_words_2) ||
                                    (done_tag_1 == open_tag_2 && done_words_1 > open_words_2));
           end
           if (tracker_open) begin
-            l_tracker : assert ((open_valid_2 && open_tag_2 == tracker_tag && tracker_written <= open_words_2) ||
+            l_tracker :
+            assert ((open_valid_2 && open_tag_2 == tracker_tag && tracker_written <= open_words_2) ||
                                 (open_valid_1 && open_tag_1 == tracker_tag && tracker_written <= open_words_1) ||
                                 (open_valid && open_tag == tracker_tag && tracker_written <= open_written) ||
                                 (done_tag_2 == tracker_tag && tracker_written < done_words_2) ||
@@ -854,7 +875,8 @@ module mcq_formal_osched (
                                 (done_tag == tracker_tag && tracker_written < done_words));
           end
           l_incomplete : assert (incomplete <= {4'b0000, tracker_open});
-          l_early : assert ((!g_row[row].open_pushed_reg ||
+          l_early :
+          assert ((!g_row[row].open_pushed_reg ||
                               (open_valid && g_row[row].early_reg[0] && early_tag_0 == open_tag)) &&
                              (!g_row[row].early_reg[0] ||
                               (open_valid && g_row[row].open_pushed_reg && open_tag == early_tag_0) ||
@@ -865,19 +887,23 @@ module mcq_formal_osched (
                              (!g_row[row].early_reg[2] ||
                               (g_row[row].early_reg[1] && early_tag_1 == early_tag_2) ||
                               (!g_row[row].early_reg[1] && done_tag_2 == early_tag_2)));
-          l_tracker_open : assert (tracker_open == g_row[row].early_reg[2] &&
+          l_tracker_open :
+          assert (tracker_open == g_row[row].early_reg[2] &&
                                    (!tracker_open || tracker_tag == g_row[row].early_tag_reg[3*TAG_W-1:2*TAG_W]));
           if (g_row[row].push_valid_reg && !g_row[row].push_complete_reg) begin
-            l_push_open : assert (g_row[row].early_reg[1] && !g_row[row].early_reg[2] &&
+            l_push_open :
+            assert (g_row[row].early_reg[1] && !g_row[row].early_reg[2] &&
                                   g_row[row].push_tag_reg == g_row[row].early_tag_reg[2*TAG_W-1:TAG_W] &&
                                   g_row[row].push_class_reg == g_row[row].early_class_reg[1]);
           end
           if (g_row[row].stage_valid_reg && !g_row[row].stage_complete_reg) begin
-            l_stage_open : assert (g_row[row].early_reg[0] && !g_row[row].early_reg[1] &&
+            l_stage_open :
+            assert (g_row[row].early_reg[0] && !g_row[row].early_reg[1] &&
                                    g_row[row].stage_tag_reg == g_row[row].early_tag_reg[TAG_W-1:0] &&
                                    g_row[row].stage_class_reg == g_row[row].early_class_reg[0]);
           end
-          l_words_range : assert ((!open_valid || (open_written != {WORDS_W{1'b0}} &&
+          l_words_range :
+          assert ((!open_valid || (open_written != {WORDS_W{1'b0}} &&
                                    open_written < g_row[row].open_declared_reg &&
                                    g_row[row].open_declared_reg <= MAX_WORDS)) &&
                                   done_words <= MAX_WORDS && done_words_1 <= MAX_WORDS &&
@@ -895,16 +921,16 @@ module mcq_formal_osched (
         localparam WINDOW = class_index * N + row;
         localparam INDEX = row * CLASSES_USED + class_index;
 
-        wire [WIN_ADDR_W-1:0] rd_ptr;
-        wire [WIN_ADDR_W-1:0] wr_ptr;
-        wire [ WIN_DEPTH-1:0] valid;
-        reg  [  WIN_ADDR_W:0] count;
-        reg                   shape;
-        integer               entry;
+        wire    [WIN_ADDR_W-1:0] rd_ptr;
+        wire    [WIN_ADDR_W-1:0] wr_ptr;
+        wire    [ WIN_DEPTH-1:0] valid;
+        reg     [  WIN_ADDR_W:0] count;
+        reg                      shape;
+        integer                  entry;
 
         assign rd_ptr = u_osched.g_row[row].g_class[class_index].u_window.rd_ptr_reg;
         assign wr_ptr = u_osched.g_row[row].g_class[class_index].u_window.wr_ptr_reg;
-        assign valid = u_osched.g_row[row].g_class[class_index].u_window.valid_reg;
+        assign valid  = u_osched.g_row[row].g_class[class_index].u_window.valid_reg;
 
         // Count the window and check its entries run from the read pointer
         always @(*) begin
@@ -924,7 +950,7 @@ module mcq_formal_osched (
             end
           end
           for (entry = 0; entry < WIN_DEPTH; entry = entry + 1) begin
-            if (valid[WIN_ADDR_W'(rd_ptr + entry)] != (entry < count)) begin
+            if (valid[WIN_ADDR_W'(rd_ptr+entry)] != (entry < count)) begin
               shape = 1'b0;
             end
           end
@@ -952,24 +978,29 @@ module mcq_formal_osched (
           always @(*) begin
             if (!rst) begin
               l_window_shape : assert (shape && wr_ptr == WIN_ADDR_W'(rd_ptr + count));
-              l_pending : assert (g_order[row].g_class[class_index].pending_reg ==
+              l_pending :
+              assert (g_order[row].g_class[class_index].pending_reg ==
                                   count + {{WIN_ADDR_W{1'b0}}, held} + {{WIN_ADDR_W{1'b0}}, in_command});
-              l_window_credit : assert (g_row[row].g_count[class_index].window_used_reg ==
+              l_window_credit :
+              assert (g_row[row].g_count[class_index].window_used_reg ==
                   g_order[row].g_class[class_index].pending_reg +
                   {{(COUNT_W - 1) {1'b0}}, g_order[row].g_class[class_index].sequence_reg} +
                   {{(COUNT_W - 1) {1'b0}}, g_row[row].stage_valid_reg && g_row[row].stage_class_reg == class_index} +
                   {{(COUNT_W - 1) {1'b0}}, g_row[row].push_valid_reg && g_row[row].push_class_reg == class_index} &&
                   g_row[row].g_count[class_index].window_used_reg <= WINDOW_CREDIT);
-              l_current : assert (current ==
+              l_current :
+              assert (current ==
                   ((g_order[row].g_class[class_index].sequence_reg ||
                     (in_command && cmd_op == `MCQ_OP_READ && !cmd_last)) &&
                    !(cmd_sel[row] && cmd_class == class_index && cmd_last)));
               if (current) begin
-                l_current_index : assert (cur_index == (cmd_sel[row] && cmd_class == class_index ?
+                l_current_index :
+                assert (cur_index == (cmd_sel[row] && cmd_class == class_index ?
                     reads : g_order[row].g_class[class_index].read_count_reg));
               end
               if (u_osched.u_side.side_grant_reg[WINDOW]) begin
-                l_side_pick : assert (u_osched.u_side.side_sel_reg == (N'(1) << row) &&
+                l_side_pick :
+                assert (u_osched.u_side.side_sel_reg == (N'(1) << row) &&
                     u_osched.u_side.side_class_reg == class_index &&
                     (count != {(WIN_ADDR_W + 1) {1'b0}} || held || current ||
                      (cmd_sel[row] && cmd_class == class_index) ||
@@ -983,8 +1014,8 @@ module mcq_formal_osched (
   endgenerate
 `ifdef MCQ_FORMAL_PROGRESS
   // Egress credit held or returning, and no drain or stuck egress
-  reg [CREDIT_W-1:0] history_reads;
-  integer            history_bit;
+  reg     [CREDIT_W-1:0] history_reads;
+  integer                history_bit;
 
   always @(*) begin
     history_reads = {CREDIT_W{1'b0}};
@@ -995,14 +1026,17 @@ module mcq_formal_osched (
 
   always @(*) begin
     if (!rst) begin
-      l_credit : assert (u_osched.u_cmd.credit_reg + outstanding_reg +
+      l_credit :
+      assert (u_osched.u_cmd.credit_reg + outstanding_reg +
                          {{(CREDIT_W - 1) {1'b0}}, egress_read} == EGRESS_CREDITS);
       l_credit_return : assert (outstanding_reg <= history_reads);
-      l_no_stuck : assert (!u_osched.u_cmd.drain_reg && !u_osched.u_cmd.stuck_reg &&
+      l_no_stuck :
+      assert (!u_osched.u_cmd.drain_reg && !u_osched.u_cmd.stuck_reg &&
                            u_osched.u_cmd.stuck_count_reg == 10'd0 &&
                            !u_osched.u_cmd.filler_pending_reg && !meta_drop && !meta_filler);
 `ifdef MCQ_FORMAL_PROGRESS_ONE
-      l_class_one : assert (!u_osched.next_valid_reg[0] && (!cur_valid || cur_class == 2'd1) &&
+      l_class_one :
+      assert (!u_osched.next_valid_reg[0] && (!cur_valid || cur_class == 2'd1) &&
                             (cmd_sel == {N{1'b0}} || cmd_class == 2'd1));
 `endif
     end
@@ -1013,7 +1047,8 @@ module mcq_formal_osched (
 `ifdef MCQ_FORMAL_PROGRESS_ONE
       always @(*) begin
         if (!rst) begin
-          l_row_class_one : assert ((!g_row[row].open_valid_reg || g_row[row].open_class_reg) &&
+          l_row_class_one :
+          assert ((!g_row[row].open_valid_reg || g_row[row].open_class_reg) &&
               g_row[row].g_count[0].unpushed_reg == {COUNT_W{1'b0}} &&
               g_row[row].g_count[0].window_used_reg == {COUNT_W{1'b0}} &&
               (!g_row[row].stage_valid_reg || g_row[row].stage_class_reg) &&
@@ -1031,25 +1066,25 @@ module mcq_formal_osched (
 `ifdef MCQ_FORMAL_ORDER
 `ifdef MCQ_FORMAL_LEMMAS
   // Locate the tracked packet and check its copy in the scheduler
-  wire                        track_held;
-  wire                        track_in_command;
-  wire [         COUNT_W-1:0] track_position;
-  wire                        track_current;
-  wire [N*CLASSES_USED*WORDS_W-1:0] window_words_part;
-  wire [  N*CLASSES_USED-1:0] window_mark_part;
-  wire [  N*CLASSES_USED-1:0] window_complete_part;
-  wire [  N*CLASSES_USED-1:0] sequence_part;
-  wire [N*CLASSES_USED*WORDS_W-1:0] read_count_part;
-  wire [               N-1:0] tracker_part;
-  wire [             WORDS_W-1:0] window_words;
-  wire                        window_mark;
-  wire                        window_complete;
-  wire                        track_sequence;
-  wire [             WORDS_W-1:0] track_read_count_reg;
-  wire                        track_tracker;
-  reg  [             WORDS_W-1:0] words_or;
-  reg  [             WORDS_W-1:0] count_or;
-  integer                     part;
+  wire                                 track_held;
+  wire                                 track_in_command;
+  wire    [               COUNT_W-1:0] track_position;
+  wire                                 track_current;
+  wire    [N*CLASSES_USED*WORDS_W-1:0] window_words_part;
+  wire    [        N*CLASSES_USED-1:0] window_mark_part;
+  wire    [        N*CLASSES_USED-1:0] window_complete_part;
+  wire    [        N*CLASSES_USED-1:0] sequence_part;
+  wire    [N*CLASSES_USED*WORDS_W-1:0] read_count_part;
+  wire    [                     N-1:0] tracker_part;
+  wire    [               WORDS_W-1:0] window_words;
+  wire                                 window_mark;
+  wire                                 window_complete;
+  wire                                 track_sequence;
+  wire    [               WORDS_W-1:0] track_read_count_reg;
+  wire                                 track_tracker;
+  reg     [               WORDS_W-1:0] words_or;
+  reg     [               WORDS_W-1:0] count_or;
+  integer                              part;
 
   assign track_held = u_osched.next_valid_reg[track_class_reg] &&
       u_osched.next_sel_reg[{track_class_reg, track_row_reg}];
@@ -1063,7 +1098,9 @@ module mcq_formal_osched (
       assign tracker_part[row] = track_row_reg == row && g_lemma_export[row].tracker_open &&
           g_lemma_export[row].tracker_tag == track_tag_reg;
 
-      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_class
+      for (
+          class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1
+      ) begin : g_class
         localparam INDEX = row * CLASSES_USED + class_index;
 
         wire                  here;
@@ -1104,16 +1141,19 @@ module mcq_formal_osched (
   always @(*) begin
     if (!rst) begin
       l_drain_seen : assert (!u_osched.u_cmd.drain_reg || drain_seen_reg);
-      l_track_state : assert ((!started_reg || chosen_reg) && (!reading_reg || started_reg) &&
+      l_track_state :
+      assert ((!started_reg || chosen_reg) && (!reading_reg || started_reg) &&
                               (!track_mark_reg || track_complete_reg));
     end
     if (!rst && chosen_reg && !started_reg) begin
       l_track_ahead : assert (ahead_reg < pending[track_index*COUNT_W+:COUNT_W]);
       if (ahead_reg >= {{(COUNT_W - 1) {1'b0}}, track_in_command} + {{(COUNT_W - 1) {1'b0}}, track_held}) begin
-        l_track_window : assert (window_mark == track_mark_reg && window_complete == track_complete_reg &&
+        l_track_window :
+        assert (window_mark == track_mark_reg && window_complete == track_complete_reg &&
                                  window_words == track_words_reg);
       end else if (!track_in_command || ahead_reg != {COUNT_W{1'b0}}) begin
-        l_track_next : assert (u_osched.next_mark_reg[track_class_reg] == track_mark_reg &&
+        l_track_next :
+        assert (u_osched.next_mark_reg[track_class_reg] == track_mark_reg &&
                                u_osched.next_complete_reg[track_class_reg] == track_complete_reg &&
                                u_osched.next_words_reg[track_class_reg*WORDS_W+:WORDS_W] == track_words_reg);
       end
@@ -1122,7 +1162,8 @@ module mcq_formal_osched (
       l_track_reading : assert (track_sequence && track_count_reg == track_read_count_reg);
     end
     if (!rst && reading_reg && track_current) begin
-      l_track_current : assert (cur_complete == track_complete_reg &&
+      l_track_current :
+      assert (cur_complete == track_complete_reg &&
                                 (!cur_complete || cur_words == track_words_reg));
     end
     if (!rst && chosen_reg && !track_complete_reg) begin
@@ -1133,12 +1174,15 @@ module mcq_formal_osched (
   // Check the registered window-head pick against its head
   generate
     for (row = 0; row < N; row = row + 1) begin : g_lemma_side
-      for (class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1) begin : g_class
+      for (
+          class_index = 0; class_index < CLASSES_USED; class_index = class_index + 1
+      ) begin : g_class
         localparam WINDOW = class_index * N + row;
 
         always @(*) begin
           if (!rst && side_grant[WINDOW] && u_osched.u_side.side_free[WINDOW]) begin
-            l_side_head : assert (u_osched.head_valid[WINDOW] && u_osched.head_stored[WINDOW] &&
+            l_side_head :
+            assert (u_osched.head_valid[WINDOW] && u_osched.head_stored[WINDOW] &&
                 u_osched.u_side.side_words_reg == u_osched.head_words[WINDOW*WORDS_W+:WORDS_W] &&
                 u_osched.u_side.side_mark_reg == u_osched.head_mark[WINDOW]);
           end
@@ -1164,8 +1208,8 @@ module mcq_formal_osched (
   end
 
   // Starts of other rows while the class 0 head of row 0 waits
-  reg [N-1:0] behind_reg;
-  integer     behind_index;
+  reg     [N-1:0] behind_reg;
+  integer         behind_index;
 
   always @(posedge clk) begin
     if (rst || wait_reg == {WAIT_W{1'b0}}) begin

@@ -5,45 +5,45 @@
 module mcq_osched_check #(
     parameter NUM_PORTS = 32
 ) (
-    input wire                              clk,
-    input wire                              rst,
-    input wire [             NUM_PORTS-1:0] m_cmd_sel,
-    input wire                              m_cmd_op,
-    input wire                              m_meta_valid,
-    input wire                              m_meta_filler,
-    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] window_push,
-    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] pop,
-    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] stage_pop,
-    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] side_pop,
-    input wire                              choice_valid,
-    input wire [          `MCQ_CLASS_W-1:0] choice_class,
-    input wire [          `MCQ_CLASSES-1:0] next_valid_reg,
-    input wire [          `MCQ_CLASSES-1:0] next_ready,
-    input wire [          `MCQ_CLASSES-1:0] backlog,
-    input wire                              m_evt_discard,
-    input wire [           `MCQ_DISC_W-1:0] m_evt_discard_reason,
-    input wire [             NUM_PORTS-1:0] s_push_valid,
-    input wire [NUM_PORTS*`MCQ_CLASS_W-1:0] s_push_class,
-    input wire [  NUM_PORTS*`MCQ_TAG_W-1:0] s_push_tag,
-    input wire [NUM_PORTS*`MCQ_WORDS_W-1:0] s_push_words,
-    input wire [             NUM_PORTS-1:0] s_push_mark,
-    input wire [             NUM_PORTS-1:0] s_push_complete,
-    input wire [             NUM_PORTS-1:0] s_prog_open_valid,
-    input wire [  NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_open_tag,
-    input wire [  NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_done_tag,
-    input wire [NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_done_words,
-    input wire [NUM_PORTS*`MCQ_CLASSES-1:0] s_tmo_valid,
-    input wire                              cfg_out_enable,
-    input wire [             NUM_PORTS-1:0] ctl_row_discard,
-    input wire [          `MCQ_CLASS_W-1:0] m_cmd_class,
-    input wire                              m_cmd_first,
-    input wire                              m_cmd_last,
-    input wire [          `MCQ_WORDS_W-1:0] m_cmd_words,
-    input wire [      `MCQ_EG_CREDIT_W-1:0] credit_reg,
-    input wire [`MCQ_CLASSES*NUM_PORTS-1:0] next_sel_reg,
+    input wire                                 clk,
+    input wire                                 rst,
+    input wire [                NUM_PORTS-1:0] m_cmd_sel,
+    input wire                                 m_cmd_op,
+    input wire                                 m_meta_valid,
+    input wire                                 m_meta_filler,
+    input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] window_push,
+    input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] pop,
+    input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] stage_pop,
+    input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] side_pop,
+    input wire                                 choice_valid,
+    input wire [             `MCQ_CLASS_W-1:0] choice_class,
+    input wire [             `MCQ_CLASSES-1:0] next_valid_reg,
+    input wire [             `MCQ_CLASSES-1:0] next_ready,
+    input wire [             `MCQ_CLASSES-1:0] backlog,
+    input wire                                 m_evt_discard,
+    input wire [              `MCQ_DISC_W-1:0] m_evt_discard_reason,
+    input wire [                NUM_PORTS-1:0] s_push_valid,
+    input wire [   NUM_PORTS*`MCQ_CLASS_W-1:0] s_push_class,
+    input wire [     NUM_PORTS*`MCQ_TAG_W-1:0] s_push_tag,
+    input wire [   NUM_PORTS*`MCQ_WORDS_W-1:0] s_push_words,
+    input wire [                NUM_PORTS-1:0] s_push_mark,
+    input wire [                NUM_PORTS-1:0] s_push_complete,
+    input wire [                NUM_PORTS-1:0] s_prog_open_valid,
+    input wire [     NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_open_tag,
+    input wire [     NUM_PORTS*`MCQ_TAG_W-1:0] s_prog_done_tag,
+    input wire [   NUM_PORTS*`MCQ_WORDS_W-1:0] s_prog_done_words,
+    input wire [   NUM_PORTS*`MCQ_CLASSES-1:0] s_tmo_valid,
+    input wire                                 cfg_out_enable,
+    input wire [                NUM_PORTS-1:0] ctl_row_discard,
+    input wire [             `MCQ_CLASS_W-1:0] m_cmd_class,
+    input wire                                 m_cmd_first,
+    input wire                                 m_cmd_last,
+    input wire [             `MCQ_WORDS_W-1:0] m_cmd_words,
+    input wire [         `MCQ_EG_CREDIT_W-1:0] credit_reg,
+    input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] next_sel_reg,
     input wire [`MCQ_CLASSES*`MCQ_WORDS_W-1:0] next_words_reg,
-    input wire [          `MCQ_CLASSES-1:0] next_mark_reg,
-    input wire [          `MCQ_CLASSES-1:0] next_complete_reg
+    input wire [             `MCQ_CLASSES-1:0] next_mark_reg,
+    input wire [             `MCQ_CLASSES-1:0] next_complete_reg
 );
 
   // Arm the checks after the first reset
@@ -128,14 +128,14 @@ module mcq_osched_check #(
   localparam WAIT_BOUND = 8 - 3 + (N + 1) * WORD_CYCLES + (`MCQ_EG_FIFO_DEPTH * 5 + 3) / 4;
   localparam WAIT_W = 12;
 
-  logic              drain_seen_reg;
-  logic [QUEUES-1:0] start_here;
-  logic [QUEUES-1:0] head_waiting;
-  logic [QUEUES-1:0] queue_busy;
-  logic [     N-1:0] open_reg;
-  logic [CLASS_W-1:0] open_class_reg[N];
-  logic [ TAG_W-1:0] open_tag_reg[N];
-  logic [ADDR_W-1:0] open_index_reg[N];
+  logic               drain_seen_reg;
+  logic [ QUEUES-1:0] start_here;
+  logic [ QUEUES-1:0] head_waiting;
+  logic [ QUEUES-1:0] queue_busy;
+  logic [      N-1:0] open_reg;
+  logic [CLASS_W-1:0] open_class_reg [N];
+  logic [  TAG_W-1:0] open_tag_reg   [N];
+  logic [ ADDR_W-1:0] open_index_reg [N];
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -150,11 +150,11 @@ module mcq_osched_check #(
 
   generate
     for (row = 0; row < N; row = row + 1) begin : g_row
-      wire [TAG_W-1:0] push_tag;
-      wire [TAG_W-1:0] done_tag;
-      wire             push_closed;
-      wire             open_closed;
-      wire [ADDR_W-1:0] back_index[CLASSES];
+      wire [ TAG_W-1:0] push_tag;
+      wire [ TAG_W-1:0] done_tag;
+      wire              push_closed;
+      wire              open_closed;
+      wire [ADDR_W-1:0] back_index  [CLASSES];
 
       // The open record wins over the done record for the same tag
       assign push_tag = s_push_tag[row*TAG_W+:TAG_W];
@@ -167,19 +167,19 @@ module mcq_osched_check #(
       for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_class
         localparam INDEX = row * CLASSES + class_index;
 
-        logic [WORDS_W-1:0] words_reg    [2**ADDR_W];
+        logic [  WORDS_W-1:0] words_reg      [2**ADDR_W];
         logic [2**ADDR_W-1:0] mark_reg;
         logic [2**ADDR_W-1:0] complete_reg;
-        logic [ ADDR_W-1:0] front_reg;
-        logic [ ADDR_W-1:0] back_reg;
-        logic [   ADDR_W:0] count_reg;
-        logic               sequence_reg;
-        logic [WORDS_W-1:0] read_count_reg;
-        wire                command_here;
-        wire                push_here;
-        wire                end_here;
-        wire [ ADDR_W-1:0]  waiting_index;
-        wire [WORDS_W-1:0]  read_count;
+        logic [   ADDR_W-1:0] front_reg;
+        logic [   ADDR_W-1:0] back_reg;
+        logic [     ADDR_W:0] count_reg;
+        logic                 sequence_reg;
+        logic [  WORDS_W-1:0] read_count_reg;
+        wire                  command_here;
+        wire                  push_here;
+        wire                  end_here;
+        wire  [   ADDR_W-1:0] waiting_index;
+        wire  [  WORDS_W-1:0] read_count;
 
         assign command_here = m_cmd_sel[row] && m_cmd_class == class_index;
         assign start_here[INDEX] = command_here && m_cmd_first;
@@ -272,9 +272,9 @@ module mcq_osched_check #(
   generate
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_next
       a_next_held :
-      assert property (@(posedge clk) disable iff (rst || !armed)
-          $onehot0(next_sel_reg[class_index*N+:N]) &&
-          next_valid_reg[class_index] == (next_sel_reg[class_index*N+:N] != '0));
+      assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(
+          next_sel_reg[class_index*N+:N]
+      ) && next_valid_reg[class_index] == (next_sel_reg[class_index*N+:N] != '0));
 
       a_next_packet :
       assert property (@(posedge clk) disable iff (rst || !armed)
@@ -289,7 +289,7 @@ module mcq_osched_check #(
   // The wait restarts whenever the column has no egress credit, the output
   // is disabled, a row drains or a timeout stands, because the bound holds
   // only while egress credit is available.
-  wire free_run;
+  wire  free_run;
   logic others_idle;
 
   assign free_run = cfg_out_enable && ctl_row_discard == '0 && s_tmo_valid == '0 &&

@@ -53,7 +53,9 @@ module mcq_osched_cmd_check #(
 
   // The packet in progress names one row and stays inside its length
   a_cur_sel :
-  assert property (@(posedge clk) disable iff (rst || !armed) cur_valid_reg |-> $onehot(cur_sel_reg));
+  assert property (@(posedge clk) disable iff (rst || !armed) cur_valid_reg |-> $onehot(
+      cur_sel_reg
+  ));
 
   a_cur_index :
   assert property (@(posedge clk) disable iff (rst || !armed)

@@ -3,13 +3,13 @@
 `include "mcq_defs.vh"
 
 module mcq_osched_window_check (
-    input wire                                    clk,
-    input wire                                    rst,
-    input wire [             `MCQ_WIN_ADDR_W-1:0] wr_ptr_reg,
-    input wire [             `MCQ_WIN_ADDR_W-1:0] rd_ptr_reg,
-    input wire [              `MCQ_WIN_DEPTH-1:0] valid_reg,
-    input wire [              `MCQ_WIN_DEPTH-1:0] complete_reg,
-    input wire [              `MCQ_WIN_DEPTH-1:0] mark_reg,
+    input wire                                   clk,
+    input wire                                   rst,
+    input wire [            `MCQ_WIN_ADDR_W-1:0] wr_ptr_reg,
+    input wire [            `MCQ_WIN_ADDR_W-1:0] rd_ptr_reg,
+    input wire [             `MCQ_WIN_DEPTH-1:0] valid_reg,
+    input wire [             `MCQ_WIN_DEPTH-1:0] complete_reg,
+    input wire [             `MCQ_WIN_DEPTH-1:0] mark_reg,
     input wire [`MCQ_WIN_DEPTH*`MCQ_WORDS_W-1:0] words
 );
 
@@ -40,7 +40,7 @@ module mcq_osched_window_check (
       count = count + (ADDR_W + 1)'(valid_reg[entry]);
     end
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (valid_reg[rd_ptr_reg + ADDR_W'(entry)] != (entry < count)) begin
+      if (valid_reg[rd_ptr_reg+ADDR_W'(entry)] != (entry < count)) begin
         shaped = 1'b0;
       end
       if (valid_reg[entry] && (words[entry*WORDS_W+:WORDS_W] == '0 ||
@@ -63,13 +63,21 @@ module mcq_osched_window_check (
 endmodule
 
 bind mcq_osched_window mcq_osched_window_check u_mcq_osched_window_check (
-    .clk         (clk),
-    .rst         (rst),
-    .wr_ptr_reg  (wr_ptr_reg),
-    .rd_ptr_reg  (rd_ptr_reg),
-    .valid_reg   (valid_reg),
+    .clk(clk),
+    .rst(rst),
+    .wr_ptr_reg(wr_ptr_reg),
+    .rd_ptr_reg(rd_ptr_reg),
+    .valid_reg(valid_reg),
     .complete_reg(complete_reg),
-    .mark_reg    (mark_reg),
-    .words       ({words_reg[7], words_reg[6], words_reg[5], words_reg[4],
-                   words_reg[3], words_reg[2], words_reg[1], words_reg[0]})
+    .mark_reg(mark_reg),
+    .words({
+      words_reg[7],
+      words_reg[6],
+      words_reg[5],
+      words_reg[4],
+      words_reg[3],
+      words_reg[2],
+      words_reg[1],
+      words_reg[0]
+    })
 );
