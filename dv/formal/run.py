@@ -27,6 +27,12 @@ TASKS = [
     ("crosspoint descriptor RAM lemma", "2 classes of 4 words", "xpoint.sby", "desc_ram"),
     ("crosspoint descriptor ring lemma", "2 classes of 4 words", "xpoint.sby", "desc_ring"),
     ("crosspoint descriptor read lemma", "2 classes of 4 words", "xpoint.sby", "desc_read"),
+    ("scheduler progress class 0, induction", "4 ports", "osched.sby", "progress0"),
+    ("scheduler progress class 0, base case", "4 ports", "osched.sby", "progress0_base"),
+    ("scheduler progress class 1, induction", "4 ports", "osched.sby", "progress1"),
+    ("scheduler progress class 1, base case", "4 ports", "osched.sby", "progress1_base"),
+    ("scheduler order", "4 ports", "osched.sby", "order"),
+    ("scheduler exactly once", "4 ports", "osched.sby", "once"),
     ("egress gap reach", "4 ports", "column.sby", "gap_cover"),
     ("order reach", "4 ports", "column.sby", "order_cover"),
     ("progress class 0 reach", "4 ports", "column.sby", "progress0_cover"),
@@ -34,6 +40,7 @@ TASKS = [
     ("exactly once reach", "4 ports", "column.sby", "once_cover"),
     ("cut-through reach", "4 ports", "column.sby", "cut_through_cover"),
     ("crosspoint harness reach", "2 classes of 4 words", "xpoint.sby", "cover"),
+    ("scheduler harness reach", "4 ports", "osched.sby", "cover"),
 ]
 
 
@@ -164,6 +171,11 @@ def verdict_of(settings, status, log, workdir):
             return f"failed, not reached: {', '.join(unreached)}", False
     elif status == "PASS" and settings.mode == "prove":
         return "proved", True
+    elif (status == "UNKNOWN" and settings.mode == "prove" and "--induction" in (settings.engine or "")
+          and re.search(r"returned pass for induction", text)):
+        # An induction-only task proves nothing alone. Its base case is a task of
+        # its own, listed beside it, and both must pass.
+        return "induction step passed", True
     elif status == "PASS" and settings.mode == "bmc":
         return f"bounded to depth {settings.depth}", True
     elif status == "FAIL":
@@ -213,7 +225,8 @@ def main():
                 print(f"formal: {task}: cannot read {sby_file}: {error}", flush=True)
                 failed += 1
                 continue
-            verdict, passed = verdict_of(settings, status, log, os.path.join(args.build, task))
+            verdict, passed = verdict_of(settings, status, log,
+                                         os.path.join(args.build, task_key(sby_file, task).replace(":", "_")))
             if not passed:
                 failed += 1
             print(f"formal: {name:<23} {size:<8} {settings.engine or '?':<16} {verdict}, "
