@@ -64,9 +64,15 @@ class TaskSettings:
                 section = line.strip()
                 continue
             if section == "[tasks]" and line.strip() and not line.startswith("#"):
-                names, _, rest = line.partition(":")
-                if task in names.split():
-                    tags.update(rest.split())
+                # Either "task tag ..." or "task ... : tag ..."
+                if ":" in line:
+                    names, _, rest = line.partition(":")
+                    names, rest = names.split(), rest.split()
+                else:
+                    words = line.split()
+                    names, rest = words[:1], words[1:]
+                if task in names:
+                    tags.update(rest)
 
         # Keep the lines of each section that belong to the task
         section = None
