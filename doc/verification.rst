@@ -180,15 +180,17 @@ Formal proofs
 at 4 ports: the real ``mcq_column`` with its ``mcq_xpoint`` units, its
 ``mcq_osched`` and its ``mcq_colread``. The harness is
 ``dv/formal/mcq_formal_column.sv`` and the tasks are in
-``dv/formal/column.sby``. ``dv/formal/run.py`` runs every task listed in its
+``dv/formal/column.sby``. The unbounded proofs of the crosspoint and the
+scheduler alone are described under *Unbounded unit proofs* below.
+``dv/formal/run.py`` runs every task listed in its
 table, three at a time by default (``--jobs``), and prints one line per task
 with the property, the size, the engine, the result (proved, bounded to depth
 N, covered, or failed with the reason), the depth and the wall and CPU time.
 It exits non-zero when a task fails, is undecided, times out or cannot run.
 Each task has a budget of 1,200 seconds of wall time (``--timeout``). Logs,
 counterexamples and cover traces are in ``build/formal``. You can run single
-tasks by name, for example ``python3 dv/formal/run.py --jobs 2 once
-once_cover``.
+tasks by name, or by file and name where two files share one, for example
+``python3 dv/formal/run.py --jobs 2 once_cover xpoint:prove``.
 
 Every column proof is bounded model checking from reset with ``abc bmc3``.
 A bounded proof shows that no trace of that many core cycles after reset
@@ -571,6 +573,238 @@ jitter of the egress FIFO are left to simulation (``test_cut_through`` and
 the egress checkers in every test). Four-class mode, the byte-deficit bound
 with several loaded classes, repartition, descriptor and data ECC errors,
 credit violations and packets longer than 3 words are not covered.
+
+Unbounded unit proofs
+---------------------
+
+The invariants live in two units, so ``make formal`` also proves them on
+each unit alone, without a bound, with the other side of the unit free
+within the contract of the specification. ``dv/formal/xpoint.sby`` holds the
+crosspoint proofs and ``dv/formal/osched.sby`` the scheduler proofs. Each
+file also has a cover task that shows its harness is not vacuous. The proofs
+are k-induction with ``smtbmc`` and yices, strengthened by lemmas that are
+asserted and so proved together with the properties. Every property and
+every lemma on the unit's own state has a concurrent SVA twin in a bound
+checker. Lemmas that only tie the unit to the harness's own ledger or
+models have none.
+
+Crosspoint
+~~~~~~~~~~
+
+``dv/formal/mcq_formal_xpoint.sv`` drives one ``mcq_xpoint`` in two-class
+mode, class 0 at word 0 and class 1 at word 4, each region 4 words
+(``MCQ_FORMAL_REGION_WORDS=4``). The data RAM is cut to 8 rows of 21 bits
+and its read data is left unconnected, so the data array drops out of the
+model. The descriptor RAM is kept whole. Packets are 1 to 80 units (1 to 10
+words), so a packet larger than its region is refused as a credit
+violation. The harness keeps a ledger of the packets written to each class
+(tags, lengths, marks and error flags in write order), the words held, the
+oldest word and the next write address, the pushes and the words read from
+the head.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - A packet keeps its select, class, words, units and mark from its
+       first word to its last, and ends on its declared word or earlier
+       with the error flag set. Its length is 1 to 80 units and its class
+       0 or 1
+     - *Length against beats*, *Link loss* and the header rules of
+       *Memmingen-CICQ interface*
+   * - A read names the head of its class, pushed in an earlier cycle, and
+       a word that is written: below the final words of a complete packet,
+       or below the words that the progress export shows for the open
+       packet. The read of the last word carries the last flag
+     - *Output scheduler* in *Memmingen-CICQ architecture*
+   * - A discard names the pushed head of its class before any of its words
+       is read, once the packet is complete, with its final words
+     - *Output scheduler* in *Memmingen-CICQ architecture*
+   * - The apply comes only with the crosspoint empty and no word, packet,
+       command or push on its way
+     - *Row drain* in *Memmingen-CICQ interface*
+   * - ECC injection is held off
+     - A descriptor double-bit error stops the crosspoint, which the ledger
+       does not model
+
+Left free are the row words and the gaps between them, marks, link errors,
+packets cut short, credit violations, the cut-through enable and threshold
+in every cycle, the drain discard, head-of-line ticks and the timeout limit,
+and the order, interleaving and timing of commands of the two classes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Group
+     - Assertions
+     - SVA twin in ``mcq_xpoint_queue_check``
+   * - Exactly once
+     - ``a_occupancy`` (used words equal words written minus words freed),
+       ``a_no_double_free``, ``a_departure_once`` (every departure has a
+       complete packet not yet departed), ``a_departure`` (one departure for
+       each last read or discard), ``a_write_taken``, ``a_violation``
+     - ``a_write_taken``, ``a_violation``, ``a_departure``, and
+       ``mcq_xpoint_ledger_check`` for the first three
+   * - Read behind the write
+     - ``a_read_written`` and ``a_read_order`` (a read names the oldest word
+       of its class that was written in an earlier cycle and not freed),
+       ``a_write_order``, ``a_write_region``, ``a_data_collision``
+     - ``a_read_order``, ``a_write_order``, ``a_write_region``, and
+       ``mcq_xpoint_check`` for ``a_data_collision``
+   * - In-order frees and pushes
+     - ``a_read_order`` for words, ``a_push_tag`` and ``a_push_open``
+       (pushes follow the write order of the class), the push fields, and
+       the progress export (``a_close_words``, ``a_export_open``,
+       ``a_export_done``)
+     - The same names
+   * - Lemmas
+     - Ledger sums, the four class pointers, the push accounting and window
+       credit, the open record and tags, the command and push registers,
+       the export stages and the descriptor RAM entries
+     - ``l_held``, ``l_pointers``, ``l_desc_count``, ``l_granted``,
+       ``l_credit`` and the others of the unit's own state
+
+One induction over every assertion did not finish within 5 minutes, so the
+assertions are proved in four groups (``prove``, ``desc_ram``,
+``desc_ring``, ``desc_read``). Each task proves its own group in a cycle
+after every group held, with the other groups turned into assumptions
+delayed by one cycle (``chformal -assert2assume`` and ``chformal -delay
+1``), and each group holds from reset. The four tasks together prove every
+assertion in every reachable state, and ``make formal`` fails if any of the
+four does. The cover task reaches a region wrap with a word still held, a
+read and a discard in one run, a region holding four complete packets, the
+window credit used up, a cut-through read of an open packet, a packet cut
+short, a credit violation and an apply after a departure, all within 9
+cycles.
+
+The proof leaves out one-class and four-class mode, larger regions, a change
+of regions at the apply, the data RAM contents (SECDED of data words and the
+stamp are left to simulation), ECC injection with the stop and clear of a
+crosspoint, and the head-of-line timeout request. It does not show that the
+real scheduler keeps the contract, which the scheduler proofs and the column
+proofs cover, and it does not prove progress. ``abc pdr`` on an earlier
+harness with 8-word regions was still at its sixth frame after 400 seconds,
+and the split tasks with 8-word regions did not finish within 3 minutes each.
+
+Output scheduler
+~~~~~~~~~~~~~~~~
+
+``dv/formal/mcq_formal_osched.sv`` drives one ``mcq_osched`` at 4 ports with
+classes 0 and 1 and packets of 1 to 3 words (W = 3). In place of the
+crosspoints it holds a model of each row's crosspoint side: the open packet
+with its tag and words written, the complete packets not yet pushed per
+class, the window credit of 8 per class, the descriptor read stage and push
+register, and the two-cycle progress export. The solver chooses when packets
+start, how long they are, whether they are marked or cut short, and which
+eligible class is pushed in each cycle. The egress credit comes from a model
+of the column that returns only credits of words already read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Source
+   * - A row writes one packet at a time, each with the next 4-bit tag, of
+       1 to 3 words, and a packet can end early
+     - *Crosspoint* in *Memmingen-CICQ architecture*, *Link loss* in
+       *Memmingen-CICQ interface*
+   * - Complete packets of a class are pushed in arrival order, one push
+       per row and cycle, while the class has fewer than 8 packets pushed
+       and not freed. An open packet is pushed only in a cut-through column
+       once its words reach the threshold, only while no complete packet of
+       its class waits, and without a mark
+     - *Crosspoint* in *Memmingen-CICQ architecture*
+   * - A push arrives two cycles after it is picked, the progress export is
+       delayed by the same two cycles, and the done tag is all ones after
+       reset
+     - *Output scheduler* in *Memmingen-CICQ architecture*
+   * - The cut-through mode, the threshold (1 to 3) and the quanta stay
+       constant after reset, and the quanta of classes 1 to 3 are not 0
+     - *Commit and safe points* in *Memmingen-CICQ interface*
+   * - For progress, the output is enabled, no row drains, the words of a
+       packet are written on consecutive cycles, and every egress credit
+       returns within 15 core cycles of its read command. For class 1, no
+       class 0 packet is sent
+     - *Progress bound* and *Column read and egress* in *Memmingen-CICQ
+       architecture*, with ``m_axis_tready`` high and the link at the core
+       rate
+
+Head-of-line timeout requests are held low in every task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Task
+     - Assertions
+     - SVA twin
+   * - ``order``
+     - A pushed packet of a row and class, chosen by the solver, is followed
+       by counting the older packets that start before it. A marked packet
+       is discarded and never read, a discard finds its packet complete and
+       frees exactly its words, and a read sequence ends on its last word
+     - ``mcq_osched_check`` ``a_marked_discarded``, ``a_discard_words``,
+       ``a_read_words``, on a queue of every pushed packet
+   * - ``once``
+     - For every row and class: a first command finds a packet pushed and
+       not started, no first command comes while a read sequence is open,
+       every other command continues an open read sequence, and a read
+       sequence is as long as its packet
+     - ``mcq_osched_check`` ``a_start_pushed``, ``a_read_continues``,
+       ``a_read_words``
+   * - ``progress0``, ``progress1``
+     - The oldest packet of a row chosen by the solver gets its first
+       command within 30 core cycles of the first cycle in which the
+       scheduler sees it complete. Class 0 with class 1 traffic, and class
+       1 with no class 0 traffic
+     - ``mcq_osched_check`` ``a_progress_zero``, ``a_progress_one``, with
+       the bound of the build's port count less 3
+   * - Lemmas
+     - Window entries, next registers, the packet in progress, the
+       registered side pick, the counts of pushed and started packets and of
+       window credit, the open packets against the export records, and the
+       egress credit held and outstanding
+     - ``mcq_osched_window_check``, ``mcq_osched_cmd_check``
+       (``a_cur_sel``, ``a_cur_index``), ``mcq_osched_side_check``
+       (``a_pick_onehot``, ``a_pick_head``), and ``mcq_osched_check``
+       (``a_next_held``, ``a_next_packet``)
+
+The stated bound counts from the last word written. At 4 ports, W = 3 and
+equal clocks it is 8 + 5 x (3 + 2) = 33 core cycles. Three of its 8 pipeline
+cycles pass in the crosspoint before the scheduler can see the head
+complete (the descriptor read and the push register, or the two cycles of
+export delay for a packet pushed open), so the scheduler proofs count from
+the push or the close and prove the other 30 cycles. The bound holds with
+margin at this size: with the bound lowered to 14 cycles the class 0 proof
+still passed, and a cover reached a wait of 13 cycles (a 3-word class 1
+packet that the late choice had committed, then a 3-word class 0 packet of
+each of the other three rows). Those two runs are not in ``osched.sby``.
+
+``order`` and ``once`` are proved by ``smtbmc`` with induction depth 3. A
+progress proof is two tasks: the induction step (``smtbmc --induction``,
+k = 22), which SymbiYosys reports as undecided on its own and ``run.py``
+reports as "induction step passed" only when its log says so, and the base
+case to the same depth with ``abc bmc3`` (``progress0_base``,
+``progress1_base``), because the ``smtbmc`` base case took over 5 minutes.
+Both must pass. The cover task reaches two rows of class 0 granted in turn,
+a class 0 head waiting while a packet of every other row starts, and a
+discard and a read of one row, by cycle 11.
+
+The crosspoint side is a model written from the specification, so the
+proofs show that the scheduler keeps its rules for every input the model
+allows, not that ``mcq_xpoint`` drives only such inputs. The column proofs
+cover the two together. Head-of-line timeouts and their discards, classes 2
+and 3, byte-deficit arbitration between several loaded classes, packets
+longer than 3 words, changes of mode or quanta after reset, and resets
+after the first are not in the proofs. The 15-cycle credit return is an
+assumption derived from the stage counts and is not checked against
+``mcq_colread``, and a head that its crosspoint pushes late is counted only
+from its push. Two lemmas on the scheduler's own state have no twin
+(``l_incomplete``, ``l_current_written``).
 
 Corner cases and seeds
 ----------------------
