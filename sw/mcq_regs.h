@@ -5,7 +5,6 @@
 
 /* Identification */
 #define MCQ_ID_VALUE 0x4D435101u
-#define MCQ_VERSION 0x0001u
 
 /* Global registers */
 #define MCQ_REG_ID 0x000u
