@@ -37,7 +37,8 @@ physical unit (`mcq_column`), as in the reference switch chip. The
 specification is in `doc/interface.rst` (ports, packets, credit protocol,
 registers, statistics, containment, resets) and `doc/architecture.rst`
 (units, buses, pipelines, RAMs, budgets, synthesis). The review of the plan is
-in `doc/design_review.rst`. Software includes `sw/mcq_regs.h`.
+in `doc/design_review.rst`. Software includes `sw/mcq_regs.h`, from which the
+testbench takes every register address, stride and field.
 
 ## State
 
@@ -69,6 +70,7 @@ target that is missed or measured only in part, with its reason.
 | Head-of-line timeout with a stated discard limit | Built and tested at 32 and 4 ports and in the unit tests |
 | Statistics per port and class, drops by reason, ECC counts, maximum residence, interrupt aggregation | Built, compared with the model at the end of every top-level test |
 | `ECC_INJECT` error injection into the data lanes, side bits and descriptors | Built and tested at 4 ports |
+| Register header `sw/mcq_regs.h` | Compiled alone in `make lint`, read by the testbench, and its register map walked by `test_registers` at 4 ports |
 | Core and link resets, each alone and together, in mid-traffic | Built and tested |
 | ASAP7 register-file macros behind the RAM wrapper | Built, simulated in the unit tests and one top-level test, and synthesized |
 
@@ -418,6 +420,22 @@ or by reading.
   in `doc/architecture.rst` but not proved, and the class 1 proof assumes
   class 0 idle. The proofs run the link clock at the core rate and leave
   out four-class mode, repartition, ECC errors and credit violations.
+- The unbounded unit proofs run the crosspoint with 4-word regions in
+  two-class mode, and the scheduler with a model of the crosspoint side, W
+  = 3 and egress credit returned within 15 core cycles. Neither contains
+  head-of-line timeouts, four-class mode or the byte-deficit bound with
+  several loaded classes, and the crosspoint proof holds ECC injection off.
+  Each scheduler progress proof is an induction step and a bounded base
+  case run as two tasks.
+- Four behaviours found by reading the RTL against the specification are
+  now stated in the specification as built rather than changed in the RTL,
+  because each is harmless to the data: the egress filler of a core reset
+  can leave before a link reset that starts later in the core reset, the
+  link-loss filler is written one link cycle after the gap (not visible at
+  the ports), `OUT_POISONED` counts a poisoned packet when its last word
+  enters the egress FIFO even if a link reset then cuts it at the port, and
+  `MAX_RES` uses the stamp as read, so a first word with a side parity
+  failure can give a wrong residence.
 - `make coverage` runs the 32-port modules uninstrumented, so lines that
   only a 32-port build elaborates are not measured. Verilator puts no line
   point on a continuous assignment, so the line figures measure procedural
