@@ -685,7 +685,10 @@ of regions at the apply, the data RAM contents (SECDED of data words and the
 stamp are left to simulation), ECC injection with the stop and clear of a
 crosspoint, and the head-of-line timeout request. It does not show that the
 real scheduler keeps the contract, which the scheduler proofs and the column
-proofs cover, and it does not prove progress. ``abc pdr`` on an earlier
+proofs cover, and it does not prove progress. Because the bases are fixed in
+the proof, the SVA twin of ``l_desc_count`` rests in simulation from a change
+of the region bases until the pointers follow them, one cycle after the
+apply. ``test_soak`` found that a repartition otherwise trips it. ``abc pdr`` on an earlier
 harness with 8-word regions was still at its sixth frame after 400 seconds,
 and the split tasks with 8-word regions did not finish within 3 minutes each.
 

@@ -287,6 +287,18 @@ module mcq_xpoint_queue_check (
     end
   end
 
+  // Hold the bases the pointers were last set to
+  // A repartition moves the bases in or just before the apply, and the
+  // pointers follow one cycle after it, so the pointer lemmas rest until then.
+  logic [CLASSES*ADDR_W-1:0] set_base_reg;
+  wire                       rebasing = class_clear || cfg_base != set_base_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || class_clear) begin
+      set_base_reg <= cfg_base;
+    end
+  end
+
   // Written words and the ring as the proof harness keeps them
   genvar class_index;
 
@@ -398,7 +410,7 @@ module mcq_xpoint_queue_check (
           occupancy_reg[CLASS] == 0 && !open_here |-> wr_ptr == rd_ptr);
 
       l_desc_count :
-      assert property (@(posedge clk) disable iff (rst || !armed)
+      assert property (@(posedge clk) disable iff (rst || !armed || rebasing)
           step(push_ptr, int'(unpushed), base, size) == desc_wr_ptr);
 
       // Push accounting, off in a crosspoint stopped by a descriptor error
