@@ -105,7 +105,7 @@ targets and the cores.
 | `make test` | Unit tests of `mcq_xpoint` (also on the RAM macros), `mcq_osched`, `mcq_stats`, `mcq_contain`, `mcq_colread` and the RAM wrapper, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
 | `make coverage` | The tests of `make test`, the unit benches and 4-port modules instrumented, merged line, branch and cover-point coverage, failing under 90% or on an unhit cover point |
-| `make formal` | The SymbiYosys proofs of one column, in parallel |
+| `make formal` | The SymbiYosys proofs of one column at 4 ports and the unbounded proofs of the crosspoint and the scheduler alone, three at a time |
 | `make mutants` | The mutant table applied to copies of the RTL, each run against the test that kills it |
 | `make measure` | The top-level tests behind the measured results, at 32 ports on full windows (outside CI) |
 | `make seeds` | The random top-level modules at 4 ports on seeds 2 to 11 (outside CI) |
@@ -197,6 +197,9 @@ the corner cases and the seeds.
 | Progress of a class 0 head, and of a class 1 head with class 0 idle, 4 ports | within the stated bound (33 core cycles at this size) | bounded to depth 40 | `make formal` |
 | No egress gap inside a packet while `m_axis_tready` is high, 4 ports | proved | bounded to depth 30 | `make formal` |
 | Reach of every column proof: a region wrap, a read and a discard in one row, two rows granted, and a progress head behind every other row | reached within the proof's depth | reached by step 20 at the latest | `make formal` |
+| Crosspoint alone, 2 classes of 4 words: exactly once, read behind write, in-order frees and pushes, with the scheduler side free within its contract | proved | proved by k-induction in four assertion groups | `make formal` |
+| Scheduler alone, 4 ports, 2 classes: commands in push order per row and class, no packet served twice | proved | proved by k-induction | `make formal` |
+| Scheduler alone: a complete class 0 head, and a class 1 head with class 0 idle, starts within the stated bound less the 3 crosspoint cycles (30 core cycles) | proved | induction step passed with a base case bounded to depth 22 | `make formal` |
 | Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs of `test_uniform`, `test_classes`, `test_drain` and `test_contain` pass on the current RTL | `make seeds` |
 
 Coverage by unit (`make coverage` in the last `.ci/run`, lines and branches
@@ -215,11 +218,18 @@ after the exclusions in `dv/coverage/exclusions.txt`):
 | top | 38 of 38 | 6 of 6 |
 | xpoint | 248 of 248 | 87 of 87 |
 
-Every proof runs the real `mcq_column` (crosspoints, scheduler and column
-reader) with the data RAM cut to one SECDED lane of 16 rows by defines that
-the product also builds with. Each property is also a concurrent assertion
-in a bound checker (`mcq_xpoint_ledger_check`, `mcq_xpoint_progress_check`,
-`mcq_egress_gap_check`) that runs in every Verilator build. The exactly-once
+Every column proof runs the real `mcq_column` (crosspoints, scheduler and
+column reader) at 4 ports and 2 classes with the data RAM cut down by
+defines that the product also builds with, and has a cover task that must
+reach a region wrap, a read and a discard in one row, two rows granted in
+turn and, for progress, a head waiting behind every other row within the
+proof's depth. The unbounded proofs run `mcq_xpoint` and `mcq_osched` alone
+with the other side free within the specification's contract
+(`doc/verification.rst`, *Unbounded unit proofs*). Each property and each
+lemma on a unit's own state is also a concurrent assertion in a bound
+checker (`mcq_xpoint_ledger_check`, `mcq_xpoint_queue_check`,
+`mcq_xpoint_progress_check`, `mcq_egress_gap_check` and the scheduler
+checkers) that runs in every Verilator build. The exactly-once
 proof found a fault that simulation had not: a cut-through packet of a
 drained row or a disabled output, cut short by link loss in the cycle its
 discard started, freed words of the next packet. It is fixed (review row
