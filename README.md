@@ -46,9 +46,12 @@ Every feature of the requirements is in the RTL, wired into `mcq_top` and
 run by top-level tests against the reference model at 32 ports, 4 ports or
 both, and no known data corruption or hang is open. The 32-port design meets
 both clocks at both corners in `make synth`, and the synthesized 4-port
-netlist passes `make gate`. The block is not released: its layout (`make
-pnr`) has finished for five of its eight leaf units, and the column reader,
-the ingress and the statistics unit have not finished the flow. The known
+netlist passes `make gate` on the current RTL. `make formal` proves the
+invariants at 4 ports and 2 classes, bounded on one column and unbounded on
+the crosspoint and the scheduler alone. The block is not released: its
+layout (`make pnr`) has finished for five of its eight leaf units, and after
+two attempts the column reader, the ingress and the statistics unit have not
+finished detailed route. The known
 issues at the end list each check that is weaker than asked for and each
 target that is missed or measured only in part, with its reason.
 
@@ -92,8 +95,8 @@ make lint elab coverage formal mutants
 `make coverage` runs every test of `make test` on instrumented builds, with
 assertions on, so CI runs it in place of `make test`. `.ci/run` runs the
 targets side by side: lint and elaboration on one core each, the proofs on
-two, the tests on three quarters of the cores and the mutants on half,
-within a budget a quarter above the core count, and a target starts when
+three, the tests on three quarters of the cores and the mutants on three
+eighths, within a budget half above the core count, and a target starts when
 enough of the budget is free. Each target logs to
 `build/ci/<target>.log`, and the run ends with each target's time and a line
 such as `ci: 5 passed, 0 failed`. `CI_TARGETS` and `CI_CORES` override the
@@ -352,8 +355,13 @@ repair, so they include buffers.
 | mcq_stats | not finished | | | | | | | | | | `make pnr` |
 
 Every net of the five finished units is routed with no router violation and
-positive slack at both corners. The other three have not finished the flow
-(see known issues), so `make pnr` fails today.
+positive slack at both corners. The crosspoint and the drain unit were laid
+out again on the current RTL and gave the figures above to the picosecond.
+The scheduler, the credit unit and the register block were laid out on RTL
+whose logic has not changed since (only a comment in `mcq_cfg` has), and
+their second runs were stopped to give memory to the three larger units.
+The column reader, the ingress and the statistics unit have not finished the
+flow (see known issues), so `make pnr` fails today.
 
 ## Gate-level check
 
@@ -397,21 +405,24 @@ Each line is a feature not finished, a target not met or not measured, a
 test that fails, or a weakness found by a test, a review, a model, a proof
 or by reading.
 
-- `make pnr` has laid out five of the eight leaf units. `mcq_stats` was
-  stopped by the machine's out-of-memory killer during detailed route (pass
-  0 at 40% with 1,269 violations, 7.6 GB), when a CI run started beside
-  three layouts. Its best figure is +822 ps of setup slack with no
-  congestion overflow after global route. `mcq_colread` and `mcq_ingress`
-  had no setup or hold violation and no overflow after global route, and
-  were stopped in detailed route when the run ended: route pass 0 left
-  7,557 violations in `mcq_colread` (mostly end-of-line spacing on M2 at 57%
-  utilization, 5,824 at 40% of pass 1) and 5,871 in `mcq_ingress` (pass 1
-  had just begun). Lower utilization for the column reader is the next step
-  if it does not converge. The three runs need a machine that is not shared
-  with other large jobs. The block is therefore not released. The
-  stats layout that was stopped was synthesized from the statistics RTL
-  before its last injection change, and the next run starts from the
-  current RTL.
+- `make pnr` has laid out five of the eight leaf units, and after two
+  attempts the column reader, the ingress and the statistics unit have not
+  finished the flow, so the block is not released. In the second attempt,
+  on the current RTL, the column reader ran at 35% utilization and the
+  ingress at 40%. Global route left no congestion overflow and no setup or
+  hold violation in all three, with +851 ps of setup slack in `mcq_stats`.
+  Detailed route then needed about 11 GB for `mcq_stats` and 8.5 GB for
+  `mcq_ingress`, which with the other layouts and the CI run was more than
+  the 23 GB of this machine, so the runs were stopped, one of them by the
+  out-of-memory killer. The best figures are these:
+  - `mcq_stats`: pass 0 of detailed route left 5,462 violations, and pass 1
+    was at 4,426 when it was stopped at 60%;
+  - `mcq_ingress`: pass 0 left 4,786 violations, and pass 1 was at 4,524
+    when it was stopped at 40%;
+  - `mcq_colread`: detailed route was not started after global route.
+  Each needs its own run on a machine with about 16 GB free, one unit at a
+  time, of one to two hours. Whether detailed route converges at these
+  utilizations is not known.
 - `.ci/run` was timed on 8 cores only. On a machine with two cores every
   target gets one or two cores, and the run was not timed there.
 - `make gate` runs outside CI, at zero delay, on seed 1 and with the two
