@@ -28,7 +28,7 @@ HEADER = [
     "# build/mutants/<id>/ and run against its test, never to the product RTL.",
 ]
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test"]
-COPIED = ("rtl", "dv", "Makefile")
+COPIED = ("rtl", "dv", "sw", "Makefile")
 SKIPPED = ("__pycache__", "sim_build")
 MAX_JOBS = os.cpu_count() or 1
 
