@@ -79,6 +79,11 @@ PORTS_stats4 := 4
 SOURCES_ram_1r1w := $(REPO)/rtl/common/mcq_ram_1r1w.v $(REPO)/rtl/common/fakeregfile_128x64.v
 CHECKERS_ram_1r1w := mcq_ram_1r1w_check.sv
 UNIT_xpoint_macros := xpoint
+
+# The crosspoint has no port count of its own, and its queue checker runs in
+# builds of up to 8 ports only
+DEFINES_xpoint := +define+MCQ_NUM_PORTS=4
+DEFINES_xpoint_macros := $(DEFINES_xpoint)
 UNIT_ram_data := ram_1r1w
 UNIT_ram_desc := ram_1r1w
 UNIT_ram_data_macros := ram_1r1w
@@ -93,6 +98,7 @@ UNIT := $(or $(UNIT_$(BENCH)),$(BENCH))
 ifneq ($(PORTS_$(BENCH)),)
 COMPILE_ARGS += -GNUM_PORTS=$(PORTS_$(BENCH))
 endif
+COMPILE_ARGS += $(DEFINES_$(BENCH))
 ifneq ($(WIDTH_$(BENCH)),)
 COMPILE_ARGS += -GWIDTH=$(WIDTH_$(BENCH)) -GDEPTH=128 -GADDR_W=7
 endif
