@@ -688,7 +688,11 @@ real scheduler keeps the contract, which the scheduler proofs and the column
 proofs cover, and it does not prove progress. Because the bases are fixed in
 the proof, the SVA twin of ``l_desc_count`` rests in simulation from a change
 of the region bases until the pointers follow them, one cycle after the
-apply. ``test_soak`` found that a repartition otherwise trips it. ``abc pdr`` on an earlier
+apply. ``test_soak`` found that a repartition otherwise trips it.
+``mcq_xpoint_queue_check`` runs in builds of up to 8 ports (the 4-port
+top-level tests, the crosspoint unit benches and ``make lint``) and is left
+out of the 32-port build, where its 1,024 instances more than doubled the
+run time of every top-level module. ``abc pdr`` on an earlier
 harness with 8-word regions was still at its sixth frame after 400 seconds,
 and the split tasks with 8-word regions did not finish within 3 minutes each.
 

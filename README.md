@@ -448,6 +448,11 @@ or by reading.
   several loaded classes, and the crosspoint proof holds ECC injection off.
   Each scheduler progress proof is an induction step and a bounded base
   case run as two tasks.
+- The SVA twins in `mcq_xpoint_queue_check` run in builds of up to 8 ports
+  only (the 4-port top-level tests, the crosspoint unit benches and `make
+  lint`), not in the 32-port top-level tests, because its 1,024 instances at
+  32 ports more than doubled the run time of every top-level module and took
+  `make coverage` far past the CI budget.
 - Four behaviours found by reading the RTL against the specification are
   now stated in the specification as built rather than changed in the RTL,
   because each is harmless to the data: the egress filler of a core reset
