@@ -691,8 +691,9 @@ of the region bases until the pointers follow them, one cycle after the
 apply. ``test_soak`` found that a repartition otherwise trips it.
 ``mcq_xpoint_queue_check`` runs in builds of up to 8 ports (the 4-port
 top-level tests, the crosspoint unit benches and ``make lint``) and is left
-out of the 32-port build, where its 1,024 instances more than doubled the
-run time of every top-level module. ``abc pdr`` on an earlier
+out of the 32-port build. At 4 ports it took ``test_traffic_set`` from 8 to
+14 seconds, and with its 1,024 instances at 32 ports a CI run of ``make
+coverage`` had finished 3 of its 12 32-port modules after 36 minutes. ``abc pdr`` on an earlier
 harness with 8-word regions was still at its sixth frame after 400 seconds,
 and the split tasks with 8-word regions did not finish within 3 minutes each.
 

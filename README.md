@@ -450,9 +450,10 @@ or by reading.
   case run as two tasks.
 - The SVA twins in `mcq_xpoint_queue_check` run in builds of up to 8 ports
   only (the 4-port top-level tests, the crosspoint unit benches and `make
-  lint`), not in the 32-port top-level tests, because its 1,024 instances at
-  32 ports more than doubled the run time of every top-level module and took
-  `make coverage` far past the CI budget.
+  lint`), not in the 32-port top-level tests. At 4 ports it took
+  `test_traffic_set` from 8 to 14 seconds, and with its 1,024 instances at 32
+  ports a CI run of `make coverage` had finished 3 of its 12 32-port modules
+  after 36 minutes, far past the CI budget.
 - Four behaviours found by reading the RTL against the specification are
   now stated in the specification as built rather than changed in the RTL,
   because each is harmless to the data: the egress filler of a core reset
