@@ -127,19 +127,17 @@ probes, and the containment tests whole. `dv/Makefile` sets every window, and
 you can override any of them on the command line (`WINDOW=20000`, for
 example).
 
-`bash .ci/run` on a clean clone with an empty HOME passed in 23 minutes 25
-seconds on this 8-core machine on 2026-12-21, with no other job running,
-against the aim of 30 minutes. A run of the same tests an hour earlier, at
-the lowest scheduling priority while three layouts of `make pnr` held six of
-the cores, took 36 minutes 1 second.
+`bash .ci/run` on a clean clone with an empty HOME passed in 26 minutes 17
+seconds on this 8-core machine on 2026-12-21, on the RTL and tests of this
+release state, with no layout running, against the aim of 30 minutes.
 
 | Target | Cores | Time |
 |---|---|---|
-| `make lint` | 1 | 9:53 |
-| `make elab` | 1 | 8:17 |
-| `make coverage` (117 top-level tests and 10 unit benches) | 6 | 23:01 |
-| `make formal` | 2 | 7:37 |
-| `make mutants` | 4 | 7:53 |
+| `make lint` | 1 | 10:49 |
+| `make elab` | 1 | 7:23 |
+| `make coverage` (125 top-level tests and 11 unit benches) | 6 | 26:01 |
+| `make formal` (24 tasks) | 3 | 15:22 |
+| `make mutants` | 3 | 11:52 |
 
 ## Measured results
 
@@ -249,7 +247,7 @@ fails anyway is not a kill. Rows m15, m17, m18, m21 and m12 left the table
 because their lines are gone, and m31 to m35 were drawn in the statistics and
 drain units. 15 rows are in control logic and 15 elsewhere. In the last
 run of all 30 rows together, in `.ci/run` on a clean clone of the current
-RTL (7 minutes 53 seconds on four cores), 25 rows are killed, 3 are proved
+RTL (11 minutes 52 seconds on three cores), 25 rows are killed, 3 are proved
 equivalent by eqy at 4 ports (m24 on the
 row-bus fields qualified by their valid bit, m33 and m34 in `mcq_stats`,
 comparing every output and register, configs in `dv/mutants/eqy/`), and 2
