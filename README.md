@@ -128,8 +128,9 @@ you can override any of them on the command line (`WINDOW=20000`, for
 example).
 
 `bash .ci/run` on a clean clone with an empty HOME passed in 26 minutes 17
-seconds on this 8-core machine on 2026-12-21, on the RTL and tests of this
-release state, with no layout running, against the aim of 30 minutes.
+seconds on this 8-core machine on 2026-12-21, on commit 8314ad0 (the later
+commits change documents only), with no layout running, against the aim of
+30 minutes.
 
 | Target | Cores | Time |
 |---|---|---|
