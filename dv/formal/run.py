@@ -115,7 +115,7 @@ def task_key(sby_file, task):
 
 
 def run_task(sby_file, task, build, timeout):
-    """Run one sby task and return its status, wall time, CPU time and log."""
+    """Run one sby task and return its status, wall time, CPU time, log and folder."""
     name = task_key(sby_file, task).replace(":", "_")
     workdir = os.path.join(build, name)
     log = os.path.join(build, f"{name}.log")
@@ -144,7 +144,7 @@ def run_task(sby_file, task, build, timeout):
             words = handle.read().split()
         if words:
             status = words[0]
-    return status, elapsed, cpu, log
+    return status, elapsed, cpu, log, workdir
 
 
 def read_log(log):
@@ -223,7 +223,7 @@ def main():
         futures = [pool.submit(run_task, entry[2], entry[3], args.build, args.timeout)
                    for entry in selected]
         for (name, size, sby_file, task), future in zip(selected, futures):
-            status, elapsed, cpu, log = future.result()
+            status, elapsed, cpu, log, workdir = future.result()
             total_cpu += cpu
             try:
                 settings = TaskSettings(sby_file, task)
@@ -231,8 +231,7 @@ def main():
                 print(f"formal: {task}: cannot read {sby_file}: {error}", flush=True)
                 failed += 1
                 continue
-            verdict, passed = verdict_of(settings, status, log,
-                                         os.path.join(args.build, task_key(sby_file, task).replace(":", "_")))
+            verdict, passed = verdict_of(settings, status, log, workdir)
             if not passed:
                 failed += 1
             print(f"formal: {name:<23} {size:<8} {settings.engine or '?':<16} {verdict}, "
