@@ -743,45 +743,39 @@ async def hold_port(bench, moved, label):
     await bench.run(f"{label}: {moved} words of the held packet moved", words=bench.accept_limit)
 
 
-@cocotb.test()
-async def test_core_reset_mid_packet(dut):
-    """A core reset alone ends a packet cut at the port with one filler and loses the rest."""
-    bench = await start_bench(dut, 9, 40000, ready_level=0.8)
+async def reset_mid_packet(bench, what, reset, gapless):
+    """Cut a packet at the port three ways, apply one reset alone each time, and send on."""
     rng = bench.rng
     for moved, label in ((0, "first word on offer"), (rng.randrange(1, D["MAX_WORDS"]), "inside"),
                          (1, "after the first word")):
         for number in range(4):
             bench.send(random_packet(rng, bench.ports, name=f"before {label} {number}"))
-        await bench.run(f"traffic before the core reset, {label}")
+        await bench.run(f"traffic before the {what}, {label}")
         await hold_port(bench, moved, label)
-        await bench.core_reset()
+        await reset()
 
         # Send at once after the reset, with the port always ready
         bench.ready_level = 1.0
-        bench.gap_max = 0
+        if gapless:
+            bench.gap_max = 0
         for number in range(4):
             bench.send(random_packet(rng, bench.ports, name=f"after {label} {number}"))
-        await bench.run(f"traffic after the core reset, {label}")
+        await bench.run(f"traffic after the {what}, {label}")
         bench.ready_level = 0.8
-        bench.gap_max = 3
+        if gapless:
+            bench.gap_max = 3
     bench.finish()
+
+
+@cocotb.test()
+async def test_core_reset_mid_packet(dut):
+    """A core reset alone ends a packet cut at the port with one filler and loses the rest."""
+    bench = await start_bench(dut, 9, 40000, ready_level=0.8)
+    await reset_mid_packet(bench, "core reset", bench.core_reset, gapless=True)
 
 
 @cocotb.test()
 async def test_link_reset_mid_packet(dut):
     """A link reset alone drops the rest of a packet cut at the port and keeps the others."""
     bench = await start_bench(dut, 10, 40000, ready_level=0.8)
-    rng = bench.rng
-    for moved, label in ((0, "first word on offer"), (rng.randrange(1, D["MAX_WORDS"]), "inside"),
-                         (1, "after the first word")):
-        for number in range(4):
-            bench.send(random_packet(rng, bench.ports, name=f"before {label} {number}"))
-        await bench.run(f"traffic before the link reset, {label}")
-        await hold_port(bench, moved, label)
-        await bench.link_reset()
-        bench.ready_level = 1.0
-        for number in range(4):
-            bench.send(random_packet(rng, bench.ports, name=f"after {label} {number}"))
-        await bench.run(f"traffic after the link reset, {label}")
-        bench.ready_level = 0.8
-    bench.finish()
+    await reset_mid_packet(bench, "link reset", bench.link_reset, gapless=False)
