@@ -111,7 +111,8 @@ Units
        apply request, head-of-line tick
    * - ``mcq_top``
      - 1
-     - Instance array, clock-domain boundary, ``mcq_reset``
+     - Instance array, clock-domain boundary, ``mcq_reset``, the lane links
+       of input gangs and the command links of output gangs
 
 Common wrappers sit in ``rtl/common``: the 1R1W RAM, the two-flop
 synchronizer, the async FIFO with Gray pointers, the SECDED (72,64) encoder
@@ -152,9 +153,10 @@ Buses
      - Contents
    * - Row bus
      - Ingress to every crosspoint of the row
-     - Encoded word (288 bits), write mask, first, last, class, declared
-       words and 4-byte units, discard mark, error (last word), arrival
-       stamp (first word). Four register stages, never stalls
+     - Encoded word (288 bits), write mask of the word, first, last, beat
+       first, beat last, beats, class, declared words and 4-byte units,
+       discard mark, error (last word), arrival stamp (first word). Four
+       register stages, never stalls
    * - Push
      - Crosspoint to scheduler
      - One descriptor per cycle: class, tag, words, units, mark, errored,
@@ -165,8 +167,8 @@ Buses
        tag and final words of the last completed packet
    * - Command
      - Scheduler to the column
-     - One-hot row select, read or discard, class, first, last, words to
-       free. One command per core cycle
+     - One-hot row select, one-hot free select, read or discard, class,
+       first, last, words to free. One command per core cycle
    * - Read data
      - Crosspoints to the reader
      - 320-bit RAM word of the selected crosspoint, zero from all others,
@@ -294,10 +296,15 @@ Ingress
 
 The link side writes every accepted word into the async FIFO and tracks packet
 framing. On a gap or a reset it pushes a truncate marker, and it discards the
-rest of a broken packet up to ``tlast``. The core side reads one entry per
-core cycle. On a first word it checks the header CRC and fields, and on every
-word it counts beats against the declared length. It encodes the word, adds
-the stamp and drives the row bus. A truncate marker becomes one filler word.
+rest of a broken packet up to ``tlast``. A reset pushes a marker in each of
+its later link cycles in which the FIFO has room, and one more once it ends,
+so the number of markers depends on the reset's length and the FIFO's fill.
+The first marker of each reset has data bit 0 set. The link side counts the
+resets whose first marker still waits for room (up to three), and it accepts
+no word while any is owed. The core side reads one entry per core cycle. On a
+first word it checks the header CRC and fields, and on every word it counts
+beats against the declared length. It encodes the word, adds the stamp and
+drives the row bus. A truncate marker becomes one filler word.
 
 The input enable is sampled in the check stage. A first word of a disabled
 input starts a dropped packet, and the next word of a packet that is open
@@ -704,6 +711,238 @@ can leave once ``core_rst_n`` is high again, before ``link_core_rst`` falls.
 ``mcq_top`` also gates both halves of every port handshake with the two reset
 pins, so no word moves in the cycles before the synchronized resets arrive,
 and the logic inside never takes a word as moved that the port did not show.
+
+Port ganging
+------------
+
+A gang is built from the ports' own units. The four ingress units of an input
+gang work in lock step, the leader column's scheduler of an output gang
+drives all four columns, and every crosspoint takes a role from the state of
+its row's and its column's group. ``mcq_cfg`` holds the state, and nothing of
+a port outside an active gang changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cfg_gang_active``
+     - Cfg to every unit
+     - Registered, one bit per group: the group is ganged. Ports and columns
+       read a copy of it held in ``mcq_top``
+   * - ``cfg_gang_next``
+     - Cfg to top
+     - The value ``cfg_gang_active`` takes in the next cycle, which loads the
+       copies
+   * - ``cfg_gang_block``
+     - Cfg to ingress
+     - One bit per group: a gang change is pending
+   * - ``m_gang_ack``
+     - Ingress to contain
+     - One bit per row, registered: the header checks use the current
+       ``cfg_gang_block``
+   * - ``ctl_gang_switch``
+     - Contain to cfg
+     - One-cycle pulse per group: switch the group now
+   * - ``m_gang_*``, ``s_gang_*``
+     - Ingress to the ingress units of its own group, through ``mcq_top``
+     - Registered at the source. The leader sends the pop and the header
+       result, and every lane sends its FIFO state and lane errors
+   * - ``row_beat_first``, ``row_beat_last``, ``row_beats``
+     - Row bus
+     - The word is in beat 0, the word is in the last beat (or is the last
+       word of a port packet that writes pads), and S
+   * - ``cmd_free_sel``
+     - Command bus
+     - Rows whose crosspoint frees its oldest packet of ``cmd_class`` with
+       this command
+   * - ``cmd_lane_pad``
+     - Leader column to member columns
+     - Four bits: lanes whose word of this beat is a pad
+   * - ``eg_credit_return``
+     - Member column reader to leader scheduler
+     - Egress credit of the member lane
+
+Settings
+~~~~~~~~
+
+While a group is ganged, ``mcq_cfg`` drives the row settings
+(``cfg_row_mode``, base, size and epoch) and the column settings
+(``cfg_col_ct_enable``, threshold and quanta) of every member from the
+leader's, and ``cfg_in_enable`` and ``cfg_out_enable`` of the members from the
+leader's bit. The members' own registers are left as they are, so a split
+returns the members to them. ``DRAIN_STATUS``, ``ROW_EPOCH`` and
+``ROW_PENDING`` read the leader's bit at the members' positions, and a
+``DRAIN_CTRL`` go naming a member is refused like a row out of range.
+
+Crosspoint roles
+~~~~~~~~~~~~~~~~
+
+Crosspoint (r, c) takes its role from ``cfg_gang_active``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 44
+
+   * - Role
+     - Condition
+     - Effect
+   * - Row ganged
+     - r is in an active group, as lane ``r mod 4``
+     - Words arrive as slices of S words
+   * - Column ganged
+     - c is in an active group
+     - Reads and frees follow the leader column's commands
+   * - Slice mode
+     - Row or column ganged
+     - Counts with the beat flags and S instead of the word flags and W
+   * - Leader
+     - Row not ganged or ``r mod 4 = 0``, and column not ganged or
+       ``c mod 4 = 0``
+     - Pushes descriptors, exports progress, runs the head age and reports
+       credit violations
+
+Every crosspoint of a set writes, frees and sends departures for its own
+slice, but only the leader reads descriptors and talks to the scheduler. The
+leader of an input gang's set in a port column exports its progress as the
+packet words available, ``min(W, 4 x slice words written)``, and pushes W
+words, so the port's scheduler counts words as usual. A leader in a gang
+column pushes S words, so that scheduler counts beats. A member refuses a
+packet that does not fit exactly when its leader does, because the slices are
+copies, and only the leader reports it.
+
+Ingress
+~~~~~~~
+
+The four ingress units of an input gang pop their FIFOs in lock step, one
+beat per core cycle, once every lane holds its word of the beat or owes a
+filler, and drive the beat onto the four row buses in the same core cycle.
+The leader checks the header and broadcasts its result, and the result sets
+the write masks of all four lanes. Each lane reports its own errors (``tuser``,
+length, filler), and their OR is the error flag of every slice. Because every
+slice word of a beat is written in the same cycle, the leader's progress and
+completion stand for the whole set.
+
+A lane realigns after a link reset on the first marker of the reset, and it
+drops every other reset marker as it leaves the FIFO. A lane whose FIFO was
+full for part of the reset holds fewer markers than the others, but every lane
+holds exactly one first marker per reset, so the lanes still meet at the same
+reset.
+
+The row bus gains the beat flags ``row_beat_first`` and ``row_beat_last`` and
+the beat count ``row_beats``, and its write mask is now given per word. A
+port row writing to output gang m sets bit ``4m + (k mod 4)`` for word k, and
+its last word also sets the pad columns ``4m + ((W - 1) mod 4) + 1`` to
+``4m + 3``, so the pads of the last beat are written with the last word and
+the set is complete when the leader sees it. A gang lane row sets port
+column c and column ``4m + j`` for each gang output m.
+
+Each ingress takes ``cfg_gang_block`` into its header checks only at a packet
+boundary of its check stage. ``m_gang_ack`` is high once the checks use the
+current vector, and it falls while the vector changes until the new one has
+been taken.
+
+Commands and egress
+~~~~~~~~~~~~~~~~~~~
+
+``cmd_free_sel`` names the rows whose crosspoint frees a packet with the
+command. For a port row it equals ``cmd_sel`` on a last-word command or a
+discard. A port column reads word k of an input gang's packet from row
+``4g + (k mod 4)`` and skips the pads. Its last command reads row
+``4g + ((W - 1) mod 4)`` and frees rows ``4g`` to ``4g + 3``. A crosspoint in
+slice mode frees S words, which it computes from ``cmd_words`` or takes from
+its own record.
+
+An output gang is scheduled by its leader column 4m, and the schedulers of
+the member columns are idle. ``mcq_top`` carries the leader's command register
+outputs (select, free select, operation, class, first, last, words,
+``cmd_lane_pad`` and a flag for a ganged row) to columns ``4m + 1`` to
+``4m + 3``, straight from the register. A member column uses them in place of
+its own scheduler's commands and read metadata, with the row mapped from the
+input gang's leader row ``4g`` to ``4g + j``. A port row keeps its index. Each
+command is a beat, and the four column readers put their words of the beat
+into their egress FIFOs in the same core cycle.
+
+The member readers return their egress credits (``eg_credit_return``) to the
+leader's scheduler, which keeps one credit count per lane and starts a packet
+only when every lane holds credit for the packet's S beats. A lane starts on
+two of its words, so a packet that started with less would let a held lane
+stall the others inside their packets, which is a gap. A started packet
+therefore never waits for credit, and the stuck-egress count never runs in a
+gang. The leader's egress is idle for a gang switch (``m_egress_idle``) once
+every count is full. The four readers exchange their lanes'
+packet poison, and the last word of every lane carries the OR. The exchange
+costs at most one core cycle. A pad leaves with zero data. Only the leader's
+reader reports ``evt_packet_out`` and the residence time, and the members
+report their data ECC events alone.
+
+Switching a group
+~~~~~~~~~~~~~~~~~
+
+A ``GLOBAL_COMMIT`` makes every group whose ``GANG`` bit differs from its
+state pending, and ``mcq_cfg`` raises its bit of ``cfg_gang_block``. Each
+ingress takes the vector at its next packet boundary and acknowledges it on
+``m_gang_ack``. ``mcq_contain`` switches group g once every row acknowledges,
+the group's four rows meet the row-empty term of a drain and every crosspoint
+of its four columns is empty, all for 32 consecutive core cycles, and no row
+of the group is in a drain. The window covers the words of a packet whose
+header was checked just before its row took the block, which can still be on
+the row bus when the columns first look empty. ``ctl_gang_switch`` then pulses
+for the group. ``mcq_cfg`` flips the state bit, clears the pending bit and
+pulses ``cfg_row_apply`` for the four rows, so their crosspoints re-base onto
+the leader's regions or, on a split, their own. ``cfg_gang_active`` carries
+the new state from the next cycle.
+
+A drain of a gang's leader runs ``mcq_contain``'s row state machine over the
+AND of the four rows' empty terms, holds all four ports, and pulses the apply
+for all four rows, so the leader's settings and epoch reach every lane in one
+step.
+
+Each bit of ``ctl_row_discard`` reaches all 32 columns and each bit of
+``ctl_row_hold`` crosses to the link clock, so these outputs and
+``ctl_row_apply`` leave registers with no logic after them. Each register
+is loaded from the next-state terms of the row, or of its leader for a
+member row, so the outputs keep the cycle they would have if they were
+decoded from the state. The member select is taken from
+``cfg_gang_active`` one cycle early. This is exact because the state bit
+changes only in the cycle after ``ctl_gang_switch``, and the switch needs
+every row of the group idle with no command in its cycle, so both selects give
+all-zero outputs in that cycle.
+
+Every port and column reads the gang state, so ``mcq_top`` keeps a copy of it
+for each port and its column instead of loading the register in ``mcq_cfg``
+with every pin. Each copy is loaded from ``cfg_gang_next``, the next value of
+the state, and is reset with it, so it equals ``cfg_gang_active`` in every
+cycle. ``mcq_cfg`` and ``mcq_contain`` read the state itself. The top-level
+checker asserts that the copies and the state agree.
+
+Latency
+~~~~~~~
+
+The cut-through latency of a gang is counted from the link cycle in which the
+last word of its first beat is accepted, so the lane skew does not count. A
+gang adds four cross-lane steps to the port path. Each is placed inside an
+existing stage, because four more cycles on top of the port's worst case
+with clock phase would pass the 30-cycle target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Added step
+     - Core cycles
+   * - Lock-step pop on the four FIFO states
+     - 0 to 1
+   * - Leader's header result to the members' write masks
+     - 0 to 1
+   * - Leader scheduler's beat to the member columns
+     - 0 to 1
+   * - Error combine across the four column readers
+     - 0 to 1
+   * - Port path with clock phase
+     - 27
 
 Budgets
 -------
@@ -1169,7 +1408,7 @@ Gate-level simulation
 with the ASAP7 RVT cell models of the flow scripts and the macro model, and
 simulates them in Icarus Verilog through cocotb. The harness
 ``dv/tb/mcq_gate_tb.v`` has the signal names of the RTL harness, without its
-concurrent assertions, which Icarus does not run. Two tests run in one
+concurrent assertions, which Icarus does not run. Three tests run in one
 simulation:
 
 .. list-table::
@@ -1186,4 +1425,10 @@ simulation:
        must all be known.
    * - ``test_smoke``
      - The top-level smoke test, with the packets checked against the
+       reference model
+   * - ``test_gang_smoke``
+     - The four ports are ganged by the gang commit procedure, and 36
+       packets of 32 bytes, 320 bytes and random sizes in four classes go
+       from the gang to itself with the lanes skewed by up to 4 link
+       cycles. The packets and the statistics are checked against the
        reference model

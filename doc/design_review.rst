@@ -9,7 +9,9 @@ reading of the plan and the requirements, and all six cases held. Rows 26 to
 34 came from a review of the containment and statistics additions, and each
 fix is now in the specification and the RTL. Row 35 was found by the
 exactly-once proof and row 36 by reading the timeout rule against the egress
-credit, and both fixes are in the specification and the RTL.
+credit, and both fixes are in the specification and the RTL. Rows 41 to 47
+concern port ganging. Rows 46 and 47 were found by top-level tests written
+against the specification.
 
 .. list-table::
    :header-rows: 1
@@ -435,6 +437,107 @@ crosspoint and scheduler RTL was final.
      - A word counts as corrected only when no lane is uncorrectable.
      - ``test_mixed_lanes`` and ``test_random_errors`` of the column reader
        bench
+
+Rows 41 to 45 came from a review of port ganging before its RTL was written,
+by a reader given only the requirements and the architecture plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 41
+     - Lanes 1 to 3 carried only the words of a packet that fell on them and
+       were matched to packets by the header's length. An early ``tlast`` on
+       lane 2 made it take the next packet's word, and from then on lane 2
+       delivered words of the packet after, with no error, until a reset. A
+       wrong header length, a link reset with skewed lanes or a stalled lane
+       did the same.
+     - Silent corruption
+     - Every lane carries one AXI4-Stream packet of exactly S words per gang
+       packet, padded by the adapter, and is framed by its own ``tlast``. A
+       lane discards nothing after an early ``tlast`` or a link reset, and
+       up to its ``tlast`` after a gap. Missing words become errored filler.
+     - ``test_gang_lanes`` (each lane event on each lane in turn, a wrong
+       header length, a link reset with skewed lanes, each followed by
+       packets checked word for word)
+   * - 42
+     - A gang is committed while port 0 sends to port 5. Column 5 is empty
+       for a moment and the gang applies, and a packet checked a few cycles
+       earlier lands in member crosspoint (0,5), which never pushes, so it is
+       never read or discarded. A header checked just after the commit is
+       dropped although its adapter charged it.
+     - Corruption, credit leak
+     - The change takes effect in two steps. Each row applies it to its
+       header checks at its own packet boundary, and the group switches only
+       when every row has done so and its rows and columns have stayed empty.
+       Headers naming a pending group are protocol errors, and software moves
+       every adapter off the group first.
+     - ``test_gang_commit`` (commit and split of one group with every other
+       port at full load, a packet naming the group timed on each cycle
+       around the switch)
+   * - 43
+     - Beat-aligned packets with pads cannot carry 400 Gb/s of packet data.
+       One-word packets fill a quarter of the lanes, 10-word packets 83% and
+       the size mix about 79%, so four ports at full load into one gang fail
+       a target counted in words.
+     - Target miss
+     - Packing packets across lanes was not taken, because the scheduler
+       issues one packet per core cycle and packing needs a lane rotator and
+       a packer at egress. A gang's line rate is one beat per link cycle, and
+       load and throughput at a gang are counted in beats. The interface
+       states the data rate of each size.
+     - ``test_gang_traffic`` (fan-in, fan-out, permutation and mixed load,
+       counted in beats, words reported too)
+   * - 44
+     - One egress lane of a gang has ``tready`` low for a cycle, and the
+       other three lanes drop ``tvalid`` inside their packets. That is a
+       gap, and a gang ingress downstream takes it as link loss.
+     - Protocol violation, loss downstream
+     - Each egress lane is an AXI4-Stream port of its own that starts with
+       two of its words or its whole share and then moves on its own
+       ``tready`` with no gap. The scheduler keeps an egress credit per lane
+       and issues a beat only with a credit on every lane.
+     - ``test_gang_egress`` (independent random ``tready`` on the four
+       lanes, no gap on any lane, every packet whole)
+   * - 45
+     - A lane skew of 4 link cycles waits in the lock-step pop, and with the
+       two-word start and the cross-lane registers a gang cut-through takes
+       about 32.8 core cycles, over the 30 of the port target.
+     - Target miss
+     - Gang latency is counted from the link cycle in which the last word of
+       the first beat is accepted, because no beat can be written earlier.
+       Each of the four cross-lane steps is placed inside an existing stage.
+     - ``test_gang_latency`` (every gang-to-gang and gang-to-port pair at
+       32 ports, unloaded, lanes skewed and not)
+   * - 46
+     - A ``DRAIN_CTRL`` go naming a row of a group is checked in its setup
+       phase, and the group's gang switch lands in that cycle. The row is a
+       member by the write, so the go returns no error, drains nothing and
+       never raises ``DRAIN_DONE``.
+     - Lost command, software waits forever
+     - ``mcq_cfg`` holds a switch of the named row's group in the setup
+       phase of a ``DRAIN_CTRL`` write, so the command acts on the gang
+       state it was checked against. ``mcq_contain`` starts its window
+       again, and the drain then stops it.
+     - ``test_gang_drain_at_switch`` (every row and command in the two
+       cycles that hold the switch), ``a_gang_switch_held``
+   * - 47
+     - A link reset pulse of one or two link cycles ends before the
+       synchronized reset starts, so a port takes a word after the release
+       and the reset then cuts it, and a gang packet is lost.
+     - Loss on a reset shorter than the synchronizer
+     - The specification asks for a reset of at least eight cycles of the
+       slower clock (*Resets* in *Memmingen-CICQ interface*). No RTL change
+       can remove the case, because the synchronized reset starts only once
+       the pin has been sampled.
+     - ``test_link_reset_short_pulse``, ``test_short_reset_lane_ahead`` and
+       ``test_short_reset_resend``, expected failures below the minimum
+       width, and ``test_link_resets_full_lane`` above it
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound

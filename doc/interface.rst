@@ -148,7 +148,8 @@ Verilog-2005 has no port arrays, so the per-port buses are flattened. Port
 ``s_axis_tdata`` and ``m_axis_tdata``, and bits ``[p*64 +: 64]`` of
 ``m_credit_tdata``. Ingress port ``p`` is row ``p``, egress port ``c`` is
 column ``c``, and credit port ``p`` returns the credit of row ``p`` to the
-adapter that sends on ingress port ``p``.
+adapter that sends on ingress port ``p``. A gang of four ports keeps these
+ports and uses them as its lanes (see *Port ganging*).
 
 The three streams follow the AXI4-Stream handshake. A word moves in a cycle
 where ``tvalid`` and ``tready`` are both high, and a source that has asserted
@@ -186,7 +187,8 @@ The rest of the word is payload.
      - Meaning
    * - ``[31:0]``
      - mask
-     - Destination mask, bit ``c`` names output ``c``
+     - Destination mask, bit ``c`` names output ``c``, and bit ``4m`` names
+       output gang ``m`` while group ``m`` is ganged
    * - ``[47:32]``
      - length
      - Packet length in bytes, header word included
@@ -243,19 +245,21 @@ that applies decides the outcome.
      - Condition
      - Outcome
    * - 1
-     - Input disabled
+     - Input disabled (for an input gang, ``IN_ENABLE`` bit ``4g``)
      - Dropped unwritten up to its ``tlast`` and counted in
        ``IN_DISABLED``, with no interrupt. No count advances
    * - 2
      - Header CRC fails, class not below the row's class count, length 0 or
-       over 320, mask empty, or a mask bit at or above ``NUM_PORTS`` set
+       over 320, mask empty, a mask bit at or above ``NUM_PORTS`` set, a
+       mask bit ``4m + 1`` to ``4m + 3`` of an active output gang ``m``
+       set, or a mask bit of a group with a gang change pending set
      - The packet cannot be charged. It is dropped unwritten up to its
        ``tlast``, counted as a protocol error (``PROTO_ERRORS``, the input's
        ``IN_PROTO``), and the ``PROTOCOL`` interrupt cause is set. No count
        advances
    * - 3
      - Length below 32 or not a multiple of 4, or the mask names a disabled
-       output
+       output (for an output gang, ``OUT_ENABLE`` bit ``4m``)
      - The packet is written with a discard mark into every crosspoint of its
        mask and discarded at every head in order, so every count in the mask
        advances once. Counted in ``IN_MARKED`` and each column's ``OUT_DISC_MARKED``
@@ -281,7 +285,8 @@ If ``tlast`` arrives before the declared word count, the packet is closed on
 that word with the error flag set. If the packet runs past its declared word
 count, it is closed on its declared last word with the error flag set, and
 the extra words up to ``tlast`` are discarded. A packet never occupies more
-words than it declared, so the adapter's accounting holds.
+words than it declared, so the adapter's accounting holds. An input gang
+follows the lane rules of *Port ganging* instead.
 
 Link loss
 ~~~~~~~~~
@@ -507,7 +512,8 @@ Load, line rate and credit round trip
 -------------------------------------
 
 Load and line rate are counted in word slots. A packet of L bytes takes
-``ceil(L / 32)`` slots, and 100% load fills every link cycle of a port. An
+``ceil(L / 32)`` slots, and 100% load fills every link cycle of a port. At a
+gang they are counted in beats (see *Port ganging*). An
 output's offered load over a window is what an ideal output-queued switch,
 with the same port rate, delivers from the same arrivals over the same window.
 Throughput is compared with it over 20,000 link cycles after warm-up.
@@ -543,6 +549,8 @@ Targets
      - At least 99% of line rate
    * - One sideband word in 500 dropped or corrupted
      - Every lost count within 64 link cycles
+
+The targets of gangs are given in *Port ganging*.
 
 Scheduling
 ----------
@@ -584,7 +592,8 @@ not checked. Reserved bits read as zero and ignore writes.
 ``s_apb_pslverr`` is asserted, and a write has no effect, for an unaligned or
 unmapped address (a row, column or port register at an index of
 ``NUM_PORTS`` or more is unmapped), for a commit or ``DRAIN_CTRL`` write with
-go set and an index of ``NUM_PORTS`` or more, and for a column commit that
+go set and an index of ``NUM_PORTS`` or more, for a ``DRAIN_CTRL`` write with
+go set that names a member of an active gang, and for a column commit that
 would apply a quantum of 0 to class 1, 2 or 3. A read with ``s_apb_pslverr``
 returns zero.
 
@@ -617,12 +626,14 @@ effect only after a commit, and reads back the last value written).
      - RW
      - 0xFFFF_FFFF
      - Bit ``p`` enables input ``p``. One bit per port (reset 0x0000_000F
-       in the small build)
+       in the small build). Bit ``4g`` enables input gang ``g``, and the
+       bits of its members are ignored
    * - 0x014
      - ``OUT_ENABLE``
      - RW
      - 0xFFFF_FFFF
-     - Bit ``c`` enables output ``c``. Reset as ``IN_ENABLE``
+     - Bit ``c`` enables output ``c``. Reset as ``IN_ENABLE``. Bit ``4m``
+       enables output gang ``m``, and the bits of its members are ignored
    * - 0x018
      - ``HOL_TIMEOUT``
      - SH
@@ -633,7 +644,8 @@ effect only after a commit, and reads back the last value written).
      - ``GLOBAL_COMMIT``
      - WO
      - 0
-     - ``[31]`` go: commit the global shadow registers
+     - ``[31]`` go: commit the global shadow registers (``HOL_TIMEOUT``
+       and ``GANG``)
    * - 0x020
      - ``INT_STATUS``
      - W1C
@@ -663,7 +675,8 @@ effect only after a commit, and reads back the last value written).
      - ``ROW_PENDING``
      - RO
      - 0
-     - Bit ``r``: a row commit waits to be applied
+     - Bit ``r``: a row commit waits to be applied. A member of an active
+       gang reads the bit of its leader
    * - 0x03C
      - ``COL_PENDING``
      - RO
@@ -674,18 +687,20 @@ effect only after a commit, and reads back the last value written).
      - ``DRAIN_CTRL``
      - WO
      - 0
-     - ``[4:0]`` row, ``[8]`` discard, ``[30]`` resume, ``[31]`` go
+     - ``[4:0]`` row, ``[8]`` discard, ``[30]`` resume, ``[31]`` go. A go
+       that names a member of an active gang is refused
    * - 0x044
      - ``DRAIN_STATUS``
      - RO
      - 0
-     - Bit ``r``: row ``r`` is drained and held
+     - Bit ``r``: row ``r`` is drained and held. A member of an active
+       gang reads the bit of its leader
    * - 0x048
      - ``GLOBAL_PENDING``
      - RO
      - 0
-     - ``[0]``: a global commit waits to be applied. Reads 0, because a
-       global commit is applied at once
+     - ``[0]``: ``HOL_TIMEOUT`` waits to be applied. Reads 0, because it
+       is applied at once. ``[1]``: a gang change of some group is pending
    * - 0x04C
      - ``COMMIT_ERROR``
      - W1C
@@ -701,7 +716,20 @@ effect only after a commit, and reads back the last value written).
      - RO
      - 0
      - Bit ``r``: the current epoch of row ``r``, as carried in its credit
-       words
+       words. A member of an active gang reads the bit of its leader
+   * - 0x058
+     - ``GANG``
+     - SH
+     - 0
+     - Bit ``g``: group ``g`` (ports ``4g`` to ``4g + 3``) is to be ganged.
+       One bit per group, bits from ``NUM_PORTS / 4`` up reserved. Global
+       commit
+   * - 0x05C
+     - ``GANG_STATUS``
+     - RO
+     - 0
+     - ``[7:0]`` bit ``g``: group ``g`` is ganged now. ``[15:8]`` bit
+       ``8 + g``: a gang change of group ``g`` is pending
    * - 0x100 + 8r
      - ``ROW_MODE``
      - SH
@@ -717,7 +745,8 @@ effect only after a commit, and reads back the last value written).
      - ``COL_MODE``
      - SH
      - 0x0000_0010
-     - ``[0]`` cut-through, ``[7:4]`` threshold in words. Column commit
+     - ``[0]`` cut-through, ``[7:4]`` threshold in words (in beats for an
+       output gang). Column commit
    * - 0x204 + 8c
      - ``COL_QUANTA``
      - SH
@@ -755,7 +784,8 @@ Statistics
 
 The counters of port ``p`` sit at ``0x1000 + 256p`` plus the offsets below.
 Input counters count the packets of ingress port ``p`` (row ``p``), output
-counters the packets of egress port ``p`` (column ``p``). Packet and drop
+counters the packets of egress port ``p`` (column ``p``). A gang counts at
+its leader's index (see *Port ganging*). Packet and drop
 counters are 32 bits and byte counters 48 bits. Every counter wraps and is
 cleared only by a core reset, except ``MAX_RES``, which a read clears. An
 event in the cycle of a read is counted after the read and never lost, and
@@ -953,7 +983,8 @@ set. The port enables are not shadowed, and a write to them takes effect at
 once. A commit sets the matching pending bit, and the bit clears when the
 values are applied. The value applied is the shadow value at that moment, so
 wait for the pending bit to clear before you write that set again. A commit
-written while one is pending is merged with it.
+written while one is pending is merged with it. A ``GANG`` commit differs,
+because its target is the shadow value at the commit (see *Gang commit*).
 
 .. list-table::
    :header-rows: 1
@@ -972,6 +1003,9 @@ written while one is pending is merged with it.
    * - ``HOL_TIMEOUT``
      - Global
      - In every column one core cycle after the commit
+   * - ``GANG``
+     - Global
+     - In two steps, once the group is empty (see *Gang commit*)
    * - ``IN_ENABLE``, ``OUT_ENABLE``
      - None
      - At once. Each column acts on its output enable at its next packet
@@ -1127,6 +1161,303 @@ word of the current epoch. The epoch is one bit, so a word still in flight
 from two drains earlier would otherwise carry the current epoch and be taken
 as the base.
 
+Port ganging
+------------
+
+Four aligned ports, ``4g`` to ``4g + 3``, can be ganged into one 400 Gb/s
+port. There are G = ``NUM_PORTS`` / 4 groups (8 at 32 ports, one at 4 ports).
+A gang keeps the four ingress, egress and credit ports and uses them as
+lanes, and lane ``j`` is port ``4g + j``. Port ``4g`` is the leader, and its
+index names the gang in destination masks, enable registers, statistics and
+``DRAIN_CTRL``. A group is ganged in both directions, so rows ``4g`` to
+``4g + 3`` form input gang ``g`` and columns ``4g`` to ``4g + 3`` form output
+gang ``g``. Ports outside an active gang keep every rule and every timing of
+this page.
+
+Lanes and beats
+~~~~~~~~~~~~~~~
+
+A gang moves a packet of W words in S = ``ceil(W / 4)`` beats, 1 to 3. A beat
+is four words, one on each lane. Word ``k`` of the packet travels on lane
+``k mod 4`` as word ``k / 4`` (integer division) of that lane, so the header
+is the first word of lane 0. Every lane carries exactly S words of every gang
+packet, sent as an AXI4-Stream packet of its own that ends with ``tlast``. In
+the last beat, a lane that has no word of the packet carries a pad word
+instead. For example, a 200-byte packet (7 words) takes two beats. Lane 0
+carries words 0 and 4, lane 1 words 1 and 5, lane 2 words 2 and 6, and lane 3
+word 3 and a pad. Pads are sent, written, stored, freed and charged like
+words. Their content is ignored at ingress and is zero at egress.
+
+Each lane is framed by its own ``tlast``, so gang packet n is the n-th
+AXI4-Stream packet on every lane. A gap on a lane is a link cycle inside its
+lane packet (after its first word and before its ``tlast``) in which its
+``s_axis_tvalid`` is low. The words of one beat may reach the four ingress
+lanes up to 4 link cycles apart. The switch takes a beat only once every lane
+holds its word of it, so a lane that runs further ahead holds its
+``s_axis_tready`` low once its 16-word FIFO is full. The targets below assume
+a skew of at most 4 link cycles.
+
+The line rate of a gang is one beat per link cycle. Load and throughput at a
+gang are counted in beats, as they are counted in words at a port. A gang
+therefore carries 400 Gb/s of packet data only with packets of 4 or 8 words.
+Packets of 10 words fill 83% of its word slots, and the random sizes of 32
+to 320 bytes in 4-byte steps about 79%.
+
+Masks and header checks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Bit ``4m`` of a mask names output gang ``m`` while group ``m`` is ganged, and
+a mask can name ports and gangs together. The header rules of *Header checks*
+apply with these changes:
+
+- Rule 1 takes the enable of input gang ``g`` from ``IN_ENABLE`` bit ``4g``.
+- Rule 2 also drops a packet whose mask sets bit ``4m + 1``, ``4m + 2`` or
+  ``4m + 3`` of an active output gang ``m``, or any bit of a group whose gang
+  change is pending (see *Gang commit*).
+- Rule 3 takes the enable of output gang ``m`` from ``OUT_ENABLE`` bit
+  ``4m``.
+
+The members' own enable bits are ignored while their group is ganged. The
+header of an input gang is checked once, at the leader, and the result
+applies to every lane. A packet dropped under rule 1 or 2 is dropped on each
+lane up to that lane's ``tlast``, and a packet marked under rule 3 is written
+with the mark into every crosspoint of every lane.
+
+Lane errors
+~~~~~~~~~~~
+
+S is taken from the leader's header. ``s_axis_tuser`` on any word of any
+lane, and every event in the table below, make the whole packet errored, and
+the error flag is set in all its slices (see *Storage and credit*). A lane
+that has delivered its share goes on with its next packet whatever happens on
+the other lanes. A filler word has zero data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 54 22
+
+   * - Event on a lane
+     - Action
+     - Counted once per packet
+   * - ``tlast`` before the lane's S-th word
+     - The lane's missing words of the packet become errored filler words.
+       The lane discards nothing, and its next word starts its next packet
+     - ``IN_LENGTH``
+   * - More than S words before ``tlast``
+     - The words after the S-th are discarded up to ``tlast``
+     - ``IN_LENGTH``
+   * - Gap inside the lane packet
+     - The lane's missing words become errored filler, and the lane discards
+       its later words up to its ``tlast``, because the link layer resumes a
+       broken packet
+     - ``IN_LINK_LOSS``, ``LINK_LOSS`` cause
+   * - Link reset
+     - Words already accepted are written. Once every lane's FIFO has
+       drained, the open packet is completed with errored filler on every
+       lane that is short. Every lane restarts at a packet boundary and
+       discards nothing. A packet is open only once its header has been
+       accepted on lane 0. The words of a packet whose header had not been
+       accepted are dropped at the reset on every lane, so you send it
+       again whole. This holds for a reset of at least the minimum width
+       of *Resets*, whatever the fill of each lane's FIFO
+     - ``IN_LINK_LOSS``, ``LINK_LOSS`` cause
+   * - Input disable (``IN_ENABLE`` bit ``4g`` cleared)
+     - The open packet is completed with errored filler on every lane that
+       is short, and each lane discards its later words of that packet up to
+       its ``tlast``. Later packets are dropped under rule 1
+     - ``IN_LINK_LOSS``, ``LINK_LOSS`` cause
+
+The counters are those of the leader. A packet with both a length event and
+a link loss on its lanes is counted in ``IN_LINK_LOSS`` only. Every slice of
+an input gang's packet therefore holds exactly S words, so the adapter's
+accounting holds.
+
+Egress of a gang
+~~~~~~~~~~~~~~~~
+
+Each lane of an output gang is an AXI4-Stream port of its own and carries S
+words of every packet, with ``m_axis_tlast`` on its last word, which may be a
+pad. A lane starts a packet when it holds two of its words or all S of them,
+then sends with no gap up to its ``tlast``, and moves on its own
+``m_axis_tready``. The switch starts a packet only when every lane's 16-word
+egress FIFO has room for the lane's whole share, so a lane held off by its
+sink holds back the other lanes once its FIFO has less room than the next
+packet's share (S words), and a packet that has started never waits for room
+inside a lane. While the sink drives the four
+``m_axis_tready`` equal, the lanes of a packet start within one link cycle of
+each other. ``m_axis_tuser`` is set on the last word of every lane when the
+packet is errored on any lane, as *Egress* defines errored.
+
+A packet from an input gang to a port leaves as an ordinary packet of W
+words, without pads. A packet from a port to an output gang is always stored
+whole before it is sent, because a port supplies a quarter of the gang's
+word rate. A packet from an input gang cuts through to a gang or to a port
+as the output's ``COL_MODE`` allows. The threshold of a port is counted in
+words of the packet, and the threshold of an output gang, taken from its
+leader's ``COL_MODE``, in beats.
+
+Storage and credit
+~~~~~~~~~~~~~~~~~~
+
+Word ``k`` of a packet, pads included, is written into crosspoint
+(row, column). The row is ``4g + (k mod 4)`` for input gang ``g`` and ``r``
+for input port ``r``. The column is ``4m + (k mod 4)`` for output gang ``m``
+and ``c`` for output port ``c``. For each output, a packet therefore takes a
+set of four crosspoints (``4g + j``, ``4m + j``) between two gangs,
+(``4g + j``, ``c``) from a gang to a port, or (``r``, ``4m + j``) from a port
+to a gang, for ``j`` = 0 to 3. The words of one packet in one crosspoint are
+a slice. A slice holds S words when its row or its column is ganged, and W
+words only between two ports. The slices of a set are copies of one another
+in word count, descriptor, count and free space.
+
+The adapter charges each crosspoint of a set with the slice size, per
+crosspoint and class. The credit port of each lane returns the counts of its
+own row, and the four counts of a set advance together. The four rows of an
+input gang use the leader's ``ROW_MODE`` and ``ROW_REGION``, and the credit
+words of every lane carry the leader's mode and epoch. The four columns of an
+output gang use the leader's ``COL_MODE`` and ``COL_QUANTA``. The members'
+own row and column settings are ignored while the gang is active. The credit
+round trip of a gang flow is 96 link cycles, as for a port, which is about 96
+slice words of the 128 in one-class mode.
+
+Statistics of a gang
+~~~~~~~~~~~~~~~~~~~~
+
+A gang counts each of its packets once, at the leader's index. For an input
+gang these are the ``IN_`` counters (``IN_BYTES`` with the header length),
+and for an output gang ``OUT_PKTS``, ``OUT_BYTES``, ``OUT_POISONED``, every
+``OUT_DISC_`` counter and ``MAX_RES``. A set that refuses a packet is counted
+once in ``CREDIT_VIOL`` and once in ``IN_CREDIT_VIOL`` of its input, the
+leader for an input gang. The members' packet counters do not advance while
+the gang is active. ``ECC_DATA_CORR``, ``ECC_DATA_UNCORR``, ``ECC_DESC_CORR``
+and ``ECC_DESC_UNCORR`` stay with the physical column, so a member column
+counts the words read from its own crosspoints. ``ECC_CORR`` and
+``ECC_UNCORR`` count every word as for ports.
+
+Descriptors and ECC in a set
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the leader of a set, the crosspoint that holds word 0, reads
+descriptors, because only it pushes packets to the scheduler. A descriptor
+error injected into a member crosspoint is stored and never read, so it is
+never counted and stops nothing. A double-bit descriptor error in the leader
+stops the whole set, and a drain with discard of its row clears the whole
+set. A data or side bit error injected into a member crosspoint corrupts that
+slice word, and it is corrected, or it marks the packet errored on every lane
+as for a port. A pad word in a port column is never read, so an error in it
+has no effect.
+
+Containment of a gang
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Operation
+     - On a gang
+   * - Row drain
+     - ``DRAIN_CTRL`` naming the leader drains the four rows together. The
+       drain ends when all four are empty, and it applies the leader's
+       pending row commit to all four and toggles their shared epoch in one
+       step. ``DRAIN_STATUS``, ``ROW_EPOCH`` and ``ROW_PENDING`` show the
+       leader's bit at the members' positions. A go naming a member is
+       refused with ``s_apb_pslverr`` and affects no row
+   * - Drain with discard
+     - Discards whole sets of the four rows
+   * - Output disable
+     - ``OUT_ENABLE`` bit ``4m`` acts at the gang's packet boundary. Whole
+       sets are discarded
+   * - Head-of-line timeout
+     - The head age of the set's leader decides, and the discard removes the
+       whole set
+   * - Stuck egress
+     - Does not arise, because a packet of an output gang starts only with
+       room for its whole share on every lane. A disabled output gang
+       discards every packet that has not started, whatever its lanes'
+       ``m_axis_tready``
+
+A core reset splits every gang, because it clears ``GANG`` and
+``GANG_STATUS``.
+
+Gang commit
+~~~~~~~~~~~
+
+You gang or split group ``g`` by writing bit ``g`` of ``GANG`` and committing
+it with ``GLOBAL_COMMIT``. At the commit, every group whose ``GANG`` bit
+differs from its bit in ``GANG_STATUS`` becomes pending, with the shadow bit
+as its target, and ``GLOBAL_PENDING`` bit 1 is set. The change then takes
+effect in two steps while every other port keeps running:
+
+1. Each ingress applies the pending groups to its header checks at its next
+   packet boundary, and from then on drops a header naming a port or gang of
+   those groups under rule 2.
+2. The group switches once every ingress has applied the change and the
+   group's four rows and four columns have been empty for 32 consecutive core
+   cycles, by the row-empty condition of *Row drain* and with every
+   crosspoint of the four columns empty. In the cycle of the switch the
+   group's state bit flips and its pending bit clears. The crosspoints of the
+   four rows restart their class regions at the leader's bases when the gang
+   forms and at their own when it splits, and from the next core cycle every
+   unit works with the new state.
+
+A commit while a change is pending replaces the target of every group with
+the ``GANG`` shadow at that commit. A group whose new target equals its state
+stops being pending in the cycle after the commit. A write to ``GANG``
+changes no target until it is committed. A group does not switch while one
+of its rows is in a drain, from the go until the resume. After a split, each
+member row and column runs with the settings it held before the gang was
+formed, unless you committed it while the gang was active.
+
+You change a group as follows:
+
+1. Stop every adapter from sending packets whose mask names a port or the
+   gang of the group, and stop the group's own adapters. Wait until every
+   packet they have sent has returned its count.
+2. Clear the group's bits in ``IN_ENABLE`` and ``OUT_ENABLE``.
+3. Write ``GANG`` and ``GLOBAL_COMMIT``.
+4. Wait until the group's pending bit in ``GANG_STATUS`` clears, and check
+   its state bit.
+5. For a gang, set bit ``4g`` of ``IN_ENABLE`` and ``OUT_ENABLE`` and reset
+   the gang's adapter with the leader's mode, regions and ``ROW_EPOCH`` bit,
+   as in step 5 of *Row drain*. After a split, set the four ports' bits and
+   reset each port's adapter with its own row's settings and epoch.
+6. Let the other adapters send to the group again, with masks and charges
+   of its new state.
+
+Because the group's inputs were idle when they were disabled and every count
+had returned, no drain is needed before they are enabled again.
+
+Targets of gangs
+~~~~~~~~~~~~~~~~
+
+Throughput at an output is compared with the ideal output-queued switch with
+the same port rates, fed the same arrivals, over 20,000 link cycles after
+warm-up, as in *Load, line rate and credit round trip*. Gangs are counted in
+beats and ports in words. The cut-through latency of a packet from an input
+gang is counted from the link cycle in which the last word of its first beat
+is accepted, because no beat can be written earlier, to the first word out on
+any lane.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Condition
+     - Target
+   * - Unloaded, cut-through, gang to gang and gang to port, lanes skewed
+       up to 4 link cycles or not
+     - At most 30 core cycles
+   * - Permutation between gangs at 100% load, 10-word and random sizes,
+       one-class mode
+     - Every gang output at least 99% of the ideal switch
+   * - Four ports at full load into one gang, and one gang at full load into
+       four ports
+     - Every output at least 99% of the ideal switch
+   * - Gangs and ports mixed, uniform random unicast at 95% load, 32 to 320
+       bytes in 4-byte steps, four classes, 96-link-cycle round trip
+     - Every output at least 99% of the ideal switch
+
 Requests that meet
 ------------------
 
@@ -1235,6 +1566,29 @@ Requests that meet
    * - ``DRAIN_CTRL`` with go and a row of ``NUM_PORTS`` or more
      - ``s_apb_pslverr``, and no row is affected. Only builds below 32 ports
        have such rows
+   * - ``DRAIN_CTRL`` with go naming a member of an active gang
+     - ``s_apb_pslverr``, and no row is affected. A drain of a row whose
+       group has a change pending runs as usual, and the group switches only
+       after that row is resumed. A ``DRAIN_CTRL`` write naming a row of a
+       pending group holds the group's switch in its setup phase, so the
+       command acts on the gang state against which it was checked
+   * - Gang commit and a header naming the group
+     - A packet whose first word is accepted at the port after the
+       ``GLOBAL_COMMIT`` write completes is dropped under header rule 2. A
+       packet accepted within 32 link cycles before the write may be dropped
+       or written, and one accepted earlier is checked under the old state.
+       The group switches only after every packet written under the old
+       state has left its rows and columns
+   * - Gang commit while a change is pending
+     - The new commit sets the target of every group. A group whose target
+       now equals its state stops being pending in the next cycle, and each
+       ingress stops dropping headers that name it at its next packet
+       boundary. A commit in the cycle of a switch is compared with the
+       state after the switch
+   * - Row or column commit naming a member of an active gang
+     - Accepted, and the gang keeps the leader's settings. Whether the
+       member runs with the committed settings after a split is free, so
+       commit a member only while its group is neither ganged nor pending
    * - Column commit with a quantum of 0 for class 1, 2 or 3
      - ``s_apb_pslverr``, and the column keeps its settings
    * - Go and a read of ``DRAIN_STATUS`` right after it
@@ -1248,7 +1602,11 @@ Resets
 ------
 
 Each domain has its own reset input. Both are synchronized inside the switch
-and used synchronously. Every async FIFO belongs to the core reset, in both of
+and used synchronously. Hold each reset input low for at least eight cycles of
+the slower clock. The link reset takes effect about three link cycles after
+its pin falls, and the core reset about three link cycles and three core
+cycles after, so a shorter pulse can end before its reset takes effect and let
+a port move a word that the reset then cuts. Every async FIFO belongs to the core reset, in both of
 its halves. While either reset is in effect, and for a few cycles after it is
 released, ``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are
 low, so no port moves a word while the logic behind it is in reset. The one

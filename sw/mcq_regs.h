@@ -25,6 +25,8 @@
 #define MCQ_REG_GLOBAL_PENDING 0x048u
 #define MCQ_REG_COMMIT_ERROR 0x04Cu
 #define MCQ_REG_ROW_EPOCH 0x054u
+#define MCQ_REG_GANG 0x058u
+#define MCQ_REG_GANG_STATUS 0x05Cu
 
 /* Per-row registers */
 #define MCQ_REG_ROW_BASE 0x100u
@@ -116,6 +118,25 @@
 #define MCQ_DRAIN_RESUME (1u << 30)
 #define MCQ_DRAIN_GO (1u << 31)
 
+/* GLOBAL_PENDING fields */
+#define MCQ_GLOBAL_PENDING_GANG (1u << 1)
+
+/* Port groups, port 4g leads group g */
+#define MCQ_GANG_LANES 4u
+#define MCQ_GANG_GROUPS(ports) ((ports) / MCQ_GANG_LANES)
+#define MCQ_GANG_LEADER(group) (MCQ_GANG_LANES * (group))
+#define MCQ_GANG_GROUP(port) ((port) / MCQ_GANG_LANES)
+
+/* GANG fields, bit g for group g */
+#define MCQ_GANG_BIT(group) (1u << (group))
+#define MCQ_GANG_MASK(ports) ((1u << MCQ_GANG_GROUPS(ports)) - 1u)
+
+/* GANG_STATUS fields, bit g of each field for group g */
+#define MCQ_GANG_STATUS_ACTIVE_SHIFT 0u
+#define MCQ_GANG_STATUS_ACTIVE_MASK 0x000000FFu
+#define MCQ_GANG_STATUS_PENDING_SHIFT 8u
+#define MCQ_GANG_STATUS_PENDING_MASK 0x0000FF00u
+
 /* ROW_MODE fields */
 #define MCQ_ROW_MODE_SHIFT 0u
 #define MCQ_ROW_MODE_MASK 0x00000003u
@@ -185,6 +206,8 @@
 #define MCQ_DRAIN_STATUS_RESET 0x00000000u
 #define MCQ_COMMIT_ERROR_RESET 0x00000000u
 #define MCQ_ROW_EPOCH_RESET 0x00000000u
+#define MCQ_GANG_RESET 0x00000000u
+#define MCQ_GANG_STATUS_RESET 0x00000000u
 #define MCQ_ROW_MODE_RESET 0x00000000u
 #define MCQ_ROW_REGION_RESET 0x00000080u
 #define MCQ_COL_MODE_RESET 0x00000010u

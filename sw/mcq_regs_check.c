@@ -18,4 +18,10 @@ const unsigned mcq_regs_check[] = {
   MCQ_PARAM_RESET(32u),
   MCQ_IN_ENABLE_RESET(32u),
   MCQ_OUT_ENABLE_RESET(4u),
+  MCQ_GANG_GROUPS(32u),
+  MCQ_GANG_LEADER(7u),
+  MCQ_GANG_GROUP(31u),
+  MCQ_GANG_BIT(7u),
+  MCQ_GANG_MASK(4u),
+  MCQ_GANG_MASK(32u),
 };

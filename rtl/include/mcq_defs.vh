@@ -112,6 +112,9 @@
 `define MCQ_KIND_WORD                   1'b0
 `define MCQ_KIND_TRUNCATE               1'b1
 
+// Data bit set in the first truncate marker of a link reset
+`define MCQ_MARKER_FIRST                0
+
 // Column command operations
 `define MCQ_OP_READ                     1'b0
 `define MCQ_OP_DISCARD                  1'b1
@@ -222,6 +225,17 @@
 `define MCQ_INJECT_LANE_W               2
 `define MCQ_INJECT_DOUBLE               24
 `define MCQ_INJECT_ARM                  31
+
+// Port ganging registers and fields
+`define MCQ_GANG_LANES                  4
+`define MCQ_REG_GANG                    16'h0058
+`define MCQ_REG_GANG_STATUS             16'h005C
+`define MCQ_GANG_STATUS_ACTIVE_LSB      0
+`define MCQ_GANG_STATUS_PENDING_LSB     8
+`define MCQ_GANG_STATUS_FIELD_W         8
+`define MCQ_GLOBAL_PENDING_GANG         1
+`define MCQ_GANG_CONFIRM                32
+`define MCQ_GANG_CONFIRM_W              6
 
 // Interrupt causes
 `define MCQ_INT_W                       8
