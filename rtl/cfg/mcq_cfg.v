@@ -33,6 +33,10 @@ module mcq_cfg #(
     output wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     output wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
     output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
+    output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
+    output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_next,
+    output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
+    input  wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch,
     output wire                                             m_fwd_valid,
     output wire [                      `MCQ_APB_ADDR_W-1:0] m_fwd_addr,
     output wire                                             m_fwd_write,
@@ -51,6 +55,8 @@ module mcq_cfg #(
   localparam THR_W = `MCQ_COL_MODE_THR_W;
   localparam BASE_W = `MCQ_CLASSES * `MCQ_XP_ADDR_W;
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
+  localparam LANES = `MCQ_GANG_LANES;
+  localparam GROUPS = NUM_PORTS / LANES;
 
   // PARAM fields
   localparam PARAM_PORTS_LSB = 0;
@@ -140,17 +146,21 @@ module mcq_cfg #(
   wire commit_go = write_bits[`MCQ_COMMIT_GO];
   wire commit_in_range = {1'b0, commit_index} < PORT_LIMIT;
 
-  // Select the quanta check of the named column
+  // Select the quanta check and the gang role of the named port
   wire [NUM_PORTS-1:0] col_quanta_ok;
+  wire [NUM_PORTS-1:0] gang_member;
   reg commit_quanta_ok;
+  reg commit_member;
 
   integer check_port;
 
   always @* begin
     commit_quanta_ok = 1'b0;
+    commit_member    = 1'b0;
     for (check_port = 0; check_port < NUM_PORTS; check_port = check_port + 1) begin
       if (commit_index == check_port[INDEX_W-1:0]) begin
         commit_quanta_ok = col_quanta_ok[check_port];
+        commit_member    = gang_member[check_port];
       end
     end
   end
@@ -180,6 +190,11 @@ module mcq_cfg #(
   reg [NUM_PORTS-1:0] col_ct_reg;
   reg [NUM_PORTS*THR_W-1:0] col_threshold_reg;
   reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_reg;
+  reg [GROUPS-1:0] gang_shadow_reg;
+  reg [GROUPS-1:0] gang_target_reg;
+  reg [GROUPS-1:0] gang_pending_reg;
+  reg [GROUPS-1:0] gang_active_reg;
+  reg [GROUPS-1:0] gang_apply_reg;
   reg [DATA_W-1:0] prdata_reg;
   reg pslverr_reg;
   reg captured_reg;
@@ -188,6 +203,11 @@ module mcq_cfg #(
 
   // Per-port read words, merged by OR below
   wire [NUM_PORTS*DATA_W-1:0] port_read;
+
+  // Row status as software sees it, with the leader's bit at member positions
+  wire [NUM_PORTS-1:0] row_pending_view;
+  wire [NUM_PORTS-1:0] drain_status_view;
+  wire [NUM_PORTS-1:0] row_epoch_view;
 
   // Select read data and the error
   reg [DATA_W-1:0] read_value;
@@ -225,14 +245,20 @@ module mcq_cfg #(
         `MCQ_REG_IN_ENABLE: read_value[NUM_PORTS-1:0] = in_enable_reg;
         `MCQ_REG_OUT_ENABLE: read_value[NUM_PORTS-1:0] = out_enable_reg;
         `MCQ_REG_HOL_TIMEOUT: read_value[`MCQ_TIMEOUT_W-1:0] = timeout_shadow_reg;
-        `MCQ_REG_ROW_PENDING: read_value[NUM_PORTS-1:0] = row_pending_reg;
+        `MCQ_REG_ROW_PENDING: read_value[NUM_PORTS-1:0] = row_pending_view;
         `MCQ_REG_COMMIT_ERROR: read_value[NUM_PORTS-1:0] = commit_error_reg;
-        `MCQ_REG_DRAIN_STATUS: read_value[NUM_PORTS-1:0] = drain_status_reg;
-        `MCQ_REG_ROW_EPOCH: read_value[NUM_PORTS-1:0] = row_epoch_reg;
-        `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_COL_PENDING, `MCQ_REG_GLOBAL_PENDING:
-        read_value = {DATA_W{1'b0}};
-        `MCQ_REG_ROW_COMMIT, `MCQ_REG_DRAIN_CTRL:
-        write_refused = s_apb_pwrite && commit_go && !commit_in_range;
+        `MCQ_REG_DRAIN_STATUS: read_value[NUM_PORTS-1:0] = drain_status_view;
+        `MCQ_REG_ROW_EPOCH: read_value[NUM_PORTS-1:0] = row_epoch_view;
+        `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_COL_PENDING: read_value = {DATA_W{1'b0}};
+        `MCQ_REG_GLOBAL_PENDING: read_value[`MCQ_GLOBAL_PENDING_GANG] = |gang_pending_reg;
+        `MCQ_REG_GANG: read_value[GROUPS-1:0] = gang_shadow_reg;
+        `MCQ_REG_GANG_STATUS: begin
+          read_value[`MCQ_GANG_STATUS_ACTIVE_LSB+:GROUPS]  = gang_active_reg;
+          read_value[`MCQ_GANG_STATUS_PENDING_LSB+:GROUPS] = gang_pending_reg;
+        end
+        `MCQ_REG_ROW_COMMIT: write_refused = s_apb_pwrite && commit_go && !commit_in_range;
+        `MCQ_REG_DRAIN_CTRL:
+        write_refused = s_apb_pwrite && commit_go && !(commit_in_range && !commit_member);
         `MCQ_REG_COL_COMMIT:
         write_refused = s_apb_pwrite && commit_go && !(commit_in_range && commit_quanta_ok);
         default: mapped = 1'b0;
@@ -313,6 +339,8 @@ module mcq_cfg #(
   wire write_row_commit = write && s_apb_paddr == `MCQ_REG_ROW_COMMIT && commit_go;
   wire write_col_commit = write && s_apb_paddr == `MCQ_REG_COL_COMMIT && commit_go;
   wire write_commit_error = write && s_apb_paddr == `MCQ_REG_COMMIT_ERROR;
+  wire write_gang = write && s_apb_paddr == `MCQ_REG_GANG;
+
   wire write_drain_ctrl = write && s_apb_paddr == `MCQ_REG_DRAIN_CTRL && commit_go;
 
   // Pass drain commands to the drain controllers
@@ -347,12 +375,69 @@ module mcq_cfg #(
     end
   end
 
+  // Find the group named by a drain command in its setup phase
+  wire drain_setup = s_apb_psel && !captured_reg && s_apb_pwrite &&
+      s_apb_paddr == `MCQ_REG_DRAIN_CTRL;
+  reg [GROUPS-1:0] drain_setup_group;
+
+  integer setup_port;
+
+  always @* begin
+    drain_setup_group = {GROUPS{1'b0}};
+    for (setup_port = 0; setup_port < NUM_PORTS; setup_port = setup_port + 1) begin
+      if (drain_setup && commit_index == setup_port[INDEX_W-1:0]) begin
+        drain_setup_group[setup_port/LANES] = 1'b1;
+      end
+    end
+  end
+
+  // Switch gangs in two steps
+  // A commit marks every group whose shadow bit differs from its state as
+  // pending and blocks its ports in the header checks. mcq_contain switches a
+  // pending group once the group is empty and every row uses the block. A
+  // commit in the cycle of a switch is compared with the new state. A drain
+  // command is checked against the gang state in its setup phase, so a
+  // switch of the named row's group waits in that cycle, and the command
+  // then stops the window that mcq_contain starts again.
+  wire [GROUPS-1:0] gang_switch = ctl_gang_switch & gang_pending_reg & ~drain_setup_group;
+  wire [GROUPS-1:0] gang_active_next = (gang_active_reg & ~gang_switch) |
+      (gang_target_reg & gang_switch);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gang_shadow_reg  <= {GROUPS{1'b0}};
+      gang_target_reg  <= {GROUPS{1'b0}};
+      gang_pending_reg <= {GROUPS{1'b0}};
+      gang_active_reg  <= {GROUPS{1'b0}};
+      gang_apply_reg   <= {GROUPS{1'b0}};
+    end else begin
+      if (write_gang) begin
+        gang_shadow_reg <= (gang_shadow_reg & ~write_mask[GROUPS-1:0]) | write_bits[GROUPS-1:0];
+      end
+      if (write_global_commit) begin
+        gang_target_reg  <= gang_shadow_reg;
+        gang_pending_reg <= gang_shadow_reg ^ gang_active_next;
+      end else begin
+        gang_pending_reg <= gang_pending_reg & ~gang_switch;
+      end
+      gang_active_reg <= gang_active_next;
+      gang_apply_reg  <= gang_switch;
+    end
+  end
+
+  assign cfg_gang_active = gang_active_reg;
+  assign cfg_gang_next   = gang_active_next;
+  assign cfg_gang_block  = gang_pending_reg;
+
   // Per-row and per-column registers
   genvar port;
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
       localparam integer PORT_INDEX = port;
+      localparam integer GROUP = port / LANES;
+      localparam integer LEADER = GROUP * LANES;
+      localparam IS_LEADER = port == LEADER;
 
       wire [REGION_W-1:0] region = row_region_shadow_reg[port*REGION_W+:REGION_W];
       wire [`MCQ_XP_USED_W+1:0] region_sum =
@@ -390,9 +475,16 @@ module mcq_cfg #(
       wire row_valid = row_check_ok_reg[port];
       wire commit_taken = commit_this_row && row_valid;
       wire drain_command = write_drain_ctrl && ctl_drain_row == PORT_INDEX[`MCQ_DRAIN_INDEX_W-1:0];
-      wire drain_end = ctl_row_apply[port] && !drain_command;
+      wire member = gang_active_reg[GROUP] && !IS_LEADER;
+
+      // Keep a member row's own drain state while ganged
+      // The leader's drain covers the member rows, and the member's own
+      // settings, epoch and pending commit wait for the gang to be split.
+      wire drain_end = ctl_row_apply[port] && !drain_command && !member;
       wire apply_commit = drain_end && (row_pending_reg[port] || commit_taken);
       wire apply_valid = apply_commit && row_check_ok_reg[port];
+
+      assign gang_member[port] = member;
 
       assign col_quanta_ok[port] = quanta[1*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != 0 &&
           quanta[2*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != 0 &&
@@ -528,16 +620,49 @@ module mcq_cfg #(
     end
   endgenerate
 
-  assign cfg_row_mode         = row_mode_reg;
-  assign cfg_row_base         = row_base_reg;
-  assign cfg_row_size         = row_size_reg;
-  assign cfg_row_epoch        = row_epoch_reg;
-  assign cfg_row_apply        = row_apply_reg;
-  assign cfg_in_enable        = in_enable_reg;
-  assign cfg_out_enable       = out_enable_reg;
-  assign cfg_hol_timeout      = timeout_reg;
-  assign cfg_col_ct_enable    = col_ct_reg;
-  assign cfg_col_ct_threshold = col_threshold_reg;
-  assign cfg_col_quanta       = col_quanta_reg;
+  assign cfg_hol_timeout = timeout_reg;
+
+  // Let gang members follow their leader
+  // Each member row and column takes the leader's applied settings and
+  // enables while its group is active. A gang switch also applies the four
+  // rows, so the crosspoints re-base onto the regions they now use.
+  generate
+    for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow
+      localparam integer GROUP = port / LANES;
+      localparam integer LEADER = GROUP * LANES;
+
+      wire member = gang_member[port];
+      wire [`MCQ_MODE_W-1:0] own_mode = row_mode_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W];
+      wire [`MCQ_MODE_W-1:0] leader_mode = row_mode_reg[LEADER*`MCQ_MODE_W+:`MCQ_MODE_W];
+      wire [BASE_W-1:0] own_base = row_base_reg[port*BASE_W+:BASE_W];
+      wire [BASE_W-1:0] leader_base = row_base_reg[LEADER*BASE_W+:BASE_W];
+      wire [SIZE_W-1:0] own_size = row_size_reg[port*SIZE_W+:SIZE_W];
+      wire [SIZE_W-1:0] leader_size = row_size_reg[LEADER*SIZE_W+:SIZE_W];
+      wire [THR_W-1:0] own_threshold = col_threshold_reg[port*THR_W+:THR_W];
+      wire [THR_W-1:0] leader_threshold = col_threshold_reg[LEADER*THR_W+:THR_W];
+      wire [QUANTA_W-1:0] own_quanta = col_quanta_reg[port*QUANTA_W+:QUANTA_W];
+      wire [QUANTA_W-1:0] leader_quanta = col_quanta_reg[LEADER*QUANTA_W+:QUANTA_W];
+
+      // Select the row settings
+      assign cfg_row_mode[port*`MCQ_MODE_W+:`MCQ_MODE_W] = member ? leader_mode : own_mode;
+      assign cfg_row_base[port*BASE_W+:BASE_W] = member ? leader_base : own_base;
+      assign cfg_row_size[port*SIZE_W+:SIZE_W] = member ? leader_size : own_size;
+      assign cfg_row_epoch[port] = member ? row_epoch_reg[LEADER] : row_epoch_reg[port];
+      assign cfg_row_apply[port] = (member ? row_apply_reg[LEADER] : row_apply_reg[port]) ||
+          gang_apply_reg[GROUP];
+
+      // Select the column settings and the enables
+      assign cfg_col_ct_enable[port] = member ? col_ct_reg[LEADER] : col_ct_reg[port];
+      assign cfg_col_ct_threshold[port*THR_W+:THR_W] = member ? leader_threshold : own_threshold;
+      assign cfg_col_quanta[port*QUANTA_W+:QUANTA_W] = member ? leader_quanta : own_quanta;
+      assign cfg_in_enable[port] = member ? in_enable_reg[LEADER] : in_enable_reg[port];
+      assign cfg_out_enable[port] = member ? out_enable_reg[LEADER] : out_enable_reg[port];
+
+      // Select the row status for reads
+      assign row_pending_view[port] = member ? row_pending_reg[LEADER] : row_pending_reg[port];
+      assign drain_status_view[port] = member ? drain_status_reg[LEADER] : drain_status_reg[port];
+      assign row_epoch_view[port] = member ? row_epoch_reg[LEADER] : row_epoch_reg[port];
+    end
+  endgenerate
 
 endmodule
