@@ -22,25 +22,36 @@ module mcq_ingress_link (
 );
 
   localparam COUNT_W = `MCQ_IN_FIFO_ADDR_W + 1;
+  localparam OWED_W = 2;
+  localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
 
-  wire             framing_rst;
-  wire             hold_sync;
-  wire             hold_now;
-  wire             accept;
-  wire             gap;
-  wire             word_push;
-  wire             marker_push;
-  wire             push;
-  wire [COUNT_W:0] count_after;
+  wire                   framing_rst;
+  wire                   hold_sync;
+  wire                   hold_now;
+  wire                   accept;
+  wire                   gap;
+  wire                   word_push;
+  wire                   marker_push;
+  wire                   push;
+  wire [      COUNT_W:0] count_after;
+  wire                   reset_start;
+  wire                   marker_first;
+  wire [`MCQ_WORD_W-1:0] marker_word;
+  wire [     OWED_W-1:0] owed_after;
+  wire [     OWED_W-1:0] owed_next;
 
-  reg              marker_pending_reg;
-  reg              marker_pending_next;
-  reg              in_packet_reg;
-  reg              in_packet_next;
-  reg              discard_reg;
-  reg              discard_next;
-  reg              ready_reg;
-  wire             ready_next;
+  reg                    marker_pending_reg;
+  reg                    marker_pending_next;
+  reg                    marker_reset_reg;
+  reg                    marker_reset_next;
+  reg                    in_packet_reg;
+  reg                    in_packet_next;
+  reg                    discard_reg;
+  reg                    discard_next;
+  reg                    ready_reg;
+  wire                   ready_next;
+  reg  [     OWED_W-1:0] owed_reg;
+  reg                    in_reset_reg;
 
   // Bring the drain hold into the link clock
   // The synchronizer leaves reset holding, so tready stays low until the
@@ -71,25 +82,41 @@ module mcq_ingress_link (
   assign gap           = in_packet_reg && !s_axis_tvalid;
 
   // Select the FIFO write
-  // A pending marker holds tready low, so it never meets a word.
+  // A pending marker holds tready low, so it never meets a word. A marker
+  // carries its cause in the user bit: high after a reset, low after a gap.
   assign word_push     = accept && !discard_reg;
   assign marker_push   = marker_pending_reg && !m_fifo_full;
   assign push          = word_push || marker_push;
 
   assign m_fifo_valid  = push;
-  assign m_fifo_data   = s_axis_tdata;
+  assign m_fifo_data   = marker_push ? marker_word : s_axis_tdata;
   assign m_fifo_last   = word_push && s_axis_tlast;
-  assign m_fifo_user   = word_push && s_axis_tuser;
+  assign m_fifo_user   = word_push ? s_axis_tuser : marker_reset_reg;
   assign m_fifo_kind   = marker_push ? `MCQ_KIND_TRUNCATE : `MCQ_KIND_WORD;
+
+  // Count the resets still owed a first marker
+  // Every reset start owes one marker flagged as its first, and each stays
+  // owed until the FIFO has room. A gang lane realigns on these flags only,
+  // so a lane whose FIFO was full for part of a reset, or across two resets,
+  // still shows each reset once however many markers it pushed.
+  assign reset_start   = framing_rst && !in_reset_reg;
+  assign marker_first  = owed_reg != {OWED_W{1'b0}};
+  assign owed_after    = owed_reg - {{(OWED_W - 1) {1'b0}}, marker_push && marker_first};
+  assign owed_next     = (reset_start && owed_after != OWED_MAX) ? owed_after + 1'b1 : owed_after;
+
+  // Flag the first marker of each reset in its data
+  assign marker_word   = {{(`MCQ_WORD_W - 1) {1'b0}}, marker_first} << `MCQ_MARKER_FIRST;
 
   // Track the framing
   always @* begin
-    marker_pending_next = marker_pending_reg && !marker_push;
+    marker_pending_next = (marker_pending_reg && !marker_push) || owed_after != {OWED_W{1'b0}};
+    marker_reset_next   = marker_reset_reg;
     in_packet_next      = in_packet_reg;
     discard_next        = discard_reg;
 
     if (gap) begin
       marker_pending_next = 1'b1;
+      marker_reset_next   = 1'b0;
       in_packet_next      = 1'b0;
       discard_next        = 1'b1;
     end else if (word_push) begin
@@ -106,13 +133,23 @@ module mcq_ingress_link (
   assign ready_next  = !marker_pending_next && count_after < `MCQ_IN_FIFO_DEPTH;
 
   always @(posedge link_clk) begin
+    if (link_core_rst) begin
+      owed_reg <= {{(OWED_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      owed_reg <= owed_next;
+    end
+
+    in_reset_reg <= framing_rst;
+
     if (framing_rst) begin
       marker_pending_reg <= 1'b1;
+      marker_reset_reg   <= 1'b1;
       in_packet_reg      <= 1'b0;
       discard_reg        <= 1'b0;
       ready_reg          <= 1'b0;
     end else begin
       marker_pending_reg <= marker_pending_next;
+      marker_reset_reg   <= marker_reset_next;
       in_packet_reg      <= in_packet_next;
       discard_reg        <= discard_next;
       ready_reg          <= ready_next;
