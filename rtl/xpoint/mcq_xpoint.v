@@ -16,11 +16,18 @@ module mcq_xpoint (
     input  wire                                   s_row_mark,
     input  wire                                   s_row_error,
     input  wire [               `MCQ_STAMP_W-1:0] s_row_stamp,
+    input  wire                                   s_row_beat_first,
+    input  wire                                   s_row_beat_last,
+    input  wire [                            1:0] s_row_beats,
     input  wire [                `MCQ_MODE_W-1:0] cfg_mode,
     input  wire [`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] cfg_base,
     input  wire [`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_size,
     input  wire                                   cfg_ct_enable,
     input  wire [        `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
+    input  wire                                   cfg_row_gang,
+    input  wire [                            1:0] cfg_row_lane,
+    input  wire                                   cfg_col_gang,
+    input  wire [                            1:0] cfg_col_lane,
     input  wire                                   s_apply,
     input  wire                                   s_drain_discard,
     input  wire                                   s_hol_tick,
@@ -36,6 +43,8 @@ module mcq_xpoint (
     input  wire                                   s_cmd_first,
     input  wire                                   s_cmd_last,
     input  wire [               `MCQ_WORDS_W-1:0] s_cmd_words,
+    input  wire                                   s_cmd_free,
+    input  wire                                   s_set_clear,
     output wire                                   m_push_valid,
     output wire [               `MCQ_CLASS_W-1:0] m_push_class,
     output wire [                 `MCQ_TAG_W-1:0] m_push_tag,
@@ -59,6 +68,7 @@ module mcq_xpoint (
     output wire                                   m_evt_credit_viol,
     output wire                                   m_evt_desc_corr,
     output wire                                   m_evt_desc_uncorr,
+    output wire                                   m_set_clear,
     output wire                                   m_empty
 );
 
@@ -75,8 +85,19 @@ module mcq_xpoint (
   localparam DESC_ENTRY_W = `MCQ_DESC_W + TAG_W;
   localparam SIDE_PAD_W = `MCQ_SIDE_W - `MCQ_SIDE_PARITY - 1;
   localparam PROG_STAGES = 2;
+  localparam BEATS_W = 2;
+  localparam [WORDS_W-1:0] BEAT_ROUND = 3;
+
+  // Gang role
+  wire                           slice_mode;
+  wire                           leader;
+  wire                           packet_export;
+  wire                           port_to_gang;
 
   // Row write
+  wire                           row_first;
+  wire                           row_last;
+  wire [            WORDS_W-1:0] row_words;
   wire                           row_take;
   wire                           first_take;
   wire                           next_take;
@@ -90,6 +111,8 @@ module mcq_xpoint (
   wire [            WORDS_W-1:0] declared_words;
   wire [            UNITS_W-1:0] declared_units;
   wire [            UNITS_W-1:0] final_units;
+  wire [            WORDS_W-1:0] cut_beat_words;
+  wire [            WORDS_W-1:0] packet_words;
   wire                           packet_mark;
   wire [              TAG_W-1:0] packet_tag;
   wire                           packet_pushed;
@@ -115,6 +138,10 @@ module mcq_xpoint (
   reg                            viol_reg;
 
   // Progress export
+  wire [            WORDS_W-1:0] open_packet_words;
+  wire [            WORDS_W-1:0] open_written_words;
+  wire [            WORDS_W-1:0] open_export_words;
+  wire [            WORDS_W-1:0] push_declared_words;
   reg  [        PROG_STAGES-1:0] prog_open_valid_reg;
   reg  [  PROG_STAGES*TAG_W-1:0] prog_open_tag_reg;
   reg  [PROG_STAGES*WORDS_W-1:0] prog_open_words_reg;
@@ -134,8 +161,14 @@ module mcq_xpoint (
   reg  [            WORDS_W-1:0] cmd_words_reg;
   reg                            dep_valid_reg;
   reg                            rd_valid_reg;
+  reg  [            WORDS_W-1:0] slice_free_reg;
+  reg  [    CLASSES*BEATS_W-1:0] head_reads_reg;
+  reg  [    CLASSES*BEATS_W-1:0] head_reads_next;
+  wire [            WORDS_W-1:0] cmd_slice_words;
+  wire [            BEATS_W-1:0] cmd_head_reads;
   wire                           read_apply;
   wire                           discard_apply;
+  wire                           free_apply;
   wire [            WORDS_W-1:0] free_words;
   wire [             ADDR_W-1:0] data_rd_addr;
   wire [         `MCQ_RAM_W-1:0] data_rd_data;
@@ -153,6 +186,9 @@ module mcq_xpoint (
   wire [   CLASSES*CREDIT_W-1:0] class_credit;
   wire [            CLASSES-1:0] class_credit_ok;
   wire [            CLASSES-1:0] class_open;
+  wire [            CLASSES-1:0] class_free_here;
+  wire [            CLASSES-1:0] class_end_here;
+  wire [            CLASSES-1:0] class_request_here;
 
   // Push
   wire [            CLASSES-1:0] push_take;
@@ -166,6 +202,10 @@ module mcq_xpoint (
   wire                           class_clear;
   wire                           stopped;
   wire                           stop_clear;
+  wire                           clear_quiet;
+  wire                           stop_ready;
+  wire                           set_clear;
+  reg                            set_clear_reg;
 
   // Head age
   wire [            CLASSES-1:0] class_head_complete;
@@ -186,6 +226,14 @@ module mcq_xpoint (
 
   genvar class_index;
 
+  // Take the role in a gang
+  // A leader holds word 0 of every packet of its set. Members keep their
+  // slices in step with it but never push, export or request.
+  assign slice_mode = cfg_row_gang || cfg_col_gang;
+  assign leader = (!cfg_row_gang || cfg_row_lane == 2'd0) && (!cfg_col_gang || cfg_col_lane == 2'd0);
+  assign packet_export = cfg_row_gang && !cfg_col_gang;
+  assign port_to_gang = cfg_col_gang && !cfg_row_gang;
+
   // Re-base every class on a row apply
   // The row is drained and held when the apply comes, so no word, command or
   // push meets it.
@@ -195,8 +243,23 @@ module mcq_xpoint (
   // Once every pushed packet has left, the packets still held can no longer
   // be sent. They are dropped without departures, because the adapter takes
   // its new base from the counts after the drain.
-  assign stop_clear = stopped && s_drain_discard && &class_pushed_none && !open_valid_reg &&
-      !row_take && !cmd_valid_reg;
+  assign clear_quiet = !open_valid_reg && !row_take && !cmd_valid_reg && !dep_valid_reg;
+  assign stop_ready = stopped && s_drain_discard && &class_pushed_none && clear_quiet;
+
+  // Clear a set one cycle after its leader is ready
+  // The members hold the same unpushed slices as a stopped leader, and they
+  // learn of the stop only through the leader's registered clear. Every
+  // crosspoint of the set then clears in the same cycle, while still quiet.
+  assign set_clear = leader ? set_clear_reg : s_set_clear;
+  assign stop_clear = slice_mode ? set_clear && s_drain_discard && clear_quiet : stop_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      set_clear_reg <= 1'b0;
+    end else begin
+      set_clear_reg <= slice_mode && stop_ready && !stop_clear;
+    end
+  end
 
   // Classes in use by mode
   // A class past the row's class count gets a size of zero, so any packet
@@ -206,32 +269,52 @@ module mcq_xpoint (
   assign class_in_use[2] = cfg_mode == `MCQ_MODE_FOUR;
   assign class_in_use[3] = cfg_mode == `MCQ_MODE_FOUR;
 
+  // Frame slices by beats
+  // A slice starts on its beat 0 word. A gang row ends it on the last beat.
+  // A port row sending to a gang ends every slice on the packet's last word
+  // instead, because the other columns may still take words of the last
+  // beat after this one, and only that word carries the packet's error.
+  assign row_first = slice_mode ? s_row_beat_first : s_row_first;
+  assign row_last = slice_mode && cfg_row_gang ? s_row_beat_last : s_row_last;
+  assign row_words = slice_mode ? {{(WORDS_W - BEATS_W) {1'b0}}, s_row_beats} : s_row_words;
+
   // Check the first word against free space
   assign row_take = s_row_valid && s_row_sel;
-  assign first_take = row_take && s_row_first;
-  assign next_take = row_take && !s_row_first && open_valid_reg;
+  assign first_take = row_take && row_first;
+  assign next_take = row_take && !row_first && open_valid_reg;
   assign free_here = class_free[s_row_class*USED_W+:USED_W];
-  assign violation = first_take && {{(USED_W - WORDS_W) {1'b0}}, s_row_words} > free_here;
+  assign violation = first_take && {{(USED_W - WORDS_W) {1'b0}}, row_words} > free_here;
   assign accept = first_take && !violation;
   assign word_write = accept || next_take;
-  assign packet_end = word_write && s_row_last;
+  assign packet_end = port_to_gang ? s_row_valid && s_row_last && (accept || open_valid_reg) :
+      word_write && row_last;
 
   // Take packet fields from the row on a first word, else from the record
-  assign write_class = s_row_first ? s_row_class : open_class_reg;
-  assign words_total = s_row_first ? {{(WORDS_W - 1) {1'b0}}, 1'b1} : open_words_reg + 1'b1;
-  assign declared_words = s_row_first ? s_row_words : open_declared_reg;
-  assign declared_units = s_row_first ? s_row_units : open_units_reg;
-  assign packet_mark = s_row_first ? s_row_mark : open_mark_reg;
-  assign packet_tag = s_row_first ? tag_reg : open_tag_reg;
-  assign packet_pushed = !s_row_first && (open_pushed_reg || push_open);
+  assign write_class = first_take ? s_row_class : open_class_reg;
+  assign words_total = first_take ? {{(WORDS_W - 1) {1'b0}}, 1'b1} :
+      open_words_reg + {{(WORDS_W - 1) {1'b0}}, next_take};
+  assign declared_words = first_take ? row_words : open_declared_reg;
+  assign declared_units = first_take ? s_row_units : open_units_reg;
+  assign packet_mark = first_take ? s_row_mark : open_mark_reg;
+  assign packet_tag = first_take ? tag_reg : open_tag_reg;
+  assign packet_pushed = !first_take && (open_pushed_reg || push_open);
 
   // Shorten the length of a packet closed early
-  assign final_units = words_total == declared_words ? declared_units :
+  // A gang row fills every slice to its beats, so it keeps the declared
+  // length. A port row closed early in a gang column has filled only the
+  // beats it reached, so the set is sized and freed by those beats.
+  assign cut_beat_words = words_total << 2;
+  assign final_units = (slice_mode && !port_to_gang) || words_total == declared_words ?
+      declared_units : port_to_gang ? {cut_beat_words, {UNIT_SHIFT{1'b0}}} :
       {words_total, {UNIT_SHIFT{1'b0}}};
 
+  // Count a packet's words from its length
+  assign packet_words = declared_units[UNITS_W-1:UNIT_SHIFT] +
+      {{(WORDS_W - 1) {1'b0}}, |declared_units[UNIT_SHIFT-1:0]};
+
   // Build the data RAM word
-  assign side_stamp = s_row_first ? s_row_stamp : {`MCQ_SIDE_STAMP_W{1'b0}};
-  assign side_error = s_row_last && s_row_error;
+  assign side_stamp = first_take ? s_row_stamp : {`MCQ_SIDE_STAMP_W{1'b0}};
+  assign side_error = row_last && s_row_error;
   assign side = {{SIDE_PAD_W{1'b0}}, ^{side_error, side_stamp}, side_error, side_stamp};
   assign data_wr_data = {side, s_row_data} ^ (inject_data ? data_flip : {`MCQ_RAM_W{1'b0}});
   assign data_wr_addr = class_wr_addr[write_class*ADDR_W+:ADDR_W];
@@ -273,14 +356,14 @@ module mcq_xpoint (
       open_mark_reg     <= 1'b0;
       open_pushed_reg   <= 1'b0;
     end else begin
+      open_valid_reg <= (open_valid_reg || accept) && !packet_end;
       if (word_write) begin
-        open_valid_reg <= !s_row_last;
         open_words_reg <= words_total;
       end
       if (accept) begin
         open_class_reg    <= s_row_class;
         open_tag_reg      <= tag_reg;
-        open_declared_reg <= s_row_words;
+        open_declared_reg <= row_words;
         open_units_reg    <= s_row_units;
         open_mark_reg     <= s_row_mark;
       end
@@ -307,38 +390,75 @@ module mcq_xpoint (
       end
       if (packet_end) begin
         done_tag_reg   <= packet_tag;
-        done_words_reg <= words_total;
+        done_words_reg <= packet_export ? packet_words : words_total;
       end
-      viol_reg <= violation;
+      viol_reg <= violation && leader;
     end
   end
+
+  // Count the reads of each class's head slice
+  // A slice is freed whole by its free command, and only the words not yet
+  // read are left to free then, pads included.
+  integer head_class;
+
+  always @(*) begin
+    head_reads_next = head_reads_reg;
+    for (head_class = 0; head_class < CLASSES; head_class = head_class + 1) begin
+      if (cmd_class_reg == head_class[CLASS_W-1:0]) begin
+        if (dep_valid_reg) begin
+          head_reads_next[head_class*BEATS_W+:BEATS_W] = {BEATS_W{1'b0}};
+        end else if (read_apply && slice_mode) begin
+          head_reads_next[head_class*BEATS_W+:BEATS_W] =
+              head_reads_reg[head_class*BEATS_W+:BEATS_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || class_clear) begin
+      head_reads_reg <= {(CLASSES * BEATS_W) {1'b0}};
+    end else begin
+      head_reads_reg <= head_reads_next;
+    end
+  end
+
+  // Size a freed slice from the command
+  // A port column names the packet's words and a gang column its beats.
+  assign cmd_slice_words = cfg_col_gang ? s_cmd_words : (s_cmd_words + BEAT_ROUND) >> 2;
+  assign cmd_head_reads  = head_reads_next[s_cmd_class*BEATS_W+:BEATS_W];
 
   // Register the command
   always @(posedge clk) begin
     if (rst) begin
-      cmd_valid_reg <= 1'b0;
-      cmd_op_reg    <= `MCQ_OP_READ;
-      cmd_class_reg <= {CLASS_W{1'b0}};
-      cmd_words_reg <= {WORDS_W{1'b0}};
-      dep_valid_reg <= 1'b0;
-      rd_valid_reg  <= 1'b0;
+      cmd_valid_reg  <= 1'b0;
+      cmd_op_reg     <= `MCQ_OP_READ;
+      cmd_class_reg  <= {CLASS_W{1'b0}};
+      cmd_words_reg  <= {WORDS_W{1'b0}};
+      dep_valid_reg  <= 1'b0;
+      rd_valid_reg   <= 1'b0;
+      slice_free_reg <= {WORDS_W{1'b0}};
     end else begin
-      cmd_valid_reg <= s_cmd_valid;
-      cmd_op_reg    <= s_cmd_op;
-      cmd_class_reg <= s_cmd_class;
-      cmd_words_reg <= s_cmd_words;
-      dep_valid_reg <= s_cmd_valid && (s_cmd_last || s_cmd_op == `MCQ_OP_DISCARD);
-      rd_valid_reg  <= read_apply;
+      cmd_valid_reg  <= s_cmd_valid;
+      cmd_op_reg     <= s_cmd_op;
+      cmd_class_reg  <= s_cmd_class;
+      cmd_words_reg  <= s_cmd_words;
+      dep_valid_reg  <= s_cmd_free;
+      rd_valid_reg   <= read_apply;
+      slice_free_reg <= cmd_slice_words - {{(WORDS_W - BEATS_W) {1'b0}}, cmd_head_reads};
     end
   end
 
   // Apply the command
   // Words are freed in the cycle the RAM is read, so the write side can reuse
   // a word one cycle after its read and never meets the read on one address.
-  assign read_apply    = cmd_valid_reg && cmd_op_reg == `MCQ_OP_READ;
+  // In slice mode a discard reads nothing, and the free does the freeing.
+  assign read_apply = cmd_valid_reg && cmd_op_reg == `MCQ_OP_READ;
   assign discard_apply = cmd_valid_reg && cmd_op_reg == `MCQ_OP_DISCARD;
-  assign free_words    = discard_apply ? cmd_words_reg : {{(WORDS_W - 1) {1'b0}}, 1'b1};
-  assign data_rd_addr  = class_rd_addr[cmd_class_reg*ADDR_W+:ADDR_W];
+  assign free_apply = read_apply || (slice_mode ? dep_valid_reg : discard_apply);
+  assign free_words = slice_mode && dep_valid_reg ? slice_free_reg :
+      !slice_mode && discard_apply ? cmd_words_reg : {{(WORDS_W - 1) {1'b0}}, 1'b1};
+  assign data_rd_addr = class_rd_addr[cmd_class_reg*ADDR_W+:ADDR_W];
 
   // Keep per-class state
   generate
@@ -348,6 +468,13 @@ module mcq_xpoint (
       assign class_open[class_index] = open_valid_reg && open_class_reg == class_index;
       assign class_credit_ok[class_index] = class_credit[class_index*CREDIT_W+:CREDIT_W] !=
           {CREDIT_W{1'b0}};
+
+      // Free, end and request only the leader's packets
+      // A member takes no window credit, and its free retires the oldest
+      // descriptor in place of a push, so its counts stay bounded.
+      assign class_free_here[class_index] = dep_valid_reg && cmd_class_reg == class_index;
+      assign class_end_here[class_index] = class_free_here[class_index] && leader;
+      assign class_request_here[class_index] = class_request[class_index] && leader;
 
       mcq_xpoint_class u_class (
           .clk          (clk),
@@ -359,10 +486,10 @@ module mcq_xpoint (
           .desc_write   (desc_write && write_class == class_index),
           .open_here    (class_open[class_index]),
           .push_take    (push_take[class_index]),
-          .push_complete(push_complete[class_index]),
-          .free_apply   (cmd_valid_reg && cmd_class_reg == class_index),
+          .push_complete(leader ? push_complete[class_index] : class_free_here[class_index]),
+          .free_apply   (free_apply && cmd_class_reg == class_index),
           .free_words   (free_words),
-          .end_apply    (dep_valid_reg && cmd_class_reg == class_index),
+          .end_apply    (class_end_here[class_index]),
           .wr_addr      (class_wr_addr[class_index*ADDR_W+:ADDR_W]),
           .rd_addr      (class_rd_addr[class_index*ADDR_W+:ADDR_W]),
           .desc_wr_addr (class_desc_wr_addr[class_index*ADDR_W+:ADDR_W]),
@@ -390,13 +517,23 @@ module mcq_xpoint (
           .push_here      (m_push_valid && m_push_class == class_index),
           .push_tag       (m_push_tag),
           .command_here   (cmd_valid_reg && cmd_class_reg == class_index),
-          .end_here       (dep_valid_reg && cmd_class_reg == class_index),
+          .end_here       (class_end_here[class_index]),
           .request        (class_request[class_index]),
           .head_tag       (class_head_tag[class_index*TAG_W+:TAG_W]),
           .pushed_none    (class_pushed_none[class_index])
       );
     end
   endgenerate
+
+  // Show progress in packet words where a port column reads an input gang
+  // Every lane has written as many words as the leader, so the packet's
+  // first four words per leader word are in place.
+  assign open_packet_words = open_units_reg[UNITS_W-1:UNIT_SHIFT] +
+      {{(WORDS_W - 1) {1'b0}}, |open_units_reg[UNIT_SHIFT-1:0]};
+  assign open_written_words = open_words_reg << 2;
+  assign open_export_words = !packet_export ? open_words_reg :
+      open_written_words < open_packet_words ? open_written_words : open_packet_words;
+  assign push_declared_words = packet_export ? open_packet_words : open_declared_reg;
 
   // Push descriptors
   mcq_xpoint_push u_push (
@@ -405,14 +542,17 @@ module mcq_xpoint (
       .clear              (class_clear),
       .cfg_ct_enable      (cfg_ct_enable),
       .cfg_ct_threshold   (cfg_ct_threshold),
+      .cfg_leader         (leader),
+      .cfg_store_forward  (port_to_gang),
+      .cfg_beats          (cfg_col_gang),
       .class_credit_ok    (class_credit_ok),
       .class_unpushed     (class_unpushed),
       .class_push_addr    (class_push_addr),
       .open_valid         (open_valid_reg),
       .open_class         (open_class_reg),
       .open_tag           (open_tag_reg),
-      .open_words         (open_words_reg),
-      .open_declared_words(open_declared_reg),
+      .open_words         (open_export_words),
+      .open_declared_words(push_declared_words),
       .open_units         (open_units_reg),
       .open_mark          (open_mark_reg),
       .open_pushed        (open_pushed_reg),
@@ -499,11 +639,11 @@ module mcq_xpoint (
       .rd_data(desc_rd_data)
   );
 
-  // The first flag of a command is not needed because the class state keeps
-  // its own packet framing.
-  wire unused_cmd_first;
+  // The first and last flags of a command are not needed because the class
+  // state keeps its own packet framing and the free flag ends a packet.
+  wire unused_cmd_flags;
 
-  assign unused_cmd_first = s_cmd_first;
+  assign unused_cmd_flags = s_cmd_first || s_cmd_last;
 
   // Delay the progress export to match the push
   // A packet pushed before completion reaches the scheduler two cycles after
@@ -518,11 +658,16 @@ module mcq_xpoint (
       prog_done_tag_reg   <= {(PROG_STAGES * TAG_W) {1'b1}};
       prog_done_words_reg <= {(PROG_STAGES * WORDS_W) {1'b0}};
     end else begin
-      prog_open_valid_reg <= {prog_open_valid_reg[PROG_STAGES-2:0], open_valid_reg};
-      prog_open_tag_reg   <= {prog_open_tag_reg[(PROG_STAGES-1)*TAG_W-1:0], open_tag_reg};
-      prog_open_words_reg <= {prog_open_words_reg[(PROG_STAGES-1)*WORDS_W-1:0], open_words_reg};
-      prog_done_tag_reg   <= {prog_done_tag_reg[(PROG_STAGES-1)*TAG_W-1:0], done_tag_reg};
-      prog_done_words_reg <= {prog_done_words_reg[(PROG_STAGES-1)*WORDS_W-1:0], done_words_reg};
+      prog_open_valid_reg <= {prog_open_valid_reg[PROG_STAGES-2:0], open_valid_reg && leader};
+      prog_open_tag_reg <= {prog_open_tag_reg[(PROG_STAGES-1)*TAG_W-1:0], open_tag_reg};
+      prog_open_words_reg <= {
+        prog_open_words_reg[(PROG_STAGES-1)*WORDS_W-1:0],
+        leader ? open_export_words : {WORDS_W{1'b0}}
+      };
+      prog_done_tag_reg <= {prog_done_tag_reg[(PROG_STAGES-1)*TAG_W-1:0], done_tag_reg};
+      prog_done_words_reg <= {
+        prog_done_words_reg[(PROG_STAGES-1)*WORDS_W-1:0], leader ? done_words_reg : {WORDS_W{1'b0}}
+      };
     end
   end
 
@@ -537,9 +682,11 @@ module mcq_xpoint (
   assign m_dep_valid = dep_valid_reg;
   assign m_dep_class = cmd_class_reg;
   assign m_evt_credit_viol = viol_reg;
-  assign m_empty = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg && !rd_valid_reg;
-  assign m_tmo_valid = class_request;
+  assign m_empty = class_used == {(CLASSES * USED_W) {1'b0}} && !open_valid_reg && !rd_valid_reg &&
+      head_reads_reg == {(CLASSES * BEATS_W) {1'b0}};
+  assign m_tmo_valid = class_request_here;
   assign m_tmo_tag = class_head_tag;
   assign m_inject_done = inject_done_reg;
+  assign m_set_clear = set_clear_reg;
 
 endmodule

@@ -8,6 +8,9 @@ module mcq_xpoint_push (
     input  wire                                   clear,
     input  wire                                   cfg_ct_enable,
     input  wire [        `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
+    input  wire                                   cfg_leader,
+    input  wire                                   cfg_store_forward,
+    input  wire                                   cfg_beats,
     input  wire [               `MCQ_CLASSES-1:0] class_credit_ok,
     input  wire [               `MCQ_CLASSES-1:0] class_unpushed,
     input  wire [`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] class_push_addr,
@@ -47,6 +50,7 @@ module mcq_xpoint_push (
   localparam UNIT_SHIFT = UNITS_W - WORDS_W;
   localparam DESC_DATA_W = `MCQ_DESC_DATA_W + TAG_W;
   localparam DESC_TAG_LSB = `MCQ_DESC_W;
+  localparam [WORDS_W-1:0] BEAT_ROUND = 3;
 
   reg     [         CLASSES-1:0] grant;
   reg     [         CLASS_W-1:0] grant_class;
@@ -71,6 +75,7 @@ module mcq_xpoint_push (
   wire                           desc_fixed;
   wire    [         UNITS_W-1:0] desc_units;
   wire    [         WORDS_W-1:0] desc_words;
+  wire    [         WORDS_W-1:0] desc_push_words;
   wire    [           TAG_W-1:0] desc_tag;
   wire                           desc_mark;
   wire                           desc_errored;
@@ -92,8 +97,8 @@ module mcq_xpoint_push (
   // Find an open packet ready for cut-through
   // It must be the oldest unpushed packet of its class, so no complete
   // packet of that class may be waiting.
-  assign ct_ready = cfg_ct_enable && open_valid && !open_pushed && !open_mark &&
-      open_words >= cfg_ct_threshold;
+  assign ct_ready = cfg_ct_enable && !cfg_store_forward && open_valid && !open_pushed &&
+      !open_mark && open_words >= cfg_ct_threshold;
 
   genvar class_bit;
 
@@ -101,7 +106,7 @@ module mcq_xpoint_push (
     for (class_bit = 0; class_bit < CLASSES; class_bit = class_bit + 1) begin : g_eligible
       assign ct_class[class_bit] = ct_ready && open_class == class_bit &&
           !class_unpushed[class_bit];
-      assign eligible[class_bit] = !stopped_reg && class_credit_ok[class_bit] &&
+      assign eligible[class_bit] = cfg_leader && !stopped_reg && class_credit_ok[class_bit] &&
           (class_unpushed[class_bit] || ct_class[class_bit]);
     end
   endgenerate
@@ -176,6 +181,9 @@ module mcq_xpoint_push (
   assign desc_words = desc_units[UNITS_W-1:UNIT_SHIFT] +
       {{(WORDS_W - 1) {1'b0}}, |desc_units[UNIT_SHIFT-1:0]};
 
+  // Count a gang column's packet in beats of four words
+  assign desc_push_words = cfg_beats ? (desc_words + BEAT_ROUND) >> 2 : desc_words;
+
   // Register the push
   // Push fields load only with a staged pick, so an idle descriptor RAM
   // output never reaches them.
@@ -202,7 +210,7 @@ module mcq_xpoint_push (
         push_complete_reg <= stage_complete_reg;
         if (stage_complete_reg) begin
           push_tag_reg <= desc_tag;
-          push_words_reg <= desc_words;
+          push_words_reg <= desc_push_words;
           push_units_reg <= desc_units;
           push_mark_reg <= desc_mark;
           push_errored_reg <= desc_errored;
