@@ -28,12 +28,19 @@ module mcq_osched #(
     input  wire [      `MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
     input  wire                                         cfg_out_enable,
     input  wire [                        NUM_PORTS-1:0] ctl_row_discard,
+    input  wire [                        NUM_PORTS-1:0] cfg_row_gang,
+    input  wire                                         cfg_col_gang,
+    input  wire [                                  1:0] cfg_col_lane,
+    input  wire [                                  5:0] s_gang_credit_return,
     output wire [                        NUM_PORTS-1:0] m_cmd_sel,
+    output wire [                        NUM_PORTS-1:0] m_cmd_free_sel,
     output wire                                         m_cmd_op,
     output wire [                     `MCQ_CLASS_W-1:0] m_cmd_class,
     output wire                                         m_cmd_first,
     output wire                                         m_cmd_last,
     output wire [                     `MCQ_WORDS_W-1:0] m_cmd_words,
+    output wire [                                  3:0] m_cmd_lane_pad,
+    output wire                                         m_cmd_row_gang,
     output wire                                         m_meta_valid,
     output wire                                         m_meta_first,
     output wire                                         m_meta_last,
@@ -42,7 +49,8 @@ module mcq_osched #(
     output wire [                $clog2(NUM_PORTS)-1:0] m_meta_row,
     output wire [                     `MCQ_CLASS_W-1:0] m_meta_class,
     output wire                                         m_evt_discard,
-    output wire [                      `MCQ_DISC_W-1:0] m_evt_discard_reason
+    output wire [                      `MCQ_DISC_W-1:0] m_evt_discard_reason,
+    output wire                                         m_egress_idle
 );
 
   localparam N = NUM_PORTS;
@@ -57,6 +65,64 @@ module mcq_osched #(
   // The crosspoints apply the cut-through mode when they push
   wire unused_cfg;
   assign unused_cfg = &{1'b0, cfg_ct_enable, cfg_ct_threshold};
+
+  // Rows and columns that can be ganged, in whole groups of four
+  localparam GROUPS = N / 4;
+  localparam GANG_ROWS = 4 * GROUPS;
+  localparam [0:0] CAN_GANG = GROUPS != 0;
+
+  // Register the gang settings
+  // Every new gang term is decoded here, so that none of it sits on the
+  // stage-one, class-pick or command paths. A group changes only while its
+  // rows and columns are empty, so the added cycle is never seen.
+  reg  [N-1:0] row_gang_reg;
+  reg  [N-1:0] set_rows_reg;
+  reg  [N-1:0] store_forward_reg;
+  reg          gang_leader_reg;
+  reg          gang_member_reg;
+  wire [N-1:0] gang_row_mask;
+  wire [N-1:0] row_gang;
+  wire         col_gang;
+
+  genvar row;
+  genvar class_index;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_gang_row
+      assign gang_row_mask[row] = row < GANG_ROWS;
+    end
+  endgenerate
+
+  assign row_gang = cfg_row_gang & gang_row_mask;
+  assign col_gang = cfg_col_gang && CAN_GANG;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_gang_reg      <= {N{1'b0}};
+      set_rows_reg      <= {N{1'b0}};
+      store_forward_reg <= {N{1'b0}};
+      gang_leader_reg   <= 1'b0;
+      gang_member_reg   <= 1'b0;
+    end else begin
+      row_gang_reg      <= row_gang;
+      set_rows_reg      <= row_gang & {N{!col_gang}};
+      store_forward_reg <= ~row_gang & {N{col_gang && cfg_col_lane == 2'd0}};
+      gang_leader_reg   <= col_gang && cfg_col_lane == 2'd0;
+      gang_member_reg   <= col_gang && cfg_col_lane != 2'd0;
+    end
+  end
+
+  // Send a port row's packet to an output gang store-and-forward
+  // Its progress is hidden, so that no word is read before the packet is
+  // complete, whatever the crosspoint pushed.
+  wire [N*WORDS_W-1:0] prog_open_words;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_progress
+      assign prog_open_words[row*WORDS_W+:WORDS_W] = s_prog_open_words[row*WORDS_W+:WORDS_W] &
+          {WORDS_W{!store_forward_reg[row]}};
+    end
+  endgenerate
 
   // Tracker outputs per row
   wire [                N-1:0] push_done;
@@ -80,9 +146,6 @@ module mcq_osched #(
 
   assign pop = stage_pop | side_pop;
 
-  genvar row;
-  genvar class_index;
-
   // Rows
   generate
     for (row = 0; row < N; row = row + 1) begin : g_row
@@ -97,7 +160,7 @@ module mcq_osched #(
           .s_push_complete  (s_push_complete[row]),
           .s_prog_open_valid(s_prog_open_valid[row]),
           .s_prog_open_tag  (s_prog_open_tag[row*TAG_W+:TAG_W]),
-          .s_prog_open_words(s_prog_open_words[row*WORDS_W+:WORDS_W]),
+          .s_prog_open_words(prog_open_words[row*WORDS_W+:WORDS_W]),
           .s_prog_done_tag  (s_prog_done_tag[row*TAG_W+:TAG_W]),
           .s_prog_done_words(s_prog_done_words[row*WORDS_W+:WORDS_W]),
           .m_push_done      (push_done[row]),
@@ -200,6 +263,36 @@ module mcq_osched #(
       .m_first_ready     (first_ready)
   );
 
+  // Gang facts of each next register
+  // A packet of an input gang in a port column frees the slices of all four
+  // rows of its set. The pad lanes of an output gang's last beat are the
+  // lanes above (W - 1) mod 4, with W = ceil(units / 8) words.
+  wire [CLASSES*N-1:0] next_free_sel;
+  wire [  CLASSES-1:0] next_row_gang;
+  wire [CLASSES*4-1:0] next_lane_pad;
+
+  generate
+    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_next_gang
+      wire [N-1:0] held_sel;
+      wire [  1:0] last_lane;
+
+      assign held_sel = next_sel_reg[class_index*N+:N];
+      assign next_row_gang[class_index] = (held_sel & row_gang_reg) != {N{1'b0}};
+      assign last_lane = next_units_reg[class_index*UNITS_W+3+:2] -
+          {1'b0, next_units_reg[class_index*UNITS_W+:3] == 3'd0};
+      assign next_lane_pad[class_index*4+:4] = {
+        last_lane < 2'd3, last_lane < 2'd2, last_lane < 2'd1, 1'b0
+      } & {4{gang_leader_reg}};
+
+      for (row = 0; row < N; row = row + 1) begin : g_set_row
+        localparam LEAD = row - row % 4;
+
+        assign next_free_sel[class_index*N+row] = held_sel[row] ||
+            (set_rows_reg[row] && held_sel[LEAD]);
+      end
+    end
+  endgenerate
+
   // Stage 2, class pick
   wire               choice_valid;
   wire [CLASS_W-1:0] choice_class;
@@ -241,6 +334,9 @@ module mcq_osched #(
   wire [CLASS_W-1:0] discard_class;
   wire [WORDS_W-1:0] discard_words;
   wire [ DISC_W-1:0] discard_reason;
+  wire [      N-1:0] discard_free_sel;
+  wire               discard_row_gang;
+  wire [      N-1:0] cmd_lead_sel;
 
   mcq_osched_side #(
       .NUM_PORTS(N)
@@ -265,12 +361,16 @@ module mcq_osched #(
       .s_next_timeout_hit(next_timeout_hit),
       .s_next_discard_row(next_discard_row),
       .s_next_discardable(next_discardable),
+      .s_next_free_sel   (next_free_sel),
+      .s_next_row_gang   (next_row_gang),
+      .s_set_rows        (set_rows_reg),
+      .s_row_gang        (row_gang_reg),
       .s_choice_valid    (choice_valid),
       .s_choice_class    (choice_class),
       .s_cur_valid       (cur_valid),
       .s_cur_class       (cur_class),
       .s_cur_sel         (cur_sel),
-      .s_cmd_sel         (cmd_sel),
+      .s_cmd_sel         (cmd_lead_sel),
       .s_cmd_class       (cmd_class),
       .s_cmd_prev_sel    (cmd_prev_sel),
       .s_cmd_prev_class  (cmd_prev_class),
@@ -281,7 +381,9 @@ module mcq_osched #(
       .m_discard_sel     (discard_sel),
       .m_discard_class   (discard_class),
       .m_discard_words   (discard_words),
-      .m_discard_reason  (discard_reason)
+      .m_discard_reason  (discard_reason),
+      .m_discard_free_sel(discard_free_sel),
+      .m_discard_row_gang(discard_row_gang)
   );
 
   // Free a next register on a start or a discard
@@ -312,6 +414,9 @@ module mcq_osched #(
       .s_next_complete     (next_complete_reg),
       .s_next_hold         (next_hold),
       .s_next_discard_row  (next_discard_row),
+      .s_next_free_sel     (next_free_sel),
+      .s_next_row_gang     (next_row_gang),
+      .s_next_lane_pad     (next_lane_pad),
       .s_first_ready       (first_ready),
       .s_close_valid       (close_valid),
       .s_close_words       (close_words),
@@ -321,7 +426,13 @@ module mcq_osched #(
       .s_discard_class     (discard_class),
       .s_discard_words     (discard_words),
       .s_discard_reason    (discard_reason),
+      .s_discard_free_sel  (discard_free_sel),
+      .s_discard_row_gang  (discard_row_gang),
       .s_eg_credit_return  (s_eg_credit_return),
+      .s_gang_credit_return(s_gang_credit_return),
+      .s_set_rows          (set_rows_reg),
+      .s_gang_leader       (gang_leader_reg),
+      .s_gang_member       (gang_member_reg),
       .cfg_out_enable      (cfg_out_enable),
       .m_start             (start),
       .m_slot_idle         (slot_idle),
@@ -330,11 +441,15 @@ module mcq_osched #(
       .m_cur_class         (cur_class),
       .m_cur_sel           (cur_sel),
       .m_cmd_sel           (cmd_sel),
+      .m_cmd_lead_sel      (cmd_lead_sel),
+      .m_cmd_free_sel      (m_cmd_free_sel),
       .m_cmd_op            (m_cmd_op),
       .m_cmd_class         (cmd_class),
       .m_cmd_first         (cmd_first),
       .m_cmd_last          (cmd_last),
       .m_cmd_words         (m_cmd_words),
+      .m_cmd_lane_pad      (m_cmd_lane_pad),
+      .m_cmd_row_gang      (m_cmd_row_gang),
       .m_cmd_prev_sel      (cmd_prev_sel),
       .m_cmd_prev_class    (cmd_prev_class),
       .m_meta_valid        (m_meta_valid),
@@ -342,7 +457,8 @@ module mcq_osched #(
       .m_meta_filler       (m_meta_filler),
       .m_meta_row          (m_meta_row),
       .m_evt_discard       (m_evt_discard),
-      .m_evt_discard_reason(m_evt_discard_reason)
+      .m_evt_discard_reason(m_evt_discard_reason),
+      .m_egress_idle       (m_egress_idle)
   );
 
   assign m_cmd_sel    = cmd_sel;

@@ -25,6 +25,10 @@ module mcq_osched_side #(
     input  wire [                       `MCQ_CLASSES-1:0] s_next_timeout_hit,
     input  wire [                       `MCQ_CLASSES-1:0] s_next_discard_row,
     input  wire [                       `MCQ_CLASSES-1:0] s_next_discardable,
+    input  wire [             `MCQ_CLASSES*NUM_PORTS-1:0] s_next_free_sel,
+    input  wire [                       `MCQ_CLASSES-1:0] s_next_row_gang,
+    input  wire [                          NUM_PORTS-1:0] s_set_rows,
+    input  wire [                          NUM_PORTS-1:0] s_row_gang,
     input  wire                                           s_choice_valid,
     input  wire [                       `MCQ_CLASS_W-1:0] s_choice_class,
     input  wire                                           s_cur_valid,
@@ -41,7 +45,9 @@ module mcq_osched_side #(
     output wire [                          NUM_PORTS-1:0] m_discard_sel,
     output wire [                       `MCQ_CLASS_W-1:0] m_discard_class,
     output wire [                       `MCQ_WORDS_W-1:0] m_discard_words,
-    output wire [                        `MCQ_DISC_W-1:0] m_discard_reason
+    output wire [                        `MCQ_DISC_W-1:0] m_discard_reason,
+    output wire [                          NUM_PORTS-1:0] m_discard_free_sel,
+    output wire                                           m_discard_row_gang
 );
 
   localparam N = NUM_PORTS;
@@ -96,19 +102,25 @@ module mcq_osched_side #(
   reg     [CLASS_W-1:0] next_side_class;
   reg     [WORDS_W-1:0] next_side_words;
   reg     [ DISC_W-1:0] next_side_reason;
+  reg     [      N-1:0] next_side_free_sel;
+  reg                   next_side_row_gang;
   integer               next_side_index;
 
   always @(*) begin
-    next_side_index  = 0;
-    next_side_sel    = {N{1'b0}};
-    next_side_class  = {CLASS_W{1'b0}};
-    next_side_words  = {WORDS_W{1'b0}};
-    next_side_reason = {DISC_W{1'b0}};
+    next_side_index    = 0;
+    next_side_sel      = {N{1'b0}};
+    next_side_free_sel = {N{1'b0}};
+    next_side_row_gang = 1'b0;
+    next_side_class    = {CLASS_W{1'b0}};
+    next_side_words    = {WORDS_W{1'b0}};
+    next_side_reason   = {DISC_W{1'b0}};
     for (
         next_side_index = 0; next_side_index < CLASSES; next_side_index = next_side_index + 1
     ) begin
       if (next_side_grant[next_side_index]) begin
         next_side_sel = next_side_sel | s_next_sel[next_side_index*N+:N];
+        next_side_free_sel = next_side_free_sel | s_next_free_sel[next_side_index*N+:N];
+        next_side_row_gang = next_side_row_gang | s_next_row_gang[next_side_index];
         next_side_class = next_side_class | next_side_index[CLASS_W-1:0];
         next_side_words = next_side_words | s_next_words[next_side_index*WORDS_W+:WORDS_W];
         next_side_reason = next_side_reason | (s_next_mark[next_side_index] ?
@@ -264,11 +276,27 @@ module mcq_osched_side #(
       (side_errored_reg ? `MCQ_DISC_ERRORED : `MCQ_DISC_MARKED) :
       s_drain ? `MCQ_DISC_DISABLED : side_discard_row ? `MCQ_DISC_DRAIN : `MCQ_DISC_TIMEOUT;
 
+  // Widen the registered pick to its set
+  wire [N-1:0] side_free_sel;
+  wire         side_row_gang;
+
+  generate
+    for (row = 0; row < N; row = row + 1) begin : g_side_set
+      localparam LEAD = row - row % 4;
+
+      assign side_free_sel[row] = side_sel_reg[row] || (s_set_rows[row] && side_sel_reg[LEAD]);
+    end
+  endgenerate
+
+  assign side_row_gang = (side_sel_reg & s_row_gang) != {N{1'b0}};
+
   // Merge the two discard sources, next registers first
   assign m_discard_valid = next_side_fire || side_fire;
   assign m_discard_sel = next_side_fire ? next_side_sel : side_sel_reg;
   assign m_discard_class = next_side_fire ? next_side_class : side_class_reg;
   assign m_discard_words = next_side_fire ? next_side_words : side_words_reg;
   assign m_discard_reason = next_side_fire ? next_side_reason : side_reason_code;
+  assign m_discard_free_sel = next_side_fire ? next_side_free_sel : side_free_sel;
+  assign m_discard_row_gang = next_side_fire ? next_side_row_gang : side_row_gang;
 
 endmodule
