@@ -16,6 +16,11 @@ module mcq_colread #(
     input  wire                            s_meta_filler,
     input  wire [   $clog2(NUM_PORTS)-1:0] s_meta_row,
     input  wire [        `MCQ_CLASS_W-1:0] s_meta_class,
+    input  wire                            s_meta_pad,
+    input  wire                            cfg_gang,
+    input  wire [                     1:0] cfg_lane,
+    output wire                            m_gang_poison,
+    input  wire [                     2:0] s_gang_poison,
     output wire [                     1:0] m_eg_credit_return,
     output wire                            m_evt_data_corr,
     output wire                            m_evt_data_uncorr,
@@ -48,7 +53,7 @@ module mcq_colread #(
   localparam CLASS_W = `MCQ_CLASS_W;
   localparam LEN_W = `MCQ_LEN_W;
   localparam STAMP_W = `MCQ_STAMP_W;
-  localparam META_W = 4 + CLASS_W;
+  localparam META_W = 5 + CLASS_W;
   localparam TREE_RADIX = 4;
   localparam LEVEL1 = (N + TREE_RADIX - 1) / TREE_RADIX;
   localparam LEVEL2 = (LEVEL1 + TREE_RADIX - 1) / TREE_RADIX;
@@ -79,7 +84,7 @@ module mcq_colread #(
       .clk    (core_clk),
       .rst    (core_rst),
       .s_valid(s_meta_valid),
-      .s_data ({s_meta_class, s_meta_filler, s_meta_drop, s_meta_last, s_meta_first}),
+      .s_data ({s_meta_pad, s_meta_class, s_meta_filler, s_meta_drop, s_meta_last, s_meta_first}),
       .m_valid(meta_rd_valid),
       .m_data (meta_rd_data)
   );
@@ -177,6 +182,7 @@ module mcq_colread #(
   wire               tree_drop;
   wire               tree_filler;
   wire [CLASS_W-1:0] tree_class;
+  wire               tree_pad;
   wire               word_uncorrectable;
   wire               word_corrected;
   wire               poison;
@@ -187,6 +193,7 @@ module mcq_colread #(
   assign tree_drop = meta_tree_data[2];
   assign tree_filler = meta_tree_data[3];
   assign tree_class = meta_tree_data[4+:CLASS_W];
+  assign tree_pad = meta_tree_data[4+CLASS_W];
   assign word_uncorrectable = lane_uncorrectable != {LANES{1'b0}} || side_parity_bad;
   assign word_corrected = lane_corrected != {LANES{1'b0}} && !word_uncorrectable;
   assign poison = (poison_reg && !tree_first) || word_uncorrectable;
@@ -229,7 +236,10 @@ module mcq_colread #(
 
   // Write the egress entry
   // Words of a packet finished under the stuck-egress rule are dropped. A
-  // filler entry carries no read and ends that packet at the port.
+  // filler entry carries no read and ends that packet at the port. A pad
+  // word of an output gang is read and checked like any word, and leaves
+  // with zero data.
+  wire               member;
   wire               tree_write;
   wire               tree_end;
   reg                write_reg;
@@ -243,6 +253,7 @@ module mcq_colread #(
   reg                evt_res_valid_reg;
   reg  [STAMP_W-1:0] evt_res_time_reg;
 
+  assign member     = cfg_gang && cfg_lane != 2'd0;
   assign tree_write = meta_tree_valid && !tree_drop;
   assign tree_end   = tree_last && (poison || side_error);
 
@@ -257,14 +268,16 @@ module mcq_colread #(
       write_reg         <= tree_write;
       evt_corr_reg      <= meta_tree_valid && !tree_filler && word_corrected;
       evt_uncorr_reg    <= meta_tree_valid && !tree_filler && word_uncorrectable;
-      evt_packet_reg    <= tree_write && !tree_filler && tree_last;
-      evt_res_valid_reg <= meta_tree_valid && tree_first;
+      evt_packet_reg    <= tree_write && !tree_filler && tree_last && !member;
+      evt_res_valid_reg <= meta_tree_valid && tree_first && !member;
     end
   end
 
   always @(posedge core_clk) begin
     if (tree_filler) begin
       entry_reg <= {1'b1, 1'b1, 1'b0, {WORD_W{1'b0}}};
+    end else if (tree_pad) begin
+      entry_reg <= {tree_end, tree_last, tree_first, {WORD_W{1'b0}}};
     end else begin
       entry_reg <= {tree_end, tree_last, tree_first, decoded};
     end
@@ -272,6 +285,47 @@ module mcq_colread #(
     evt_bytes_reg    <= tree_bytes;
     evt_poisoned_reg <= tree_end;
     evt_res_time_reg <= now_reg - tree_stamp - READ_DELAY;
+  end
+
+  // Exchange the packet poison with the other lanes of an output gang
+  // The last words of a beat leave the four read trees in the same cycle, so
+  // each lane's registered poison meets the others' while its last entry is
+  // waiting to be written.
+  reg                lane_poison_reg;
+  wire               others_poison;
+  wire [ENTRY_W-1:0] fifo_wr_data;
+
+  assign others_poison = cfg_gang && s_gang_poison != 3'd0;
+  assign fifo_wr_data = {
+    entry_reg[ENTRY_ERROR] || (others_poison && entry_reg[ENTRY_LAST]), entry_reg[ENTRY_LAST:0]
+  };
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      lane_poison_reg <= 1'b0;
+    end else begin
+      lane_poison_reg <= meta_tree_valid && tree_end;
+    end
+  end
+
+  // Hold the leader's packet event one cycle for the combined poison
+  reg               gang_packet_reg;
+  reg [CLASS_W-1:0] gang_class_reg;
+  reg [  LEN_W-1:0] gang_bytes_reg;
+  reg               gang_poisoned_reg;
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      gang_packet_reg <= 1'b0;
+    end else begin
+      gang_packet_reg <= cfg_gang && evt_packet_reg;
+    end
+  end
+
+  always @(posedge core_clk) begin
+    gang_class_reg    <= evt_class_reg;
+    gang_bytes_reg    <= evt_bytes_reg;
+    gang_poisoned_reg <= evt_poisoned_reg || others_poison;
   end
 
   // Egress FIFO
@@ -291,7 +345,7 @@ module mcq_colread #(
       .wr_clk  (core_clk),
       .wr_rst  (core_rst),
       .wr_en   (write_reg),
-      .wr_data (entry_reg),
+      .wr_data (fifo_wr_data),
       .wr_full (fifo_full),
       .wr_count(fifo_wr_count),
       .rd_clk  (link_clk),
@@ -329,10 +383,11 @@ module mcq_colread #(
   assign m_eg_credit_return = return_reg;
   assign m_evt_data_corr = evt_corr_reg;
   assign m_evt_data_uncorr = evt_uncorr_reg;
-  assign m_evt_packet_out = evt_packet_reg;
-  assign m_evt_out_class = evt_class_reg;
-  assign m_evt_out_bytes = evt_bytes_reg;
-  assign m_evt_out_poisoned = evt_poisoned_reg;
+  assign m_gang_poison = lane_poison_reg;
+  assign m_evt_packet_out = cfg_gang ? gang_packet_reg : evt_packet_reg;
+  assign m_evt_out_class = cfg_gang ? gang_class_reg : evt_class_reg;
+  assign m_evt_out_bytes = cfg_gang ? gang_bytes_reg : evt_bytes_reg;
+  assign m_evt_out_poisoned = cfg_gang ? gang_poisoned_reg : evt_poisoned_reg;
   assign m_evt_res_valid = evt_res_valid_reg;
   assign m_evt_res_time = evt_res_time_reg;
 
