@@ -62,6 +62,18 @@ proc set_port_delays {clock period inputs outputs} {
   }
 }
 
+# Gang ports take the core share as well
+# The signals between the four ports of a group (mcq_port m_gang_* and
+# s_gang_*) and between its four columns (mcq_column m_gang_*, s_gang_*,
+# m_set_clear and s_set_clear) leave the sending unit from a flop or one
+# gate after it and reach flops of the neighbour through top-level wires
+# only, so 20% of the period outside each unit holds them. The timing of
+# mcq_top reads the column and the port as timing models and times these
+# paths whole, flop to flop, which checks the share. The next gang state
+# (mcq_cfg cfg_gang_next) is formed in the cycle of the switch pulse from
+# mcq_contain and loads the copies of the state in mcq_top, so its path runs
+# through two units. It takes the same share at each unit, and the timing of
+# mcq_top times it whole as well.
 set_port_delays core_clk $core_period $core_inputs $core_outputs
 if {[llength $link_clk_port] > 0} {
   set_port_delays link_clk $link_period $link_inputs $link_outputs

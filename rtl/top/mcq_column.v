@@ -19,6 +19,13 @@ module mcq_column (
     input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_mark,
     input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_error,
     input  wire [               `MCQ_NUM_PORTS*`MCQ_STAMP_W-1:0] s_row_stamp,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_beat_first,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_beat_last,
+    input  wire [               `MCQ_NUM_PORTS*`MCQ_WORDS_W-1:0] s_row_beats,
+    input  wire                                                  cfg_col_gang,
+    input  wire [                                           1:0] cfg_col_lane,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_set_clear,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_set_clear,
     input  wire [                `MCQ_NUM_PORTS*`MCQ_MODE_W-1:0] cfg_row_mode,
     input  wire [`MCQ_NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] cfg_row_base,
     input  wire [`MCQ_NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_row_size,
@@ -26,6 +33,8 @@ module mcq_column (
     input  wire [                       `MCQ_COL_MODE_THR_W-1:0] cfg_ct_threshold,
     input  wire [               `MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_quanta,
     input  wire                                                  cfg_out_enable,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] cfg_row_gang,
+    input  wire [                                           5:0] s_gang_credit_return,
     input  wire [                            `MCQ_NUM_PORTS-1:0] cfg_row_apply,
     input  wire [                            `MCQ_NUM_PORTS-1:0] ctl_row_discard,
     input  wire                                                  ctl_hol_tick,
@@ -53,11 +62,41 @@ module mcq_column (
     output wire                                                  m_evt_out_poisoned,
     output wire                                                  m_evt_res_valid,
     output wire [                              `MCQ_STAMP_W-1:0] m_evt_res_time,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_gang_cmd_sel,
+    output wire [                            `MCQ_NUM_PORTS-1:0] m_gang_cmd_free_sel,
+    output wire                                                  m_gang_cmd_op,
+    output wire [                              `MCQ_CLASS_W-1:0] m_gang_cmd_class,
+    output wire                                                  m_gang_cmd_first,
+    output wire                                                  m_gang_cmd_last,
+    output wire [                              `MCQ_WORDS_W-1:0] m_gang_cmd_words,
+    output wire [                                           3:0] m_gang_cmd_lane_pad,
+    output wire                                                  m_gang_cmd_row_gang,
+    output wire                                                  m_gang_meta_valid,
+    output wire                                                  m_gang_meta_drop,
+    output wire                                                  m_gang_meta_filler,
+    output wire [                    $clog2(`MCQ_NUM_PORTS)-1:0] m_gang_meta_row,
+    output wire [                                           1:0] m_gang_credit_return,
     output wire [                               `MCQ_WORD_W-1:0] m_axis_tdata,
     output wire                                                  m_axis_tvalid,
     input  wire                                                  m_axis_tready,
     output wire                                                  m_axis_tlast,
-    output wire                                                  m_axis_tuser
+    output wire                                                  m_axis_tuser,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_gang_cmd_sel,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_gang_cmd_free_sel,
+    input  wire                                                  s_gang_cmd_op,
+    input  wire [                              `MCQ_CLASS_W-1:0] s_gang_cmd_class,
+    input  wire                                                  s_gang_cmd_first,
+    input  wire                                                  s_gang_cmd_last,
+    input  wire [                              `MCQ_WORDS_W-1:0] s_gang_cmd_words,
+    input  wire [                                           3:0] s_gang_cmd_lane_pad,
+    input  wire                                                  s_gang_cmd_row_gang,
+    input  wire                                                  s_gang_meta_valid,
+    input  wire                                                  s_gang_meta_drop,
+    input  wire                                                  s_gang_meta_filler,
+    input  wire [                    $clog2(`MCQ_NUM_PORTS)-1:0] s_gang_meta_row,
+    output wire                                                  m_gang_poison,
+    input  wire [                                           2:0] s_gang_poison,
+    output wire                                                  m_egress_idle
 );
 
   localparam NUM_PORTS = `MCQ_NUM_PORTS;
@@ -65,6 +104,7 @@ module mcq_column (
   localparam ROW_INDEX_W = $clog2(NUM_PORTS);
   localparam BASE_W = `MCQ_CLASSES * `MCQ_XP_ADDR_W;
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
+  localparam GANG_LANES = 4;
 
   // Crosspoint buses
   wire [                        NUM_PORTS-1:0] push_valid;
@@ -90,14 +130,37 @@ module mcq_column (
   wire [                        NUM_PORTS-1:0] inject_done;
 
   wire [                        NUM_PORTS-1:0] xpoint_empty;
+  wire [                        NUM_PORTS-1:0] set_clear;
+  wire [                        NUM_PORTS-1:0] leader_set_clear;
+
+  // Own scheduler's command bus and read metadata
+  wire [                        NUM_PORTS-1:0] sched_cmd_sel;
+  wire [                        NUM_PORTS-1:0] sched_cmd_free_sel;
+  wire                                         sched_cmd_op;
+  wire [                     `MCQ_CLASS_W-1:0] sched_cmd_class;
+  wire                                         sched_cmd_first;
+  wire                                         sched_cmd_last;
+  wire [                     `MCQ_WORDS_W-1:0] sched_cmd_words;
+  wire [                       GANG_LANES-1:0] sched_cmd_lane_pad;
+  wire                                         sched_cmd_row_gang;
+  wire                                         sched_meta_valid;
+  wire                                         sched_meta_first;
+  wire                                         sched_meta_last;
+  wire                                         sched_meta_drop;
+  wire                                         sched_meta_filler;
+  wire [                      ROW_INDEX_W-1:0] sched_meta_row;
+  wire [                     `MCQ_CLASS_W-1:0] sched_meta_class;
+  wire [                                  1:0] sched_credit_return;
 
   // Command bus
   wire [                        NUM_PORTS-1:0] cmd_sel;
+  wire [                        NUM_PORTS-1:0] cmd_free_sel;
   wire                                         cmd_op;
   wire [                     `MCQ_CLASS_W-1:0] cmd_class;
   wire                                         cmd_first;
   wire                                         cmd_last;
   wire [                     `MCQ_WORDS_W-1:0] cmd_words;
+  wire [                       GANG_LANES-1:0] cmd_lane_pad;
 
   // Read metadata and egress credit
   wire                                         meta_valid;
@@ -107,6 +170,7 @@ module mcq_column (
   wire                                         meta_filler;
   wire [                      ROW_INDEX_W-1:0] meta_row;
   wire [                     `MCQ_CLASS_W-1:0] meta_class;
+  wire                                         meta_pad;
   wire [                                  1:0] eg_credit_return;
   wire                                         evt_data_corr;
   wire                                         evt_data_uncorr;
@@ -120,15 +184,15 @@ module mcq_column (
   // per column cuts those nets, and each of them takes effect one core cycle
   // later. The injection settings are copied together, so that an arming
   // never meets the settings of another write.
-  reg [`MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
-  reg                      hol_tick_reg;
-  reg [     NUM_PORTS-1:0] inject_arm_reg;
-  reg [               1:0] inject_target_reg;
-  reg [               1:0] inject_lane_reg;
-  reg                      inject_double_reg;
-  reg                      inject_generation_reg;
+  reg     [`MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
+  reg                          hol_tick_reg;
+  reg     [     NUM_PORTS-1:0] inject_arm_reg;
+  reg     [               1:0] inject_target_reg;
+  reg     [               1:0] inject_lane_reg;
+  reg                          inject_double_reg;
+  reg                          inject_generation_reg;
 
-  integer arm_row;
+  integer                      arm_row;
 
   always @(posedge core_clk) begin
     if (core_rst) begin
@@ -152,9 +216,20 @@ module mcq_column (
     end
   end
 
+  // Free on the last or discard command of a port packet
+
   // Place the crosspoints of this column
   generate
     for (row = 0; row < NUM_PORTS; row = row + 1) begin : g_row
+      localparam ROW_LANE = row % 4;
+      localparam LEADER_ROW = row - row % 4;
+
+      // Take a set's clear from its leader
+      // A gang column's leader crosspoint sits in the gang's first column,
+      // and an input gang's in its first row.
+      assign leader_set_clear[row] = cfg_col_gang ?
+          s_set_clear[cfg_row_gang[row] ? LEADER_ROW : row] : set_clear[LEADER_ROW];
+
       mcq_xpoint u_xpoint (
           .clk                (core_clk),
           .rst                (core_rst),
@@ -169,11 +244,18 @@ module mcq_column (
           .s_row_mark         (s_row_mark[row]),
           .s_row_error        (s_row_error[row]),
           .s_row_stamp        (s_row_stamp[row*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
+          .s_row_beat_first   (s_row_beat_first[row]),
+          .s_row_beat_last    (s_row_beat_last[row]),
+          .s_row_beats        (s_row_beats[row*`MCQ_WORDS_W+:2]),
           .cfg_mode           (cfg_row_mode[row*`MCQ_MODE_W+:`MCQ_MODE_W]),
           .cfg_base           (cfg_row_base[row*BASE_W+:BASE_W]),
           .cfg_size           (cfg_row_size[row*SIZE_W+:SIZE_W]),
           .cfg_ct_enable      (cfg_ct_enable),
           .cfg_ct_threshold   (cfg_ct_threshold),
+          .cfg_row_gang       (cfg_row_gang[row]),
+          .cfg_row_lane       (ROW_LANE[1:0]),
+          .cfg_col_gang       (cfg_col_gang),
+          .cfg_col_lane       (cfg_col_lane),
           .s_apply            (cfg_row_apply[row]),
           .s_drain_discard    (ctl_row_discard[row]),
           .s_hol_tick         (hol_tick_reg),
@@ -189,6 +271,8 @@ module mcq_column (
           .s_cmd_first        (cmd_first),
           .s_cmd_last         (cmd_last),
           .s_cmd_words        (cmd_words),
+          .s_cmd_free         (cmd_free_sel[row]),
+          .s_set_clear        (leader_set_clear[row]),
           .m_push_valid       (push_valid[row]),
           .m_push_class       (push_class[row*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
           .m_push_tag         (push_tag[row*`MCQ_TAG_W+:`MCQ_TAG_W]),
@@ -212,6 +296,7 @@ module mcq_column (
           .m_tmo_valid        (tmo_valid[row*`MCQ_CLASSES+:`MCQ_CLASSES]),
           .m_tmo_tag          (tmo_tag[row*`MCQ_CLASSES*`MCQ_TAG_W+:`MCQ_CLASSES*`MCQ_TAG_W]),
           .m_inject_done      (inject_done[row]),
+          .m_set_clear        (set_clear[row]),
           .m_empty            (xpoint_empty[row])
       );
     end
@@ -238,28 +323,108 @@ module mcq_column (
       .s_prog_done_words   (prog_done_words),
       .s_tmo_valid         (tmo_valid),
       .s_tmo_tag           (tmo_tag),
-      .s_eg_credit_return  (eg_credit_return),
+      .s_eg_credit_return  (sched_credit_return),
       .cfg_ct_enable       (cfg_ct_enable),
       .cfg_ct_threshold    (cfg_ct_threshold),
       .cfg_quanta          (cfg_quanta),
       .cfg_out_enable      (cfg_out_enable),
       .ctl_row_discard     (ctl_row_discard),
-      .m_cmd_sel           (cmd_sel),
-      .m_cmd_op            (cmd_op),
-      .m_cmd_class         (cmd_class),
-      .m_cmd_first         (cmd_first),
-      .m_cmd_last          (cmd_last),
-      .m_cmd_words         (cmd_words),
-      .m_meta_valid        (meta_valid),
-      .m_meta_first        (meta_first),
-      .m_meta_last         (meta_last),
-      .m_meta_drop         (meta_drop),
-      .m_meta_filler       (meta_filler),
-      .m_meta_row          (meta_row),
-      .m_meta_class        (meta_class),
+      .cfg_row_gang        (cfg_row_gang),
+      .cfg_col_gang        (cfg_col_gang),
+      .cfg_col_lane        (cfg_col_lane),
+      .s_gang_credit_return(s_gang_credit_return),
+      .m_cmd_sel           (sched_cmd_sel),
+      .m_cmd_free_sel      (sched_cmd_free_sel),
+      .m_cmd_lane_pad      (sched_cmd_lane_pad),
+      .m_cmd_row_gang      (sched_cmd_row_gang),
+      .m_cmd_op            (sched_cmd_op),
+      .m_cmd_class         (sched_cmd_class),
+      .m_cmd_first         (sched_cmd_first),
+      .m_cmd_last          (sched_cmd_last),
+      .m_cmd_words         (sched_cmd_words),
+      .m_meta_valid        (sched_meta_valid),
+      .m_meta_first        (sched_meta_first),
+      .m_meta_last         (sched_meta_last),
+      .m_meta_drop         (sched_meta_drop),
+      .m_meta_filler       (sched_meta_filler),
+      .m_meta_row          (sched_meta_row),
+      .m_meta_class        (sched_meta_class),
       .m_evt_discard       (m_evt_discard),
-      .m_evt_discard_reason(m_evt_discard_reason)
+      .m_evt_discard_reason(m_evt_discard_reason),
+      .m_egress_idle       (m_egress_idle)
   );
+
+  // Broadcast the commands to the other lanes of an output gang
+  assign m_gang_cmd_sel = sched_cmd_sel;
+  assign m_gang_cmd_free_sel = sched_cmd_free_sel;
+  assign m_gang_cmd_op = sched_cmd_op;
+  assign m_gang_cmd_class = sched_cmd_class;
+  assign m_gang_cmd_first = sched_cmd_first;
+  assign m_gang_cmd_last = sched_cmd_last;
+  assign m_gang_cmd_words = sched_cmd_words;
+  assign m_gang_cmd_lane_pad = sched_cmd_lane_pad;
+  assign m_gang_cmd_row_gang = sched_cmd_row_gang;
+  assign m_gang_meta_valid = sched_meta_valid;
+  assign m_gang_meta_drop = sched_meta_drop;
+  assign m_gang_meta_filler = sched_meta_filler;
+  assign m_gang_meta_row = sched_meta_row;
+
+  // Map the leader's rows onto this lane
+  // An input-gang packet sits in row 4g+j of lane j's column, where the
+  // leader's command names row 4g. A port row is the same in every lane.
+  wire                   member;
+  wire [ GANG_LANES-1:0] lane_onehot;
+  wire [  NUM_PORTS-1:0] member_sel;
+  wire [  NUM_PORTS-1:0] member_free_sel;
+  reg  [ROW_INDEX_W-1:0] lane_row;
+  wire [ROW_INDEX_W-1:0] member_row;
+
+  assign member      = cfg_col_gang && cfg_col_lane != 2'd0;
+  assign lane_onehot = {{(GANG_LANES - 1) {1'b0}}, 1'b1} << cfg_col_lane;
+
+  always @(*) begin
+    lane_row      = {ROW_INDEX_W{1'b0}};
+    lane_row[1:0] = cfg_col_lane;
+  end
+
+  generate
+    for (row = 0; row < NUM_PORTS; row = row + 1) begin : g_member_row
+      localparam LEADER_ROW = row - row % GANG_LANES;
+
+      assign member_sel[row] = s_gang_cmd_row_gang ?
+          lane_onehot[row%GANG_LANES] && s_gang_cmd_sel[LEADER_ROW] : s_gang_cmd_sel[row];
+      assign member_free_sel[row] = s_gang_cmd_row_gang ?
+          lane_onehot[row%GANG_LANES] && s_gang_cmd_free_sel[LEADER_ROW] : s_gang_cmd_free_sel[row];
+    end
+  endgenerate
+
+  assign member_row = s_gang_cmd_row_gang ? s_gang_meta_row | lane_row : s_gang_meta_row;
+
+  // Follow the leader's commands in a member column
+  // The first, last and class of a read are taken from the command bus,
+  // which the leader's scheduler drives with the same bits as its metadata.
+  assign cmd_sel = member ? member_sel : sched_cmd_sel;
+  assign cmd_free_sel = member ? member_free_sel : sched_cmd_free_sel;
+  assign cmd_op = member ? s_gang_cmd_op : sched_cmd_op;
+  assign cmd_class = member ? s_gang_cmd_class : sched_cmd_class;
+  assign cmd_first = member ? s_gang_cmd_first : sched_cmd_first;
+  assign cmd_last = member ? s_gang_cmd_last : sched_cmd_last;
+  assign cmd_words = member ? s_gang_cmd_words : sched_cmd_words;
+  assign cmd_lane_pad = member ? s_gang_cmd_lane_pad : sched_cmd_lane_pad;
+  assign meta_valid = member ? s_gang_meta_valid : sched_meta_valid;
+  assign meta_first = member ? s_gang_cmd_first : sched_meta_first;
+  assign meta_last = member ? s_gang_cmd_last : sched_meta_last;
+  assign meta_drop = member ? s_gang_meta_drop : sched_meta_drop;
+  assign meta_filler = member ? s_gang_meta_filler : sched_meta_filler;
+  assign meta_row = member ? member_row : sched_meta_row;
+  assign meta_class = member ? s_gang_cmd_class : sched_meta_class;
+  assign meta_pad = cfg_col_gang && cmd_lane_pad[cfg_col_lane];
+
+  // Return a member's egress credits to the leader's scheduler
+  // The member's own scheduler is idle and keeps its credits for the time
+  // the group is split again.
+  assign sched_credit_return = member ? 2'd0 : eg_credit_return;
+  assign m_gang_credit_return = member ? eg_credit_return : 2'd0;
 
   // Column read and egress port
   mcq_colread #(
@@ -276,6 +441,11 @@ module mcq_column (
       .s_meta_filler     (meta_filler),
       .s_meta_row        (meta_row),
       .s_meta_class      (meta_class),
+      .s_meta_pad        (meta_pad),
+      .cfg_gang          (cfg_col_gang),
+      .cfg_lane          (cfg_col_lane),
+      .m_gang_poison     (m_gang_poison),
+      .s_gang_poison     (s_gang_poison),
       .m_eg_credit_return(eg_credit_return),
       .m_evt_data_corr   (evt_data_corr),
       .m_evt_data_uncorr (evt_data_uncorr),
@@ -294,6 +464,12 @@ module mcq_column (
       .m_axis_tlast      (m_axis_tlast),
       .m_axis_tuser      (m_axis_tuser)
   );
+
+  // Leave the beat counts above the crosspoint's field unread
+  // A count of beats is 1 to 3, and the row bus carries it in a word count.
+  wire unused_beats;
+
+  assign unused_beats = &{1'b0, s_row_beats};
 
   // Register the column events
   // Crosspoint events leave one bit per row, so that two rows reporting in
@@ -332,5 +508,6 @@ module mcq_column (
 
   // Report a finished injection
   assign m_inject_done     = |inject_done;
+  assign m_set_clear       = set_clear;
 
 endmodule

@@ -39,6 +39,7 @@ module mcq_top (
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
   localparam QUANTA_W = `MCQ_CLASSES * `MCQ_QUANTUM_W;
   localparam THR_W = `MCQ_COL_MODE_THR_W;
+  localparam ROW_INDEX_W = $clog2(NUM_PORTS);
 
   // Resets
   wire core_rst;
@@ -146,6 +147,61 @@ module mcq_top (
   wire [             NUM_PORTS*NUM_PORTS-1:0] credit_dep_valid;
   wire [NUM_PORTS*NUM_PORTS*`MCQ_CLASS_W-1:0] credit_dep_class;
 
+  // Port ganging, group g at [g], lane buses of port p at [p]
+  localparam GROUPS = NUM_PORTS / `MCQ_GANG_LANES;
+
+  wire [                   GROUPS-1:0] gang_active;
+  wire [                   GROUPS-1:0] gang_next;
+
+  // Copies of the gang state, read only by the top-level checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         NUM_PORTS*GROUPS-1:0] gang_copy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [                   GROUPS-1:0] gang_block;
+  wire [                   GROUPS-1:0] gang_switch;
+  wire [                NUM_PORTS-1:0] gang_ack;
+  wire [                NUM_PORTS-1:0] row_beat_first;
+  wire [                NUM_PORTS-1:0] row_beat_last;
+  wire [   NUM_PORTS*`MCQ_WORDS_W-1:0] row_beats;
+  wire [                NUM_PORTS-1:0] lane_ready;
+  wire [                NUM_PORTS-1:0] lane_seen;
+  wire [                NUM_PORTS-1:0] lane_error;
+  wire [                NUM_PORTS-1:0] lane_loss;
+  wire [                NUM_PORTS-1:0] lane_length;
+
+  // Leader broadcasts, driven by every port and column
+  // Only the leader's copy is read, by the four lanes of its group, so the
+  // copies of the other lanes are left unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                NUM_PORTS-1:0] lead_start;
+  wire [                NUM_PORTS-1:0] lead_enable;
+  wire [                NUM_PORTS-1:0] lead_drop;
+  wire [                NUM_PORTS-1:0] lead_mark;
+  wire [      NUM_PORTS*NUM_PORTS-1:0] lead_mask;
+  wire [   NUM_PORTS*`MCQ_CLASS_W-1:0] lead_class;
+  wire [   NUM_PORTS*`MCQ_WORDS_W-1:0] lead_words;
+  wire [   NUM_PORTS*`MCQ_UNITS_W-1:0] lead_units;
+  wire [   NUM_PORTS*`MCQ_WORDS_W-1:0] lead_beats;
+  wire [      NUM_PORTS*NUM_PORTS-1:0] gang_cmd_sel;
+  wire [      NUM_PORTS*NUM_PORTS-1:0] gang_cmd_free_sel;
+  wire [                NUM_PORTS-1:0] gang_cmd_op;
+  wire [   NUM_PORTS*`MCQ_CLASS_W-1:0] gang_cmd_class;
+  wire [                NUM_PORTS-1:0] gang_cmd_first;
+  wire [                NUM_PORTS-1:0] gang_cmd_last;
+  wire [   NUM_PORTS*`MCQ_WORDS_W-1:0] gang_cmd_words;
+  wire [NUM_PORTS*`MCQ_GANG_LANES-1:0] gang_cmd_lane_pad;
+  wire [                NUM_PORTS-1:0] gang_cmd_row_gang;
+  wire [                NUM_PORTS-1:0] gang_meta_valid;
+  wire [                NUM_PORTS-1:0] gang_meta_drop;
+  wire [                NUM_PORTS-1:0] gang_meta_filler;
+  wire [    NUM_PORTS*ROW_INDEX_W-1:0] gang_meta_row;
+  wire [              NUM_PORTS*2-1:0] gang_credit_return;
+  wire [      NUM_PORTS*NUM_PORTS-1:0] set_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                NUM_PORTS-1:0] gang_poison;
+  wire [                NUM_PORTS-1:0] egress_idle;
+
   mcq_cfg #(
       .NUM_PORTS(NUM_PORTS)
   ) u_cfg (
@@ -177,6 +233,10 @@ module mcq_top (
       .cfg_col_ct_enable   (cfg_col_ct_enable),
       .cfg_col_ct_threshold(cfg_col_ct_threshold),
       .cfg_col_quanta      (cfg_col_quanta),
+      .cfg_gang_active     (gang_active),
+      .cfg_gang_next       (gang_next),
+      .cfg_gang_block      (gang_block),
+      .ctl_gang_switch     (gang_switch),
       .m_fwd_valid         (fwd_valid),
       .m_fwd_addr          (fwd_addr),
       .m_fwd_write         (fwd_write),
@@ -250,7 +310,12 @@ module mcq_top (
       .ctl_row_discard(ctl_row_discard),
       .ctl_row_apply  (ctl_row_apply),
       .evt_drain_done (evt_drain_done),
-      .ctl_hol_tick   (ctl_hol_tick)
+      .ctl_hol_tick   (ctl_hol_tick),
+      .cfg_gang_active(gang_active),
+      .cfg_gang_block (gang_block),
+      .s_gang_ack     (gang_ack),
+      .s_egress_idle  (egress_idle),
+      .ctl_gang_switch(gang_switch)
   );
 
   // Hold the handshakes while a reset pin is low
@@ -280,50 +345,121 @@ module mcq_top (
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      localparam LANE = port % `MCQ_GANG_LANES;
+      localparam LEADER = port - LANE;
+
+      wire [`MCQ_GANG_LANES-2:0] other_poison;
+      wire [      NUM_PORTS-1:0] row_gang;
+      reg  [         GROUPS-1:0] gang_copy_reg;
+
+      // Keep a copy of the gang state for the port and its column
+      // Every port and column reads the state, which would load a single
+      // register with about 170 pins at 32 ports. Each copy takes the same
+      // next value as the state in mcq_cfg, so it equals the state in every
+      // cycle. The keep attribute stops synthesis from merging the copies,
+      // which have the same inputs, back into one register.
+      (* keep *)
+      always @(posedge core_clk) begin
+        if (core_rst) begin
+          gang_copy_reg <= {GROUPS{1'b0}};
+        end else begin
+          gang_copy_reg <= gang_next;
+        end
+      end
+
+      assign gang_copy[port*GROUPS+:GROUPS] = gang_copy_reg;
+
+      for (other = 0; other < NUM_PORTS; other = other + 1) begin : g_row_gang
+        assign row_gang[other] = gang_copy_reg[other/`MCQ_GANG_LANES];
+      end
+
+      // Gather the poison of the other three lanes of the group
+      assign other_poison = {
+        gang_poison[LEADER+(LANE+3)%`MCQ_GANG_LANES],
+        gang_poison[LEADER+(LANE+2)%`MCQ_GANG_LANES],
+        gang_poison[LEADER+(LANE+1)%`MCQ_GANG_LANES]
+      };
+
 
       // Place the ingress and credit unit of row port
       mcq_port u_port (
-          .link_clk       (link_clk),
-          .link_rst       (link_rst),
-          .link_core_rst  (link_core_rst),
-          .core_clk       (core_clk),
-          .core_rst       (core_rst),
-          .s_axis_tdata   (s_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
-          .s_axis_tvalid  (port_tvalid[port]),
-          .s_axis_tready  (port_tready[port]),
-          .s_axis_tlast   (s_axis_tlast[port]),
-          .s_axis_tuser   (s_axis_tuser[port]),
-          .cfg_mode       (cfg_row_mode[port*`MCQ_MODE_W+:`MCQ_MODE_W]),
-          .cfg_epoch      (cfg_row_epoch[port]),
-          .cfg_out_enable (cfg_out_enable),
-          .cfg_in_enable  (cfg_in_enable[port]),
-          .ctl_hold       (ctl_row_hold[port]),
-          .m_ingress_idle (ingress_idle[port]),
-          .m_dep_idle     (dep_idle[port]),
-          .m_row_valid    (row_valid[port]),
-          .m_row_first    (row_first[port]),
-          .m_row_last     (row_last[port]),
-          .m_row_data     (row_data[port*`MCQ_CODE_W+:`MCQ_CODE_W]),
-          .m_row_mask     (row_mask[port*NUM_PORTS+:NUM_PORTS]),
-          .m_row_class    (row_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
-          .m_row_words    (row_words[port*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
-          .m_row_units    (row_units[port*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
-          .m_row_mark     (row_mark[port]),
-          .m_row_error    (row_error[port]),
-          .m_row_stamp    (row_stamp[port*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
-          .m_evt_protocol (evt_protocol[port]),
-          .m_evt_marked   (evt_marked[port]),
-          .m_evt_link_loss(evt_link_loss[port]),
-          .m_evt_length   (evt_length[port]),
-          .m_evt_packet_in(evt_packet_in[port]),
-          .m_evt_in_class (evt_in_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
-          .m_evt_in_bytes (evt_in_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W]),
-          .m_evt_disabled (evt_disabled[port]),
-          .s_dep_valid    (credit_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
-          .s_dep_class    (credit_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
-          .m_credit_tdata (m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W]),
-          .m_credit_tvalid(port_credit_tvalid[port]),
-          .m_credit_tready(port_credit_tready[port])
+          .link_clk        (link_clk),
+          .link_rst        (link_rst),
+          .link_core_rst   (link_core_rst),
+          .core_clk        (core_clk),
+          .core_rst        (core_rst),
+          .s_axis_tdata    (s_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
+          .s_axis_tvalid   (port_tvalid[port]),
+          .s_axis_tready   (port_tready[port]),
+          .s_axis_tlast    (s_axis_tlast[port]),
+          .s_axis_tuser    (s_axis_tuser[port]),
+          .cfg_mode        (cfg_row_mode[port*`MCQ_MODE_W+:`MCQ_MODE_W]),
+          .cfg_epoch       (cfg_row_epoch[port]),
+          .cfg_out_enable  (cfg_out_enable),
+          .cfg_in_enable   (cfg_in_enable[port]),
+          .ctl_hold        (ctl_row_hold[port]),
+          .m_ingress_idle  (ingress_idle[port]),
+          .m_dep_idle      (dep_idle[port]),
+          .m_row_valid     (row_valid[port]),
+          .m_row_first     (row_first[port]),
+          .m_row_last      (row_last[port]),
+          .m_row_data      (row_data[port*`MCQ_CODE_W+:`MCQ_CODE_W]),
+          .m_row_mask      (row_mask[port*NUM_PORTS+:NUM_PORTS]),
+          .m_row_class     (row_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_row_words     (row_words[port*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_row_units     (row_units[port*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
+          .m_row_mark      (row_mark[port]),
+          .m_row_error     (row_error[port]),
+          .m_row_stamp     (row_stamp[port*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
+          .m_evt_protocol  (evt_protocol[port]),
+          .m_evt_marked    (evt_marked[port]),
+          .m_evt_link_loss (evt_link_loss[port]),
+          .m_evt_length    (evt_length[port]),
+          .m_evt_packet_in (evt_packet_in[port]),
+          .m_evt_in_class  (evt_in_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_evt_in_bytes  (evt_in_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W]),
+          .m_evt_disabled  (evt_disabled[port]),
+          .s_dep_valid     (credit_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
+          .s_dep_class     (credit_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
+          .m_credit_tdata  (m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W]),
+          .m_credit_tvalid (port_credit_tvalid[port]),
+          .m_credit_tready (port_credit_tready[port]),
+          .cfg_lane        (LANE[1:0]),
+          .cfg_row_gang    (gang_copy_reg[port/`MCQ_GANG_LANES]),
+          .cfg_gang_active (gang_copy_reg),
+          .cfg_gang_block  (gang_block),
+          .m_gang_ack      (gang_ack[port]),
+          .m_row_beat_first(row_beat_first[port]),
+          .m_row_beat_last (row_beat_last[port]),
+          .m_row_beats     (row_beats[port*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_gang_ready    (lane_ready[port]),
+          .m_gang_seen     (lane_seen[port]),
+          .m_gang_error    (lane_error[port]),
+          .m_gang_loss     (lane_loss[port]),
+          .m_gang_length   (lane_length[port]),
+          .m_gang_start    (lead_start[port]),
+          .m_gang_enable   (lead_enable[port]),
+          .m_gang_drop     (lead_drop[port]),
+          .m_gang_mark     (lead_mark[port]),
+          .m_gang_mask     (lead_mask[port*NUM_PORTS+:NUM_PORTS]),
+          .m_gang_class    (lead_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_gang_words    (lead_words[port*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_gang_units    (lead_units[port*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
+          .m_gang_beats    (lead_beats[port*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .s_gang_ready    (lane_ready[LEADER+:`MCQ_GANG_LANES]),
+          .s_gang_seen     (lane_seen[LEADER+:`MCQ_GANG_LANES]),
+          .s_gang_error    (lane_error[LEADER+:`MCQ_GANG_LANES]),
+          .s_gang_loss     (lane_loss[LEADER+:`MCQ_GANG_LANES]),
+          .s_gang_length   (lane_length[LEADER+:`MCQ_GANG_LANES]),
+          .s_gang_start    (lead_start[LEADER]),
+          .s_gang_enable   (lead_enable[LEADER]),
+          .s_gang_drop     (lead_drop[LEADER]),
+          .s_gang_mark     (lead_mark[LEADER]),
+          .s_gang_mask     (lead_mask[LEADER*NUM_PORTS+:NUM_PORTS]),
+          .s_gang_class    (lead_class[LEADER*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .s_gang_words    (lead_words[LEADER*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .s_gang_units    (lead_units[LEADER*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
+          .s_gang_beats    (lead_beats[LEADER*`MCQ_WORDS_W+:`MCQ_WORDS_W])
       );
 
       // Transpose the mask bits and the departures
@@ -392,7 +528,46 @@ module mcq_top (
           .m_axis_tvalid(column_tvalid[port]),
           .m_axis_tready(column_tready[port]),
           .m_axis_tlast(m_axis_tlast[port]),
-          .m_axis_tuser(m_axis_tuser[port])
+          .m_axis_tuser(m_axis_tuser[port]),
+          .s_row_beat_first(row_beat_first),
+          .s_row_beat_last(row_beat_last),
+          .s_row_beats(row_beats),
+          .cfg_col_gang(gang_copy_reg[port/`MCQ_GANG_LANES]),
+          .cfg_col_lane(LANE[1:0]),
+          .cfg_row_gang(row_gang),
+          .m_gang_cmd_sel(gang_cmd_sel[port*NUM_PORTS+:NUM_PORTS]),
+          .m_gang_cmd_free_sel(gang_cmd_free_sel[port*NUM_PORTS+:NUM_PORTS]),
+          .m_gang_cmd_op(gang_cmd_op[port]),
+          .m_gang_cmd_class(gang_cmd_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .m_gang_cmd_first(gang_cmd_first[port]),
+          .m_gang_cmd_last(gang_cmd_last[port]),
+          .m_gang_cmd_words(gang_cmd_words[port*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .m_gang_cmd_lane_pad(gang_cmd_lane_pad[port*`MCQ_GANG_LANES+:`MCQ_GANG_LANES]),
+          .m_gang_cmd_row_gang(gang_cmd_row_gang[port]),
+          .m_gang_meta_valid(gang_meta_valid[port]),
+          .m_gang_meta_drop(gang_meta_drop[port]),
+          .m_gang_meta_filler(gang_meta_filler[port]),
+          .m_gang_meta_row(gang_meta_row[port*ROW_INDEX_W+:ROW_INDEX_W]),
+          .s_gang_cmd_sel(gang_cmd_sel[LEADER*NUM_PORTS+:NUM_PORTS]),
+          .s_gang_cmd_free_sel(gang_cmd_free_sel[LEADER*NUM_PORTS+:NUM_PORTS]),
+          .s_gang_cmd_op(gang_cmd_op[LEADER]),
+          .s_gang_cmd_class(gang_cmd_class[LEADER*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
+          .s_gang_cmd_first(gang_cmd_first[LEADER]),
+          .s_gang_cmd_last(gang_cmd_last[LEADER]),
+          .s_gang_cmd_words(gang_cmd_words[LEADER*`MCQ_WORDS_W+:`MCQ_WORDS_W]),
+          .s_gang_cmd_lane_pad(gang_cmd_lane_pad[LEADER*`MCQ_GANG_LANES+:`MCQ_GANG_LANES]),
+          .s_gang_cmd_row_gang(gang_cmd_row_gang[LEADER]),
+          .s_gang_meta_valid(gang_meta_valid[LEADER]),
+          .s_gang_meta_drop(gang_meta_drop[LEADER]),
+          .s_gang_meta_filler(gang_meta_filler[LEADER]),
+          .s_gang_meta_row(gang_meta_row[LEADER*ROW_INDEX_W+:ROW_INDEX_W]),
+          .m_gang_credit_return(gang_credit_return[port*2+:2]),
+          .s_gang_credit_return(gang_credit_return[LEADER*2+2+:6]),
+          .m_gang_poison(gang_poison[port]),
+          .s_gang_poison(other_poison),
+          .m_set_clear(set_clear[port*NUM_PORTS+:NUM_PORTS]),
+          .s_set_clear(set_clear[LEADER*NUM_PORTS+:NUM_PORTS]),
+          .m_egress_idle(egress_idle[port])
       );
     end
   endgenerate
