@@ -2,16 +2,44 @@
 
 `include "mcq_defs.vh"
 
-module mcq_cfg_check (
-    input wire clk,
-    input wire rst,
-    input wire s_apb_psel,
-    input wire s_apb_penable,
-    input wire s_apb_pready,
-    input wire s_apb_pslverr,
-    input wire m_fwd_valid,
-    input wire forward_lost_reg
+module mcq_cfg_check #(
+    parameter NUM_PORTS = 32
+) (
+    input wire                                             clk,
+    input wire                                             rst,
+    input wire                                             s_apb_psel,
+    input wire                                             s_apb_penable,
+    input wire                                             s_apb_pready,
+    input wire                                             s_apb_pslverr,
+    input wire                                             m_fwd_valid,
+    input wire                                             forward_lost_reg,
+    input wire                                             write_global_commit,
+    input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] drain_setup_group,
+    input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] gang_shadow_reg,
+    input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
+    input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
+    input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch,
+    input wire                                             ctl_drain_go,
+    input wire [                   `MCQ_DRAIN_INDEX_W-1:0] ctl_drain_row,
+    input wire [                            NUM_PORTS-1:0] cfg_in_enable,
+    input wire [                            NUM_PORTS-1:0] cfg_out_enable,
+    input wire [                NUM_PORTS*`MCQ_MODE_W-1:0] cfg_row_mode,
+    input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_ADDR_W-1:0] cfg_row_base,
+    input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_XP_USED_W-1:0] cfg_row_size,
+    input wire [                            NUM_PORTS-1:0] cfg_row_epoch,
+    input wire [                            NUM_PORTS-1:0] cfg_row_apply,
+    input wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
+    input wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
+    input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta
 );
+
+  localparam LANES = `MCQ_GANG_LANES;
+  localparam GANGS = NUM_PORTS / LANES;
+  localparam MODE_W = `MCQ_MODE_W;
+  localparam BASE_W = `MCQ_CLASSES * `MCQ_XP_ADDR_W;
+  localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
+  localparam THR_W = `MCQ_COL_MODE_THR_W;
+  localparam QUANTA_W = `MCQ_CLASSES * `MCQ_QUANTUM_W;
 
   // Arm the checks after the first reset
   wire armed;
@@ -33,15 +61,120 @@ module mcq_cfg_check (
       forward_lost_reg && s_apb_psel && s_apb_penable |-> s_apb_pready && !s_apb_pslverr &&
       !m_fwd_valid);
 
+  // A commit blocks exactly the groups whose shadow bit differs from the state
+  a_gang_commit :
+  assert property (@(posedge clk) disable iff (rst || !armed) $past(
+      write_global_commit
+  ) |-> cfg_gang_block == ($past(
+      gang_shadow_reg
+  ) ^ cfg_gang_active));
+
+  // Keep the last cycle's gang vectors
+  logic [GANGS-1:0] active_last_reg;
+  logic [GANGS-1:0] block_last_reg;
+  logic [GANGS-1:0] switch_last_reg;
+  logic             commit_last_reg;
+
+  always_ff @(posedge clk) begin
+    active_last_reg <= cfg_gang_active;
+    block_last_reg  <= cfg_gang_block;
+    switch_last_reg <= ctl_gang_switch;
+    commit_last_reg <= write_global_commit;
+  end
+
+  genvar gang;
+  genvar lane;
+
+  generate
+    for (gang = 0; gang < GANGS; gang = gang + 1) begin : g_gang
+      localparam integer LEADER = gang * LANES;
+
+      // State changes only on a switch of a pending group
+      a_gang_state :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          cfg_gang_active[gang] != active_last_reg[gang] |->
+          switch_last_reg[gang] && block_last_reg[gang]);
+
+      // Block changes only on a commit or a switch
+      a_gang_block :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          cfg_gang_block[gang] != block_last_reg[gang] |->
+          commit_last_reg || switch_last_reg[gang]);
+
+      // A switch ends the change and applies the four rows
+      a_gang_switch_done :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          ctl_gang_switch[gang] && cfg_gang_block[gang] && !write_global_commit &&
+          !drain_setup_group[gang] |=>
+          !cfg_gang_block[gang] && cfg_row_apply[LEADER+:LANES] == '1);
+
+      // A drain command in its setup phase holds the switch of its group
+      a_gang_switch_held :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          drain_setup_group[gang] |=> cfg_gang_active[gang] == active_last_reg[gang]);
+
+      // Members carry the leader's settings while ganged
+      for (lane = 1; lane < LANES; lane = lane + 1) begin : g_member
+        localparam integer PORT = LEADER + lane;
+        localparam [`MCQ_DRAIN_INDEX_W-1:0] PORT_INDEX = PORT[`MCQ_DRAIN_INDEX_W-1:0];
+
+        a_follow_row :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] |->
+            cfg_row_mode[PORT*MODE_W+:MODE_W] == cfg_row_mode[LEADER*MODE_W+:MODE_W] &&
+            cfg_row_base[PORT*BASE_W+:BASE_W] == cfg_row_base[LEADER*BASE_W+:BASE_W] &&
+            cfg_row_size[PORT*SIZE_W+:SIZE_W] == cfg_row_size[LEADER*SIZE_W+:SIZE_W] &&
+            cfg_row_epoch[PORT] == cfg_row_epoch[LEADER] &&
+            cfg_row_apply[PORT] == cfg_row_apply[LEADER]);
+
+        a_follow_column :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] |-> cfg_col_ct_enable[PORT] == cfg_col_ct_enable[LEADER] &&
+            cfg_col_ct_threshold[PORT*THR_W+:THR_W] == cfg_col_ct_threshold[LEADER*THR_W+:THR_W] &&
+            cfg_col_quanta[PORT*QUANTA_W+:QUANTA_W] == cfg_col_quanta[LEADER*QUANTA_W+:QUANTA_W]);
+
+        a_follow_enable :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] |-> cfg_in_enable[PORT] == cfg_in_enable[LEADER] &&
+            cfg_out_enable[PORT] == cfg_out_enable[LEADER]);
+
+        // No drain command reaches a member row
+        a_member_drain :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] |-> !(ctl_drain_go && ctl_drain_row == PORT_INDEX));
+      end
+    end
+  endgenerate
+
 endmodule
 
-bind mcq_cfg mcq_cfg_check u_mcq_cfg_check (
-    .clk             (clk),
-    .rst             (rst),
-    .s_apb_psel      (s_apb_psel),
-    .s_apb_penable   (s_apb_penable),
-    .s_apb_pready    (s_apb_pready),
-    .s_apb_pslverr   (s_apb_pslverr),
-    .m_fwd_valid     (m_fwd_valid),
-    .forward_lost_reg(forward_lost_reg)
+bind mcq_cfg mcq_cfg_check #(
+    .NUM_PORTS(NUM_PORTS)
+) u_mcq_cfg_check (
+    .clk                 (clk),
+    .rst                 (rst),
+    .s_apb_psel          (s_apb_psel),
+    .s_apb_penable       (s_apb_penable),
+    .s_apb_pready        (s_apb_pready),
+    .s_apb_pslverr       (s_apb_pslverr),
+    .m_fwd_valid         (m_fwd_valid),
+    .forward_lost_reg    (forward_lost_reg),
+    .write_global_commit (write_global_commit),
+    .drain_setup_group   (drain_setup_group),
+    .gang_shadow_reg     (gang_shadow_reg),
+    .cfg_gang_active     (cfg_gang_active),
+    .cfg_gang_block      (cfg_gang_block),
+    .ctl_gang_switch     (ctl_gang_switch),
+    .ctl_drain_go        (ctl_drain_go),
+    .ctl_drain_row       (ctl_drain_row),
+    .cfg_in_enable       (cfg_in_enable),
+    .cfg_out_enable      (cfg_out_enable),
+    .cfg_row_mode        (cfg_row_mode),
+    .cfg_row_base        (cfg_row_base),
+    .cfg_row_size        (cfg_row_size),
+    .cfg_row_epoch       (cfg_row_epoch),
+    .cfg_row_apply       (cfg_row_apply),
+    .cfg_col_ct_enable   (cfg_col_ct_enable),
+    .cfg_col_ct_threshold(cfg_col_ct_threshold),
+    .cfg_col_quanta      (cfg_col_quanta)
 );

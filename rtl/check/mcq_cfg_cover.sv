@@ -5,16 +5,22 @@
 module mcq_cfg_cover #(
     parameter NUM_PORTS = 32
 ) (
-    input wire                       clk,
-    input wire                       rst,
-    input wire [`MCQ_APB_ADDR_W-1:0] s_apb_paddr,
-    input wire                       s_apb_psel,
-    input wire                       s_apb_penable,
-    input wire                       s_apb_pwrite,
-    input wire                       s_apb_pready,
-    input wire                       s_apb_pslverr,
-    input wire [      NUM_PORTS-1:0] commit_error_reg
+    input wire                                 clk,
+    input wire                                 rst,
+    input wire [          `MCQ_APB_ADDR_W-1:0] s_apb_paddr,
+    input wire                                 s_apb_psel,
+    input wire                                 s_apb_penable,
+    input wire                                 s_apb_pwrite,
+    input wire                                 s_apb_pready,
+    input wire                                 s_apb_pslverr,
+    input wire [       `MCQ_DRAIN_INDEX_W-1:0] ctl_drain_row,
+    input wire [                NUM_PORTS-1:0] commit_error_reg,
+    input wire                                 write_global_commit,
+    input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
+    input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block
 );
+
+  localparam integer PORTS_VALUE = NUM_PORTS;
 
   // Arm the covers after the first reset
   wire armed;
@@ -41,24 +47,50 @@ module mcq_cfg_cover #(
   // A commit or drain command naming no port, and a column commit with a zero quantum
   c_commit_refused_index :
   cover property (@(posedge clk) disable iff (rst || !armed)
-      refused && (s_apb_paddr == `MCQ_REG_ROW_COMMIT || s_apb_paddr == `MCQ_REG_DRAIN_CTRL));
+      refused && (s_apb_paddr == `MCQ_REG_ROW_COMMIT || s_apb_paddr == `MCQ_REG_DRAIN_CTRL &&
+      {1'b0, ctl_drain_row} >= PORTS_VALUE[`MCQ_DRAIN_INDEX_W:0]));
 
   c_commit_refused_column :
   cover property (@(posedge clk) disable iff (rst || !armed)
       refused && s_apb_paddr == `MCQ_REG_COL_COMMIT);
+
+  // A drain command naming a member row of a gang
+  c_drain_refused_member :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      refused && s_apb_paddr == `MCQ_REG_DRAIN_CTRL &&
+      {1'b0, ctl_drain_row} < PORTS_VALUE[`MCQ_DRAIN_INDEX_W:0]);
+
+  // Gangs joined and split, and a commit that replaces a pending target
+  c_gang_join :
+  cover property (@(posedge clk) disable iff (rst || !armed) (cfg_gang_active & ~$past(
+      cfg_gang_active
+  )) != '0);
+
+  c_gang_split :
+  cover property (@(posedge clk) disable iff (rst || !armed) ($past(
+      cfg_gang_active
+  ) & ~cfg_gang_active) != '0);
+
+  c_gang_retarget :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      write_global_commit && cfg_gang_block != '0);
 
 endmodule
 
 bind mcq_cfg mcq_cfg_cover #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_cfg_cover (
-    .clk             (clk),
-    .rst             (rst),
-    .s_apb_paddr     (s_apb_paddr),
-    .s_apb_psel      (s_apb_psel),
-    .s_apb_penable   (s_apb_penable),
-    .s_apb_pwrite    (s_apb_pwrite),
-    .s_apb_pready    (s_apb_pready),
-    .s_apb_pslverr   (s_apb_pslverr),
-    .commit_error_reg(commit_error_reg)
+    .clk                (clk),
+    .rst                (rst),
+    .s_apb_paddr        (s_apb_paddr),
+    .s_apb_psel         (s_apb_psel),
+    .s_apb_penable      (s_apb_penable),
+    .s_apb_pwrite       (s_apb_pwrite),
+    .s_apb_pready       (s_apb_pready),
+    .s_apb_pslverr      (s_apb_pslverr),
+    .ctl_drain_row      (ctl_drain_row),
+    .commit_error_reg   (commit_error_reg),
+    .write_global_commit(write_global_commit),
+    .cfg_gang_active    (cfg_gang_active),
+    .cfg_gang_block     (cfg_gang_block)
 );

@@ -10,6 +10,10 @@ module mcq_colread_check #(
     input wire [          NUM_PORTS-1:0] s_rd_valid,
     input wire                           meta_rd_valid,
     input wire                           meta_rd_filler,
+    input wire                           cfg_gang,
+    input wire [                    1:0] cfg_lane,
+    input wire                           m_evt_packet_out,
+    input wire                           m_evt_res_valid,
     input wire                           write_reg,
     input wire                           fifo_full,
     input wire [`MCQ_EG_FIFO_ADDR_W+1:0] freed,
@@ -66,6 +70,11 @@ module mcq_colread_check #(
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
       (s_rd_valid != '0) == (meta_rd_valid && !meta_rd_filler));
 
+  // Members of an output gang leave the packet events to the leader
+  a_member_silent :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      cfg_gang && cfg_lane != 2'd0 |-> !m_evt_packet_out && !m_evt_res_valid);
+
   // The scheduler's credits keep the egress FIFO from overflowing
   a_no_write_full :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0) write_reg |-> !fifo_full);
@@ -111,24 +120,28 @@ endmodule
 bind mcq_colread mcq_colread_check #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_colread_check (
-    .core_clk      (core_clk),
-    .core_rst      (core_rst),
-    .s_rd_valid    (s_rd_valid),
-    .meta_rd_valid (meta_rd_valid),
-    .meta_rd_filler(meta_rd_data[3]),
-    .write_reg     (write_reg),
-    .fifo_full     (fifo_full),
-    .freed         (freed),
-    .link_clk      (link_clk),
-    .link_rst      (link_rst),
-    .link_core_rst (link_core_rst),
-    .m_axis_tdata  (m_axis_tdata),
-    .m_axis_tvalid (m_axis_tvalid),
-    .m_axis_tready (m_axis_tready),
-    .m_axis_tlast  (m_axis_tlast),
-    .m_axis_tuser  (m_axis_tuser),
-    .state_reg     (state_reg),
-    .fifo_empty    (fifo_empty),
-    .head_first    (head_first),
-    .out_valid_reg (out_valid_reg)
+    .core_clk        (core_clk),
+    .core_rst        (core_rst),
+    .s_rd_valid      (s_rd_valid),
+    .meta_rd_valid   (meta_rd_valid),
+    .meta_rd_filler  (meta_rd_data[3]),
+    .cfg_gang        (cfg_gang),
+    .cfg_lane        (cfg_lane),
+    .m_evt_packet_out(m_evt_packet_out),
+    .m_evt_res_valid (m_evt_res_valid),
+    .write_reg       (write_reg),
+    .fifo_full       (fifo_full),
+    .freed           (freed),
+    .link_clk        (link_clk),
+    .link_rst        (link_rst),
+    .link_core_rst   (link_core_rst),
+    .m_axis_tdata    (m_axis_tdata),
+    .m_axis_tvalid   (m_axis_tvalid),
+    .m_axis_tready   (m_axis_tready),
+    .m_axis_tlast    (m_axis_tlast),
+    .m_axis_tuser    (m_axis_tuser),
+    .state_reg       (state_reg),
+    .fifo_empty      (fifo_empty),
+    .head_first      (head_first),
+    .out_valid_reg   (out_valid_reg)
 );

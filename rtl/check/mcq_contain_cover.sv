@@ -5,14 +5,21 @@
 module mcq_contain_cover #(
     parameter NUM_PORTS = 32
 ) (
-    input wire                 clk,
-    input wire                 rst,
-    input wire                 s_drain_go,
-    input wire                 s_drain_resume,
-    input wire [NUM_PORTS-1:0] ctl_row_hold,
-    input wire [NUM_PORTS-1:0] ctl_row_discard,
-    input wire [NUM_PORTS-1:0] ctl_row_apply
+    input wire                                 clk,
+    input wire                                 rst,
+    input wire                                 s_drain_go,
+    input wire                                 s_drain_resume,
+    input wire [                NUM_PORTS-1:0] ctl_row_hold,
+    input wire [                NUM_PORTS-1:0] ctl_row_discard,
+    input wire [                NUM_PORTS-1:0] ctl_row_apply,
+    input wire [                NUM_PORTS-1:0] evt_drain_done,
+    input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
+    input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
+    input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch
 );
+
+  localparam LANES = `MCQ_GANG_LANES;
+  localparam GANGS = NUM_PORTS / LANES;
 
   // Arm the covers after the first reset
   wire armed;
@@ -46,6 +53,33 @@ module mcq_contain_cover #(
   cover property (@(posedge clk) disable iff (rst || !armed)
       (hold_reg & ~ctl_row_hold) != '0 && !command_reg);
 
+  genvar gang;
+
+  generate
+    for (gang = 0; gang < GANGS; gang = gang + 1) begin : g_gang
+      localparam integer FIRST = gang * LANES;
+
+      // Switches both ways, and a drain of a whole gang
+      c_gang_join :
+      cover property (@(posedge clk) disable iff (rst || !armed)
+          ctl_gang_switch[gang] && !cfg_gang_active[gang]);
+
+      c_gang_split :
+      cover property (@(posedge clk) disable iff (rst || !armed)
+          ctl_gang_switch[gang] && cfg_gang_active[gang]);
+
+      c_gang_drain_done :
+      cover property (@(posedge clk) disable iff (rst || !armed)
+          evt_drain_done[FIRST] && cfg_gang_active[gang]);
+
+      // A switch window broken off by a late word, with no command behind it
+      c_gang_window_abort :
+      cover property (@(posedge clk) disable iff (rst || !armed)
+          cfg_gang_block[gang] && !cfg_gang_active[gang] && hold_reg[FIRST] &&
+          !ctl_row_hold[FIRST] && !command_reg);
+    end
+  endgenerate
+
 endmodule
 
 bind mcq_contain mcq_contain_cover #(
@@ -57,5 +91,9 @@ bind mcq_contain mcq_contain_cover #(
     .s_drain_resume (s_drain_resume),
     .ctl_row_hold   (ctl_row_hold),
     .ctl_row_discard(ctl_row_discard),
-    .ctl_row_apply  (ctl_row_apply)
+    .ctl_row_apply  (ctl_row_apply),
+    .evt_drain_done (evt_drain_done),
+    .cfg_gang_active(cfg_gang_active),
+    .cfg_gang_block (cfg_gang_block),
+    .ctl_gang_switch(ctl_gang_switch)
 );

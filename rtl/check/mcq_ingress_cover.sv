@@ -13,6 +13,7 @@ module mcq_ingress_cover #(
     input wire [ `MCQ_HDR_CRC_W-1:0] hdr_crc,
     input wire [    `MCQ_MODE_W-1:0] cfg_mode,
     input wire [      NUM_PORTS-1:0] cfg_out_enable,
+    input wire [      NUM_PORTS-1:0] reject_bits,
     input wire [     `MCQ_CRC_W-1:0] crc_calc,
     input wire [     `MCQ_CLASS_W:0] class_count,
     input wire                       start,
@@ -22,7 +23,7 @@ module mcq_ingress_cover #(
 );
 
   localparam [`MCQ_HDR_MASK_W-1:0] PORT_BITS = {`MCQ_HDR_MASK_W{1'b1}} >> (`MCQ_HDR_MASK_W - NUM_PORTS);
-  localparam RULES = 9;
+  localparam RULES = 10;
   localparam RULE_CRC = 0;
   localparam RULE_CLASS = 1;
   localparam RULE_LEN_ZERO = 2;
@@ -32,6 +33,7 @@ module mcq_ingress_cover #(
   localparam RULE_LEN_UNIT = 6;
   localparam RULE_LEN_MIN = 7;
   localparam RULE_OUT_DISABLED = 8;
+  localparam RULE_GANG = 9;
 
   // Arm the covers after the first reset
   wire armed;
@@ -54,6 +56,7 @@ module mcq_ingress_cover #(
   assign rule_hit[RULE_LEN_UNIT] = hdr_len[1:0] != 2'b00;
   assign rule_hit[RULE_LEN_MIN] = hdr_len < `MCQ_MIN_BYTES;
   assign rule_hit[RULE_OUT_DISABLED] = (hdr_mask[NUM_PORTS-1:0] & ~cfg_out_enable) != '0;
+  assign rule_hit[RULE_GANG] = (hdr_mask[NUM_PORTS-1:0] & reject_bits) != '0;
 
   // Line the rules up with the check stage
   logic [RULES-1:0] rule_reg;
@@ -92,6 +95,9 @@ module mcq_ingress_cover #(
   c_hdr_out_disabled :
   cover property (@(posedge core_clk) disable iff (core_rst || !armed)
       first_rule[RULE_OUT_DISABLED]);
+
+  c_hdr_gang :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed) first_rule[RULE_GANG]);
 
   c_hdr_beats :
   cover property (@(posedge core_clk) disable iff (core_rst || !armed) length_error);
@@ -135,6 +141,7 @@ bind mcq_ingress_core mcq_ingress_cover #(
     .hdr_crc       (hdr_crc),
     .cfg_mode      (cfg_mode),
     .cfg_out_enable(cfg_out_enable),
+    .reject_bits   (reject_bits),
     .crc_calc      (crc_calc),
     .class_count   (class_count),
     .start         (start),

@@ -8,9 +8,15 @@ module mcq_osched_check #(
     input wire                                 clk,
     input wire                                 rst,
     input wire [                NUM_PORTS-1:0] m_cmd_sel,
+    input wire [                NUM_PORTS-1:0] cmd_lead_sel,
+    input wire [                NUM_PORTS-1:0] m_cmd_free_sel,
+    input wire [                          3:0] m_cmd_lane_pad,
+    input wire                                 m_cmd_row_gang,
     input wire                                 m_cmd_op,
     input wire                                 m_meta_valid,
     input wire                                 m_meta_filler,
+    input wire                                 m_meta_drop,
+    input wire [        $clog2(NUM_PORTS)-1:0] m_meta_row,
     input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] window_push,
     input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] pop,
     input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] stage_pop,
@@ -26,6 +32,7 @@ module mcq_osched_check #(
     input wire [   NUM_PORTS*`MCQ_CLASS_W-1:0] s_push_class,
     input wire [     NUM_PORTS*`MCQ_TAG_W-1:0] s_push_tag,
     input wire [   NUM_PORTS*`MCQ_WORDS_W-1:0] s_push_words,
+    input wire [   NUM_PORTS*`MCQ_UNITS_W-1:0] s_push_units,
     input wire [                NUM_PORTS-1:0] s_push_mark,
     input wire [                NUM_PORTS-1:0] s_push_complete,
     input wire [                NUM_PORTS-1:0] s_prog_open_valid,
@@ -35,11 +42,17 @@ module mcq_osched_check #(
     input wire [   NUM_PORTS*`MCQ_CLASSES-1:0] s_tmo_valid,
     input wire                                 cfg_out_enable,
     input wire [                NUM_PORTS-1:0] ctl_row_discard,
+    input wire [                NUM_PORTS-1:0] cfg_row_gang,
+    input wire                                 cfg_col_gang,
+    input wire [                          1:0] cfg_col_lane,
+    input wire [                          1:0] s_eg_credit_return,
+    input wire [                          5:0] s_gang_credit_return,
     input wire [             `MCQ_CLASS_W-1:0] m_cmd_class,
     input wire                                 m_cmd_first,
     input wire                                 m_cmd_last,
     input wire [             `MCQ_WORDS_W-1:0] m_cmd_words,
     input wire [         `MCQ_EG_CREDIT_W-1:0] credit_reg,
+    input wire [       3*`MCQ_EG_CREDIT_W-1:0] lane_credit_reg,
     input wire [   `MCQ_CLASSES*NUM_PORTS-1:0] next_sel_reg,
     input wire [`MCQ_CLASSES*`MCQ_WORDS_W-1:0] next_words_reg,
     input wire [             `MCQ_CLASSES-1:0] next_mark_reg,
@@ -119,6 +132,9 @@ module mcq_osched_check #(
   localparam WORDS_W = `MCQ_WORDS_W;
   localparam ADDR_W = `MCQ_WIN_ADDR_W;
   localparam QUEUES = N * CLASSES;
+  localparam UNITS_W = `MCQ_UNITS_W;
+  localparam ROW_W = $clog2(N);
+  localparam GANG_ROWS = 4 * (N / 4);
 
   // Wait bound of a head at this boundary, in core cycles
   // The bound of a complete head counts from its last word written, and the
@@ -127,6 +143,30 @@ module mcq_osched_check #(
   localparam WORD_CYCLES = (`MCQ_MAX_WORDS * 5 + 3) / 4 + 2;
   localparam WAIT_BOUND = 8 - 3 + (N + 1) * WORD_CYCLES + (`MCQ_EG_FIFO_DEPTH * 5 + 3) / 4;
   localparam WAIT_W = 12;
+
+  // Gang settings as the scheduler applies them, one cycle after its inputs
+  logic [N-1:0] row_gang_reg;
+  logic         col_gang_reg;
+  logic [  1:0] col_lane_reg;
+  logic         gang_leader;
+  logic         gang_member;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      row_gang_reg <= '0;
+      col_gang_reg <= 1'b0;
+      col_lane_reg <= '0;
+    end else begin
+      for (int index = 0; index < N; index++) begin
+        row_gang_reg[index] <= cfg_row_gang[index] && index < GANG_ROWS;
+      end
+      col_gang_reg <= cfg_col_gang && GANG_ROWS != 0;
+      col_lane_reg <= cfg_col_lane;
+    end
+  end
+
+  assign gang_leader = col_gang_reg && col_lane_reg == 2'd0;
+  assign gang_member = col_gang_reg && col_lane_reg != 2'd0;
 
   logic               drain_seen_reg;
   logic [ QUEUES-1:0] start_here;
@@ -168,6 +208,7 @@ module mcq_osched_check #(
         localparam INDEX = row * CLASSES + class_index;
 
         logic [  WORDS_W-1:0] words_reg      [2**ADDR_W];
+        logic [  UNITS_W-1:0] units_reg      [2**ADDR_W];
         logic [2**ADDR_W-1:0] mark_reg;
         logic [2**ADDR_W-1:0] complete_reg;
         logic [   ADDR_W-1:0] front_reg;
@@ -180,8 +221,15 @@ module mcq_osched_check #(
         wire                  end_here;
         wire  [   ADDR_W-1:0] waiting_index;
         wire  [  WORDS_W-1:0] read_count;
+        wire                  set_row;
+        wire  [        N-1:0] read_sel;
+        wire  [        N-1:0] set_sel;
+        wire  [          1:0] word_lane;
+        wire  [          7:0] packet_words;
+        wire  [          1:0] last_lane;
+        wire  [          3:0] lane_pad;
 
-        assign command_here = m_cmd_sel[row] && m_cmd_class == class_index;
+        assign command_here = cmd_lead_sel[row] && m_cmd_class == class_index;
         assign start_here[INDEX] = command_here && m_cmd_first;
         assign end_here = command_here && (m_cmd_last || m_cmd_op == `MCQ_OP_DISCARD);
         assign push_here = s_push_valid[row] && s_push_class[row*CLASS_W+:CLASS_W] == class_index;
@@ -204,6 +252,7 @@ module mcq_osched_check #(
                   push_closed ? s_prog_done_words[row*WORDS_W+:WORDS_W] :
                   s_push_words[row*WORDS_W+:WORDS_W];
               mark_reg[back_reg] <= s_push_mark[row];
+              units_reg[back_reg] <= s_push_units[row*UNITS_W+:UNITS_W];
               complete_reg[back_reg] <= s_push_complete[row] || push_closed;
               back_reg <= back_reg + 1'b1;
             end
@@ -250,6 +299,45 @@ module mcq_osched_check #(
             command_here && m_cmd_op == `MCQ_OP_READ && m_cmd_last |->
             complete_reg[front_reg] && read_count == words_reg[front_reg] &&
             m_cmd_words == words_reg[front_reg]);
+
+        // Word k of an input-gang packet in a port column is read from row
+        // 4g + (k mod 4), and the packet's end frees every row of its set
+        assign set_row   = row_gang_reg[row] && !col_gang_reg;
+        assign word_lane = 2'(read_count - 1'b1);
+        assign read_sel  = set_row ? (N'(1) << row) << word_lane : N'(1) << row;
+        assign set_sel   = set_row ? N'(15) << row : N'(1) << row;
+
+        a_read_row :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            command_here && m_cmd_op == `MCQ_OP_READ |-> m_cmd_sel == read_sel);
+
+        a_discard_row :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            command_here && m_cmd_op == `MCQ_OP_DISCARD |-> m_cmd_sel == N'(1) << row);
+
+        a_free_set :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            command_here |-> m_cmd_free_sel ==
+            ((m_cmd_last || m_cmd_op == `MCQ_OP_DISCARD) ? set_sel : '0));
+
+        a_row_gang :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            command_here |-> m_cmd_row_gang == row_gang_reg[row]);
+
+        // The last beat of an output gang marks the lanes past the packet's last word
+        assign packet_words = (8'(units_reg[front_reg]) + 8'd7) >> 3;
+        assign last_lane = 2'(packet_words - 8'd1);
+        assign lane_pad = {last_lane < 3, last_lane < 2, last_lane < 1, 1'b0};
+
+        a_lane_pad :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            command_here |-> m_cmd_lane_pad ==
+            ((gang_leader && m_cmd_op == `MCQ_OP_READ && m_cmd_last) ? lane_pad : 4'd0));
+
+        // A port row's packet reaches an output gang store-and-forward
+        a_gang_store_forward :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            start_here[INDEX] && gang_leader && !row_gang_reg[row] |-> complete_reg[front_reg]);
       end
 
       // Follow the row's packet pushed before its close
@@ -265,6 +353,81 @@ module mcq_osched_check #(
           open_reg[row] <= 1'b0;
         end
       end
+    end
+  endgenerate
+
+  // Commands of a packet row only, with the read row in the metadata
+  logic [ROW_W-1:0] read_row;
+  logic [    N-1:0] member_rows;
+
+  always_comb begin
+    read_row = '0;
+    for (int index = 0; index < N; index++) begin
+      if (m_cmd_sel[index]) begin
+        read_row = ROW_W'(index);
+      end
+      member_rows[index] = row_gang_reg[index] && index % 4 != 0;
+    end
+  end
+
+  a_lead_onehot :
+  assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(
+      cmd_lead_sel
+  ) && (cmd_lead_sel != '0) == (m_cmd_sel != '0));
+
+  a_lead_row :
+  assert property (@(posedge clk) disable iff (rst || !armed) (cmd_lead_sel & member_rows) == '0);
+
+  a_meta_row :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      m_meta_valid && !m_meta_filler |-> m_meta_row == read_row);
+
+  a_free_alone :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      m_cmd_sel == '0 |-> m_cmd_free_sel == '0 && m_cmd_lane_pad == '0);
+
+  // A gang member's scheduler is idle
+  a_member_idle :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      gang_member |-> m_cmd_sel == '0 && !m_meta_valid && !m_evt_discard);
+
+  a_member_no_push :
+  assert property (@(posedge clk) disable iff (rst || !armed) gang_member |-> s_push_valid == '0);
+
+  // Words sent to each egress lane never exceed its FIFO
+  // The count per lane adds every word written to the lane's FIFO and
+  // subtracts every credit returned, independently of the scheduler's
+  // counts. Lanes 1 to 3 count only while the column leads a gang.
+  localparam OUT_W = `MCQ_EG_CREDIT_W + 1;
+  localparam [OUT_W-1:0] LANE_DEPTH = `MCQ_EG_FIFO_DEPTH;
+
+  logic [OUT_W-1:0] lane_out_reg[4];
+  logic [      1:0] lane_return [4];
+  wire              lane_write;
+
+  assign lane_write = m_meta_valid && !m_meta_drop;
+  assign lane_return[0] = s_eg_credit_return;
+  assign lane_return[1] = s_gang_credit_return[1:0];
+  assign lane_return[2] = s_gang_credit_return[3:2];
+  assign lane_return[3] = s_gang_credit_return[5:4];
+
+  generate
+    for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+      wire counting;
+
+      assign counting = lane == 0 ? !gang_member : gang_leader;
+
+      always_ff @(posedge clk) begin
+        if (rst || !counting) begin
+          lane_out_reg[lane] <= '0;
+        end else begin
+          lane_out_reg[lane] <= lane_out_reg[lane] + OUT_W'(lane_write) - OUT_W'(lane_return[lane]);
+        end
+      end
+
+      a_lane_fifo :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          counting |-> lane_out_reg[lane] + OUT_W'(lane_write) <= LANE_DEPTH);
     end
   endgenerate
 
@@ -288,12 +451,20 @@ module mcq_osched_check #(
   // Wait of a complete head of class 0, and of class 1 with the other classes idle
   // The wait restarts whenever the column has no egress credit, the output
   // is disabled, a row drains or a timeout stands, because the bound holds
-  // only while egress credit is available.
+  // only while egress credit is available. A gang leader starts a packet only
+  // with credit for its whole share on every lane, so its credit counts as
+  // available only with the largest share on all four lanes.
+  localparam [`MCQ_EG_CREDIT_W-1:0] SHARE_MAX = (`MCQ_MAX_WORDS + 3) / 4;
+
+  wire  credit_free;
   wire  free_run;
   logic others_idle;
 
-  assign free_run = cfg_out_enable && ctl_row_discard == '0 && s_tmo_valid == '0 &&
-      credit_reg != '0;
+  assign credit_free = gang_leader ? credit_reg >= SHARE_MAX &&
+      lane_credit_reg[0+:`MCQ_EG_CREDIT_W] >= SHARE_MAX &&
+      lane_credit_reg[`MCQ_EG_CREDIT_W+:`MCQ_EG_CREDIT_W] >= SHARE_MAX &&
+      lane_credit_reg[2*`MCQ_EG_CREDIT_W+:`MCQ_EG_CREDIT_W] >= SHARE_MAX : credit_reg != '0;
+  assign free_run = cfg_out_enable && ctl_row_discard == '0 && s_tmo_valid == '0 && credit_free;
 
   always_comb begin
     others_idle = 1'b1;
@@ -341,9 +512,15 @@ bind mcq_osched mcq_osched_check #(
     .clk                 (clk),
     .rst                 (rst),
     .m_cmd_sel           (m_cmd_sel),
+    .cmd_lead_sel        (cmd_lead_sel),
+    .m_cmd_free_sel      (m_cmd_free_sel),
+    .m_cmd_lane_pad      (m_cmd_lane_pad),
+    .m_cmd_row_gang      (m_cmd_row_gang),
     .m_cmd_op            (m_cmd_op),
     .m_meta_valid        (m_meta_valid),
     .m_meta_filler       (m_meta_filler),
+    .m_meta_drop         (m_meta_drop),
+    .m_meta_row          (m_meta_row),
     .window_push         (window_push),
     .pop                 (pop),
     .stage_pop           (stage_pop),
@@ -359,6 +536,7 @@ bind mcq_osched mcq_osched_check #(
     .s_push_class        (s_push_class),
     .s_push_tag          (s_push_tag),
     .s_push_words        (s_push_words),
+    .s_push_units        (s_push_units),
     .s_push_mark         (s_push_mark),
     .s_push_complete     (s_push_complete),
     .s_prog_open_valid   (s_prog_open_valid),
@@ -368,11 +546,17 @@ bind mcq_osched mcq_osched_check #(
     .s_tmo_valid         (s_tmo_valid),
     .cfg_out_enable      (cfg_out_enable),
     .ctl_row_discard     (ctl_row_discard),
+    .cfg_row_gang        (cfg_row_gang),
+    .cfg_col_gang        (cfg_col_gang),
+    .cfg_col_lane        (cfg_col_lane),
+    .s_eg_credit_return  (s_eg_credit_return),
+    .s_gang_credit_return(s_gang_credit_return),
     .m_cmd_class         (m_cmd_class),
     .m_cmd_first         (m_cmd_first),
     .m_cmd_last          (m_cmd_last),
     .m_cmd_words         (m_cmd_words),
     .credit_reg          (u_cmd.credit_reg),
+    .lane_credit_reg     (u_cmd.lane_credit_reg),
     .next_sel_reg        (next_sel_reg),
     .next_words_reg      (next_words_reg),
     .next_mark_reg       (next_mark_reg),

@@ -5,20 +5,22 @@
 module mcq_osched_cmd_check #(
     parameter NUM_PORTS = 32
 ) (
-    input wire                        clk,
-    input wire                        rst,
-    input wire [`MCQ_EG_CREDIT_W-1:0] credit_reg,
-    input wire                        read_fire,
-    input wire                        cur_valid_reg,
-    input wire                        cur_complete_reg,
-    input wire                        cur_close,
-    input wire [    `MCQ_WORDS_W-1:0] cur_close_words,
-    input wire [    `MCQ_WORDS_W-1:0] cur_index_reg,
-    input wire                        start,
-    input wire                        s_discard_valid,
-    input wire                        m_slot_idle,
-    input wire [       NUM_PORTS-1:0] cur_sel_reg,
-    input wire [    `MCQ_WORDS_W-1:0] cur_words_reg
+    input wire                          clk,
+    input wire                          rst,
+    input wire [  `MCQ_EG_CREDIT_W-1:0] credit_reg,
+    input wire [3*`MCQ_EG_CREDIT_W-1:0] lane_credit_reg,
+    input wire                          s_gang_leader,
+    input wire                          read_fire,
+    input wire                          cur_valid_reg,
+    input wire                          cur_complete_reg,
+    input wire                          cur_close,
+    input wire [      `MCQ_WORDS_W-1:0] cur_close_words,
+    input wire [      `MCQ_WORDS_W-1:0] cur_index_reg,
+    input wire                          start,
+    input wire                          s_discard_valid,
+    input wire                          m_slot_idle,
+    input wire [         NUM_PORTS-1:0] cur_sel_reg,
+    input wire [      `MCQ_WORDS_W-1:0] cur_words_reg
 );
 
   // Arm the checks after the first reset
@@ -38,6 +40,25 @@ module mcq_osched_cmd_check #(
 
   a_credit_used :
   assert property (@(posedge clk) disable iff (rst || !armed) read_fire |-> credit_reg != '0);
+
+  // A beat of an output gang takes a credit of every lane
+  generate
+    for (genvar lane = 0; lane < 3; lane++) begin : g_lane
+      wire [`MCQ_EG_CREDIT_W-1:0] lane_credit;
+
+      assign lane_credit = lane_credit_reg[lane*`MCQ_EG_CREDIT_W+:`MCQ_EG_CREDIT_W];
+
+      a_lane_credit_max :
+      assert property (@(posedge clk) disable iff (rst || !armed) lane_credit <= CREDIT_MAX);
+
+      a_lane_credit_used :
+      assert property (@(posedge clk) disable iff (rst || !armed) read_fire |-> lane_credit != '0);
+
+      a_lane_credit_idle :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          !s_gang_leader |=> lane_credit == CREDIT_MAX);
+    end
+  endgenerate
 
   // A packet that ends short ends after the words already read
   a_close_ahead :
@@ -73,6 +94,8 @@ bind mcq_osched_cmd mcq_osched_cmd_check #(
     .clk             (clk),
     .rst             (rst),
     .credit_reg      (credit_reg),
+    .lane_credit_reg (lane_credit_reg),
+    .s_gang_leader   (s_gang_leader),
     .read_fire       (read_fire),
     .cur_valid_reg   (cur_valid_reg),
     .cur_complete_reg(cur_complete_reg),

@@ -5,6 +5,10 @@
 module mcq_top_check #(
     parameter NUM_PORTS = 32
 ) (
+    input wire                               core_clk,
+    input wire                               core_rst,
+    input wire [            NUM_PORTS/4-1:0] gang_active,
+    input wire [NUM_PORTS*(NUM_PORTS/4)-1:0] gang_copy,
     input wire                               link_clk,
     input wire                               link_rst,
     input wire                               link_core_rst,
@@ -34,6 +38,19 @@ module mcq_top_check #(
       .rst  (link_hold),
       .armed(armed)
   );
+
+  // Check the copies of the gang state
+  wire core_armed;
+
+  mcq_check_arm u_core_arm (
+      .clk  (core_clk),
+      .rst  (core_rst),
+      .armed(core_armed)
+  );
+
+  a_gang_copy :
+  assert property (@(posedge core_clk) disable iff (core_rst || !core_armed)
+      gang_copy == {NUM_PORTS{gang_active}});
 
   genvar port;
 
@@ -101,6 +118,10 @@ endmodule
 bind mcq_top mcq_top_check #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_top_check (
+    .core_clk       (core_clk),
+    .core_rst       (core_rst),
+    .gang_active    (gang_active),
+    .gang_copy      (gang_copy),
     .link_clk       (link_clk),
     .link_rst       (link_rst),
     .link_core_rst  (link_core_rst),

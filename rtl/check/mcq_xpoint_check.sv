@@ -7,7 +7,6 @@ module mcq_xpoint_check (
     input wire                                      rst,
     input wire                                      s_row_valid,
     input wire                                      s_row_sel,
-    input wire                                      s_row_first,
     input wire                                      open_valid_reg,
     input wire                                      read_apply,
     input wire                                      discard_apply,
@@ -39,7 +38,22 @@ module mcq_xpoint_check (
     input wire                                      inject_desc,
     input wire                                      inject_rearm,
     input wire [                  `MCQ_CLASSES-1:0] m_tmo_valid,
-    input wire [                `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout
+    input wire [                `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
+    input wire                                      slice_mode,
+    input wire                                      leader,
+    input wire                                      port_to_gang,
+    input wire                                      first_take,
+    input wire [                               1:0] s_row_beats,
+    input wire                                      s_cmd_op,
+    input wire                                      s_cmd_last,
+    input wire                                      s_cmd_free,
+    input wire [                `MCQ_CLASSES*2-1:0] head_reads_reg,
+    input wire                                      m_push_complete,
+    input wire                                      m_prog_open_valid,
+    input wire [                  `MCQ_WORDS_W-1:0] m_prog_done_words,
+    input wire                                      m_evt_credit_viol,
+    input wire                                      m_evt_desc_corr,
+    input wire                                      m_evt_desc_uncorr
 );
 
   // Arm the checks after the first reset
@@ -63,8 +77,7 @@ module mcq_xpoint_check (
 
   // Row protocol, one packet open at a time
   a_first_while_open :
-  assert property (@(posedge clk) disable iff (rst || !armed)
-      s_row_valid && s_row_sel && s_row_first |-> !open_valid_reg);
+  assert property (@(posedge clk) disable iff (rst || !armed) first_take |-> !open_valid_reg);
 
   // Reads only reach written words
   a_read_written :
@@ -73,7 +86,8 @@ module mcq_xpoint_check (
   // Discards free words in order
   a_discard_used :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      discard_apply |-> cmd_used >= {{(USED_W - `MCQ_WORDS_W) {1'b0}}, cmd_words_reg});
+      discard_apply && !slice_mode |->
+      cmd_used >= {{(USED_W - `MCQ_WORDS_W) {1'b0}}, cmd_words_reg});
 
   // No read and write of one address
   a_data_collision :
@@ -104,7 +118,7 @@ module mcq_xpoint_check (
         if (rst) begin
           outstanding_reg <= '0;
         end else begin
-          outstanding_reg <= outstanding_reg + COUNT_W'(push_here) - COUNT_W'(dep_here);
+          outstanding_reg <= outstanding_reg + COUNT_W'(push_here) - COUNT_W'(dep_here && leader);
         end
       end
 
@@ -116,11 +130,22 @@ module mcq_xpoint_check (
 
       a_credit_return :
       assert property (@(posedge clk) disable iff (rst || !armed)
-          end_here && !push_take[class_index] |-> credit < `MCQ_WIN_DEPTH);
+          end_here && leader && !push_take[class_index] |-> credit < `MCQ_WIN_DEPTH);
 
       a_dep_after_push :
       assert property (@(posedge clk) disable iff (rst || !armed)
-          dep_here |-> outstanding_reg != '0 || push_here);
+          dep_here && leader |-> outstanding_reg != '0 || push_here);
+
+      // A member keeps its whole window, because it never pushes
+      a_member_credit :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          !leader |-> credit == `MCQ_WIN_DEPTH);
+
+      // No slice is read past its beats
+      a_slice_reads :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          slice_mode && read_apply && cmd_class_reg == class_index |->
+          head_reads_reg[class_index*2+:2] != 2'd3);
 
       c_credit_empty :
       cover property (@(posedge clk) disable iff (rst || !armed) credit == '0);
@@ -159,6 +184,43 @@ module mcq_xpoint_check (
   assert property (@(posedge clk) disable iff (rst || !armed)
       cfg_hol_timeout == '0 |-> m_tmo_valid == '0);
 
+  // A port crosspoint ends a packet exactly on a last or discard command
+  a_port_free :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      !slice_mode |-> s_cmd_free == (s_cmd_valid && (s_cmd_last || s_cmd_op == `MCQ_OP_DISCARD)));
+
+  // A slice discard frees the slice with the same command
+  a_slice_discard :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      slice_mode && s_cmd_valid && s_cmd_op == `MCQ_OP_DISCARD |-> s_cmd_free);
+
+  // A slice holds one to three beats
+  a_slice_beats :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      slice_mode && first_take |-> s_row_beats != 2'd0);
+
+  // A member is silent towards the scheduler and the statistics
+  // The export pipeline of a former leader empties in two cycles.
+  a_member_silent :
+  assert property (@(posedge clk) disable iff (rst || !armed) !leader && !$past(
+      leader
+  ) && !$past(
+      leader, 2
+  ) |-> !m_push_valid && !desc_rd_en && !m_prog_open_valid && m_prog_done_words == '0 &&
+      !m_evt_credit_viol && !m_evt_desc_corr && !m_evt_desc_uncorr && m_tmo_valid == '0);
+
+  // A port sending to a gang is never pushed before it is complete
+  a_port_to_gang_whole :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      port_to_gang && m_push_valid |-> m_push_complete);
+
+  c_slice_free_pads :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      slice_mode && dep_valid_reg && !read_apply && cmd_used != '0);
+
+  c_member_free :
+  cover property (@(posedge clk) disable iff (rst || !armed) !leader && dep_valid_reg);
+
   c_stop_clear :
   cover property (@(posedge clk) disable iff (rst || !armed) stop_clear);
 
@@ -177,41 +239,55 @@ module mcq_xpoint_check (
 endmodule
 
 bind mcq_xpoint mcq_xpoint_check u_mcq_xpoint_check (
-    .clk            (clk),
-    .rst            (rst),
-    .s_row_valid    (s_row_valid),
-    .s_row_sel      (s_row_sel),
-    .s_row_first    (s_row_first),
-    .open_valid_reg (open_valid_reg),
-    .read_apply     (read_apply),
-    .discard_apply  (discard_apply),
-    .dep_valid_reg  (dep_valid_reg),
-    .cmd_class_reg  (cmd_class_reg),
-    .cmd_words_reg  (cmd_words_reg),
-    .class_used     (class_used),
-    .class_credit   (class_credit),
-    .push_take      (push_take),
-    .word_write     (word_write),
-    .data_wr_addr   (data_wr_addr),
-    .data_rd_addr   (data_rd_addr),
-    .desc_write     (desc_write),
-    .desc_wr_addr   (desc_wr_addr),
-    .desc_rd_en     (desc_rd_en),
-    .desc_rd_addr   (desc_rd_addr),
-    .m_push_valid   (m_push_valid),
-    .m_push_class   (m_push_class),
-    .m_rd_valid     (m_rd_valid),
-    .m_rd_data      (m_rd_data),
-    .push_open      (push_open),
-    .m_dep_valid    (m_dep_valid),
-    .m_dep_class    (m_dep_class),
-    .s_apply        (s_apply),
-    .s_cmd_valid    (s_cmd_valid),
-    .m_empty        (m_empty),
-    .stop_clear     (stop_clear),
-    .inject_data    (inject_data),
-    .inject_desc    (inject_desc),
-    .inject_rearm   (inject_rearm),
-    .m_tmo_valid    (m_tmo_valid),
-    .cfg_hol_timeout(cfg_hol_timeout)
+    .clk              (clk),
+    .rst              (rst),
+    .s_row_valid      (s_row_valid),
+    .s_row_sel        (s_row_sel),
+    .open_valid_reg   (open_valid_reg),
+    .read_apply       (read_apply),
+    .discard_apply    (discard_apply),
+    .dep_valid_reg    (dep_valid_reg),
+    .cmd_class_reg    (cmd_class_reg),
+    .cmd_words_reg    (cmd_words_reg),
+    .class_used       (class_used),
+    .class_credit     (class_credit),
+    .push_take        (push_take),
+    .word_write       (word_write),
+    .data_wr_addr     (data_wr_addr),
+    .data_rd_addr     (data_rd_addr),
+    .desc_write       (desc_write),
+    .desc_wr_addr     (desc_wr_addr),
+    .desc_rd_en       (desc_rd_en),
+    .desc_rd_addr     (desc_rd_addr),
+    .m_push_valid     (m_push_valid),
+    .m_push_class     (m_push_class),
+    .m_rd_valid       (m_rd_valid),
+    .m_rd_data        (m_rd_data),
+    .push_open        (push_open),
+    .m_dep_valid      (m_dep_valid),
+    .m_dep_class      (m_dep_class),
+    .s_apply          (s_apply),
+    .s_cmd_valid      (s_cmd_valid),
+    .m_empty          (m_empty),
+    .stop_clear       (stop_clear),
+    .inject_data      (inject_data),
+    .inject_desc      (inject_desc),
+    .inject_rearm     (inject_rearm),
+    .m_tmo_valid      (m_tmo_valid),
+    .cfg_hol_timeout  (cfg_hol_timeout),
+    .slice_mode       (slice_mode),
+    .leader           (leader),
+    .port_to_gang     (port_to_gang),
+    .first_take       (first_take),
+    .s_row_beats      (s_row_beats),
+    .s_cmd_op         (s_cmd_op),
+    .s_cmd_last       (s_cmd_last),
+    .s_cmd_free       (s_cmd_free),
+    .head_reads_reg   (head_reads_reg),
+    .m_push_complete  (m_push_complete),
+    .m_prog_open_valid(m_prog_open_valid),
+    .m_prog_done_words(m_prog_done_words),
+    .m_evt_credit_viol(m_evt_credit_viol),
+    .m_evt_desc_corr  (m_evt_desc_corr),
+    .m_evt_desc_uncorr(m_evt_desc_uncorr)
 );

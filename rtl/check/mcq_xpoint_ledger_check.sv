@@ -11,8 +11,9 @@ module mcq_xpoint_ledger_check (
     input wire [               `MCQ_CLASS_W-1:0] write_class,
     input wire [               `MCQ_WORDS_W-1:0] words_total,
     input wire [               `MCQ_STAMP_W-1:0] s_row_stamp,
-    input wire                                   s_row_first,
-    input wire                                   cmd_valid_reg,
+    input wire                                   first_take,
+    input wire                                   slice_mode,
+    input wire                                   free_apply,
     input wire [               `MCQ_CLASS_W-1:0] cmd_class_reg,
     input wire [               `MCQ_WORDS_W-1:0] cmd_words_reg,
     input wire                                   read_apply,
@@ -69,7 +70,7 @@ module mcq_xpoint_ledger_check (
 
   // Look up the head of the commanded class
   always_comb begin
-    packet_stamp = s_row_first ? s_row_stamp : open_stamp_reg;
+    packet_stamp = first_take ? s_row_stamp : open_stamp_reg;
     cmd_used = class_used[cmd_class_reg*USED_W+:USED_W];
     cmd_reads = head_reads_reg[cmd_class_reg];
     cmd_queued = packets_q[cmd_class_reg].size() != 0;
@@ -92,7 +93,7 @@ module mcq_xpoint_ledger_check (
       for (int index = 0; index < CLASSES; index++) begin
         ledger_reg[index] <= ledger_reg[index] +
             USED_W'(word_write && write_class == CLASS_W'(index)) -
-            (cmd_valid_reg && cmd_class_reg == CLASS_W'(index) ? USED_W'(free_words) : '0);
+            (free_apply && cmd_class_reg == CLASS_W'(index) ? USED_W'(free_words) : '0);
       end
 
       // Drop the head on its departure, before the packet that ends now is
@@ -129,7 +130,7 @@ module mcq_xpoint_ledger_check (
   // Never free more words than the class holds
   a_no_double_free :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      cmd_valid_reg |-> USED_W'(free_words) <= cmd_used);
+      free_apply |-> USED_W'(free_words) <= cmd_used);
 
   // Every departure belongs to a complete packet
   a_departure_once :
@@ -138,12 +139,18 @@ module mcq_xpoint_ledger_check (
   // A packet is read or discarded, never both
   a_read_or_discard :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      discard_apply |-> cmd_reads == '0 && cmd_queued && cmd_words_reg == cmd_front.words);
+      discard_apply |-> cmd_reads == '0 && cmd_queued &&
+      (slice_mode || cmd_words_reg == cmd_front.words));
 
   // A departure frees exactly the words of its packet
+  // A slice's free takes every word not read yet, pads included.
   a_words_freed_all :
   assert property (@(posedge clk) disable iff (rst || !armed)
-      dep_valid_reg && read_apply |-> cmd_reads + 1'b1 == cmd_front.words);
+      dep_valid_reg && read_apply && !slice_mode |-> cmd_reads + 1'b1 == cmd_front.words);
+
+  a_slice_freed_all :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      dep_valid_reg && slice_mode |-> cmd_reads + free_words == cmd_front.words);
 
   // A read names a word of the head packet written in an earlier cycle
   a_read_behind_write :
@@ -173,8 +180,9 @@ bind mcq_xpoint mcq_xpoint_ledger_check u_ledger_check (
     .write_class   (write_class),
     .words_total   (words_total),
     .s_row_stamp   (s_row_stamp),
-    .s_row_first   (s_row_first),
-    .cmd_valid_reg (cmd_valid_reg),
+    .first_take    (first_take),
+    .slice_mode    (slice_mode),
+    .free_apply    (free_apply),
     .cmd_class_reg (cmd_class_reg),
     .cmd_words_reg (cmd_words_reg),
     .read_apply    (read_apply),

@@ -14,7 +14,9 @@ module mcq_xpoint_progress_check (
     input wire                    s_apply,
     input wire                    s_drain_discard,
     input wire                    cfg_out_enable,
-    input wire                    m_axis_tready
+    input wire                    m_axis_tready,
+    input wire                    gang_column,
+    input wire                    leader
 );
 
   localparam WAIT_W = 12;
@@ -37,7 +39,10 @@ module mcq_xpoint_progress_check (
 
   // Follow the class 0 head
   // A descriptor error stops the crosspoint's pushes until a drain clears
-  // it, so the bound does not apply there.
+  // it, so the bound does not apply there. A member of a gang set follows
+  // its leader, whose head is bounded, and never learns of its stop. The
+  // bound is not checked in the columns of an output gang, because a column
+  // sees only its own lane's tready and any held lane stops the gang.
   logic              started_reg;
   logic              stopped_reg;
   logic [WAIT_W-1:0] wait_reg;
@@ -47,8 +52,8 @@ module mcq_xpoint_progress_check (
 
   assign command_here = s_cmd_valid && s_cmd_class == '0;
   assign depart_here = m_dep_valid && m_dep_class == '0;
-  assign waiting = class_head_complete && !started_reg && !command_here && !stopped_reg &&
-      !s_drain_discard;
+  assign waiting = leader && !gang_column && class_head_complete && !started_reg && !command_here &&
+      !stopped_reg && !s_drain_discard;
 
   always_ff @(posedge clk) begin
     if (rst || s_apply) begin
@@ -73,7 +78,7 @@ module mcq_xpoint_progress_check (
 
 endmodule
 
-// The output enable and tready are taken from the enclosing column
+// The output enable, tready and gang state are taken from the enclosing column
 bind mcq_xpoint mcq_xpoint_progress_check u_progress_check (
     .clk                (clk),
     .rst                (rst),
@@ -86,5 +91,7 @@ bind mcq_xpoint mcq_xpoint_progress_check u_progress_check (
     .s_apply            (s_apply),
     .s_drain_discard    (s_drain_discard),
     .cfg_out_enable     (mcq_column.cfg_out_enable),
-    .m_axis_tready      (mcq_column.m_axis_tready)
+    .m_axis_tready      (mcq_column.m_axis_tready),
+    .gang_column        (mcq_column.cfg_col_gang),
+    .leader             (leader)
 );

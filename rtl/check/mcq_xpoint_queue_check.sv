@@ -63,7 +63,8 @@ module mcq_xpoint_queue_check (
     input wire [               `MCQ_CLASS_W-1:0] stage_class,
     input wire [                 `MCQ_TAG_W-1:0] stage_tag,
     input wire                                   push_valid_reg,
-    input wire                                   stopped
+    input wire                                   stopped,
+    input wire                                   slice_mode
 );
 
   // Check only builds of up to 8 ports
@@ -97,6 +98,21 @@ module mcq_xpoint_queue_check (
         .rst  (rst),
         .armed(armed)
     );
+
+    // Check port mode only, up to the next reset
+    // The ledgers below follow port packets. A crosspoint of a gang set is
+    // covered by the crosspoint and ledger checkers, and these ledgers can
+    // only start again from a reset once it has been one.
+    logic slice_seen_reg;
+    wire  port_armed = armed && !slice_mode && !slice_seen_reg;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        slice_seen_reg <= 1'b0;
+      end else if (slice_mode) begin
+        slice_seen_reg <= 1'b1;
+      end
+    end
 
     function automatic logic [WORDS_W-1:0] words_of(input logic [UNITS_W-1:0] units);
       return units[UNITS_W-1:UNIT_SHIFT] + WORDS_W'(|units[UNIT_SHIFT-1:0]);
@@ -359,31 +375,31 @@ module mcq_xpoint_queue_check (
 
         // Reads take the oldest word written and not freed
         a_read_order :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             read_here |-> occupancy_reg[CLASS] != 0 && data_rd_addr == head_addr_reg[CLASS]);
 
         // Words are written in order inside the region
         a_write_region :
-        assert property (@(posedge clk) disable iff (rst || !armed) write_here |-> in_region);
+        assert property (@(posedge clk) disable iff (rst || !port_armed) write_here |-> in_region);
 
         a_write_order :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             write_here && (occupancy_reg[CLASS] != 0 || open_here) |->
             data_wr_addr == write_addr_reg[CLASS]);
 
         // Pushes follow the write order of the class
         a_push_tag :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             push_here && pushed_reg[CLASS] < complete |-> m_push_tag == next_push.tag);
 
         a_push_open :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             push_here && pushed_reg[CLASS] >= complete |->
             !m_push_complete && open_here && pushed_reg[CLASS] == complete &&
             m_push_tag == open_tag);
 
         a_push_fields :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             push_here && m_push_complete |-> m_push_units == next_push.units &&
             m_push_words == words_of(next_push.units) &&
             m_push_mark == (next_push.mark || next_push.error) &&
@@ -391,48 +407,48 @@ module mcq_xpoint_queue_check (
 
         // A close names the complete tracked packet
         a_close_words :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             close_now && track_class_reg == CLASS_W'(CLASS) |->
             pushed_reg[CLASS] != 0 && pushed_reg[CLASS] <= complete &&
             m_prog_done_words == words_of(youngest_push.units));
 
         // Ledger lemmas
         l_held :
-        assert property (@(posedge clk) disable iff (rst || !armed) held == occupancy_reg[CLASS]);
+        assert property (@(posedge clk) disable iff (rst || !port_armed) held == occupancy_reg[CLASS]);
 
         l_read_head :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             complete != 0 |-> reads_reg[CLASS] < int'(words_of(head.units)));
 
         l_pointers :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             occupancy_reg[CLASS] != 0 || open_here |->
             rd_ptr == head_addr_reg[CLASS] && wr_ptr == write_addr_reg[CLASS]);
 
         l_idle_pointers :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             occupancy_reg[CLASS] == 0 && !open_here |-> wr_ptr == rd_ptr);
 
         l_desc_count :
-        assert property (@(posedge clk) disable iff (rst || !armed || rebasing)
+        assert property (@(posedge clk) disable iff (rst || !port_armed || rebasing)
             step(push_ptr, int'(unpushed), base, size) == desc_wr_ptr);
 
         // Push accounting, off in a crosspoint stopped by a descriptor error
         l_granted :
-        assert property (@(posedge clk) disable iff (rst || !armed || stopped_seen_reg || stopped)
+        assert property (@(posedge clk) disable iff (rst || !port_armed || stopped_seen_reg || stopped)
             open_here && open_pushed_reg ? unpushed == '0 && granted == complete + 1 :
             granted <= complete && int'(unpushed) == complete - granted);
 
         l_credit :
-        assert property (@(posedge clk) disable iff (rst || !armed || stopped_seen_reg || stopped)
+        assert property (@(posedge clk) disable iff (rst || !port_armed || stopped_seen_reg || stopped)
             int'(credit) == `MCQ_WIN_DEPTH - granted);
 
         l_age_count :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             int'(age_count) == pushed_reg[CLASS]);
 
         l_track :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             track_open_reg && track_class_reg == CLASS_W'(CLASS) |->
             pushed_reg[CLASS] > complete ?
             open_here && pushed_reg[CLASS] == complete + 1 && track_tag_reg == open_tag &&
@@ -444,42 +460,42 @@ module mcq_xpoint_queue_check (
             complete - pushed_reg[CLASS] <= int'(track_distance) - 1 - int'(row_open_reg));
 
         l_pushed_complete :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             !(track_open_reg && track_class_reg == CLASS_W'(CLASS)) |->
             pushed_reg[CLASS] <= complete);
 
         l_push_open_alone :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             push_reg_here && !m_push_complete |-> !stage_here);
 
         l_stage :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             stage_here && !stage_complete |-> granted - 1 == complete ?
             open_here && stage_tag == open_tag :
             stage_tag == done_tag && !row_open_reg && granted == complete);
 
         // Commands as the crosspoint applies them
         l_discard :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             command_here && cmd_op_reg == `MCQ_OP_DISCARD |->
             complete != 0 && reads_reg[CLASS] == 0 && cmd_words_reg == words_of(head.units));
 
         l_read_behind :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             read_here && complete == 0 |-> open_here && reads_reg[CLASS] < int'(row_count_reg));
 
         l_read_complete :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             read_here && complete != 0 |->
             reads_reg[CLASS] + int'(!command_last_reg) < int'(words_of(head.units)));
 
         l_command_tracked :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             command_here && track_open_reg && track_class_reg == CLASS_W'(CLASS) &&
             pushed_reg[CLASS] == 1 |-> !command_ends && reads_reg[CLASS] < int'(track_written_reg));
 
         l_read_last :
-        assert property (@(posedge clk) disable iff (rst || !armed)
+        assert property (@(posedge clk) disable iff (rst || !port_armed)
             read_here && command_ends |->
             complete != 0 && reads_reg[CLASS] + 1 == int'(words_of(head.units)));
 
@@ -525,7 +541,7 @@ module mcq_xpoint_queue_check (
           );
 
           l_desc_entry :
-          assert property (@(posedge clk) disable iff (rst || !armed || stopped_seen_reg || stopped)
+          assert property (@(posedge clk) disable iff (rst || !port_armed || stopped_seen_reg || stopped)
               slot < int'(unpushed) && !(open_here && open_pushed_reg) &&
               !stored_corrected && !stored_uncorrectable |-> stored == expected);
         end
@@ -534,53 +550,53 @@ module mcq_xpoint_queue_check (
 
     // Writes, refusals and departures
     a_write_taken :
-    assert property (@(posedge clk) disable iff (rst || !armed) word_write == take_word);
+    assert property (@(posedge clk) disable iff (rst || !port_armed) word_write == take_word);
 
     a_violation :
-    assert property (@(posedge clk) disable iff (rst || !armed) m_evt_credit_viol == viol_expect_reg);
+    assert property (@(posedge clk) disable iff (rst || !port_armed) m_evt_credit_viol == viol_expect_reg);
 
     a_departure :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         m_dep_valid == command_ends && (!m_dep_valid || m_dep_class == cmd_class_reg));
 
     // The progress export shows the open and the last complete packet
     a_export_open :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         m_prog_open_valid == export_open_valid_reg[1] &&
         (!m_prog_open_valid || m_prog_open_tag == export_open_tag_reg[1] &&
          m_prog_open_words == export_open_words_reg[1]));
 
     a_export_done :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         m_prog_done_tag == export_done_tag_reg[1] &&
         m_prog_done_words == export_done_words_reg[1]);
 
     // An open push in flight comes after the close of the tracked packet
     l_push_untracked :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         push_valid_reg && !m_push_complete |-> !track_open_reg);
 
     l_open_pushes :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         !(stage_valid && !stage_complete && push_valid_reg && !m_push_complete));
 
     l_stage_untracked :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         stage_valid && !stage_complete && track_open_reg |-> close_now);
 
     // Open packet record
     l_tag :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         tag_reg == tag_count_reg && done_tag_reg == done_tag &&
         done_words_reg == done_words_expect_reg);
 
     l_open_record :
-    assert property (@(posedge clk) disable iff (rst || !armed)
+    assert property (@(posedge clk) disable iff (rst || !port_armed)
         open_valid_reg == row_open_reg && (!row_open_reg || open_class_reg == row_class_reg &&
         open_words_reg == row_count_reg && open_tag_reg == open_tag));
 
     l_open_pushed :
-    assert property (@(posedge clk) disable iff (rst || !armed) open_pushed_reg |-> row_open_reg);
+    assert property (@(posedge clk) disable iff (rst || !port_armed) open_pushed_reg |-> row_open_reg);
 
   end
 
@@ -657,5 +673,6 @@ bind mcq_xpoint mcq_xpoint_queue_check u_queue_check (
     .stage_class         (u_push.stage_class_reg),
     .stage_tag           (u_push.stage_tag_reg),
     .push_valid_reg      (u_push.push_valid_reg),
-    .stopped             (stopped)
+    .stopped             (stopped),
+    .slice_mode          (slice_mode)
 );
