@@ -8,6 +8,7 @@ flow, free space per crosspoint, and a count compared with the saved one.
 from collections import deque
 
 from crc16 import crc16
+from gang import LANES
 from mcq_defs import COUNT_MOD, COUNT_W, CREDIT_COUNTS, D, MODE_FOUR, MODE_ONE, MODE_TWO
 from model import DROP_PROTOCOL, class_count
 
@@ -63,6 +64,9 @@ class Adapter:
         self.epoch = epoch
         self.errors = []
         self.stopped = False
+        self.tracker = None
+        self.own_setting = None
+        self.now = 0
         self.reset()
 
     def reset(self):
@@ -129,9 +133,16 @@ class Adapter:
     def has_credit(self, packet, words):
         if words == 0:
             return True
-        cls = packet.cls
+        return self.has_room(packet.cls, self.model.crosspoints(packet, words)[0])
+
+    def has_room(self, cls, columns):
         return all(self.free[col][cls] >= words and self.group_of(col) not in self.unbased
-                   for col in packet.outputs(self.num_ports))
+                   for col, words in columns)
+
+    def take(self, cls, columns):
+        for col, words in columns:
+            self.free[col][cls] -= words
+            self.sizes[col][cls].append(words)
 
     # Pick the next VOQ head with credit in every crosspoint of its mask
     def pick(self, now):
@@ -144,6 +155,8 @@ class Adapter:
             if not queue or queue[0].arrival > now:
                 continue
             packet = queue[0]
+            if packet.mask & self.model.held_mask:
+                continue
             words = self.model.charge(packet)
             if self.has_credit(packet, words):
                 queue.popleft()
@@ -153,19 +166,19 @@ class Adapter:
         return None
 
     def charge(self, packet, words):
+        self.model.stamp(packet)
         packet.outcome = self.model.predict(packet)
         packet.charge = words
         if packet.outcome == DROP_PROTOCOL or words == 0:
             return
-        for col in packet.outputs(self.num_ports):
-            self.free[col][packet.cls] -= words
-            self.sizes[col][packet.cls].append(words)
+        self.take(packet.cls, self.model.crosspoints(packet, words)[0])
 
     # Credit words enter a delay line and are applied when due
     def receive_credit(self, word, now):
         self.delay_line.append((now + self.credit_delay, word))
 
     def tick(self, now):
+        self.now = now
         while self.delay_line and self.delay_line[0][0] <= now:
             _, word = self.delay_line.popleft()
             self.apply_credit(word)
@@ -208,6 +221,8 @@ class Adapter:
             for _ in range(delta):
                 self.free[col][cls] += queue.popleft()
             self.saved[col][cls] = count
+            if self.tracker is not None:
+                self.tracker.departed(self.port, col, cls, delta, self.now)
             self.counts_applied += delta
             self.blocked = False
         return True
@@ -227,3 +242,162 @@ class Adapter:
                     missing.append(f"col {col} class {cls}: free {self.free[col][cls]} "
                                    f"of {self.region_sizes[cls]}, {len(self.sizes[col][cls])} packets")
         return missing
+
+
+class SetTracker:
+    """Checks that the four counts of a set advance together, from the credit words seen.
+
+    A set is the four crosspoints that hold one packet of an input gang or of an
+    output gang. Each lane's n-th departure of a set must come within `limit`
+    link cycles of the other lanes' n-th departure.
+    """
+
+    def __init__(self, model, limit):
+        self.model = model
+        self.limit = limit
+        self.times = {}
+        self.worst = 0
+        self.checked = 0
+        self.errors = []
+
+    def set_of(self, row, col, cls):
+        """(set, lane) of a crosspoint, or None for a crosspoint between two ports."""
+        row_gang = self.model.is_ganged(row)
+        col_gang = self.model.is_ganged(col)
+        if row_gang:
+            lane = row % LANES
+            if col_gang and col % LANES != lane:
+                return (row - lane, col - col % LANES, cls), None
+            target = col - lane if col_gang else col
+            return (row - lane, target, cls), lane
+        if col_gang:
+            lane = col % LANES
+            return (row, col - lane, cls), lane
+        return None
+
+    def departed(self, row, col, cls, count, now):
+        found = self.set_of(row, col, cls)
+        if found is None:
+            return
+        key, lane = found
+        if lane is None:
+            self.errors.append(f"set {key}: row {row} saw a departure in column {col}, a "
+                               f"crosspoint that no packet of the set uses")
+            return
+        lanes = self.times.setdefault(key, [deque() for _ in range(LANES)])
+        lanes[lane].extend([now] * count)
+        while all(lanes):
+            moments = [queue.popleft() for queue in lanes]
+            spread = max(moments) - min(moments)
+            self.worst = max(self.worst, spread)
+            self.checked += 1
+            if spread > self.limit:
+                self.errors.append(f"set {key}: lane counts advanced {spread} link cycles apart "
+                                   f"(at {moments}), limit {self.limit}")
+
+    def open_sets(self):
+        """Sets whose lanes have not all reported the same departures."""
+        return {key: [len(queue) for queue in lanes] for key, lanes in self.times.items()
+                if any(lanes)}
+
+    def clear(self):
+        self.times = {}
+
+
+class GangAdapter:
+    """Adapter of an input gang: one set of VOQs, four lanes of crosspoint accounting.
+
+    Lane j is the port adapter of row 4g + j, which keeps the free space, the
+    size FIFOs and the saved counts of that row and reads its credit port.
+    """
+
+    def __init__(self, group, lanes, model):
+        self.group = group
+        self.port = LANES * group
+        self.lanes = list(lanes)
+        self.model = model
+        self.errors = []
+        self.stopped = False
+        self.skew = [0] * LANES
+        self.random_skew = False
+        self.voqs = {}
+        self.order = deque()
+        self.blocked = False
+        for lane in self.lanes:
+            lane.stopped = True
+
+    @property
+    def mode(self):
+        return self.lanes[0].mode
+
+    @property
+    def classes(self):
+        return self.lanes[0].classes
+
+    def enqueue(self, packet):
+        key = (packet.mask, packet.cls)
+        if key not in self.voqs:
+            self.voqs[key] = deque()
+            self.order.append(key)
+        self.voqs[key].append(packet)
+        self.blocked = False
+
+    def pending(self):
+        return sum(len(queue) for queue in self.voqs.values())
+
+    def has_credit(self, packet, words):
+        if words == 0:
+            return True
+        return all(lane.has_room(packet.cls, columns)
+                   for lane, columns in zip(self.lanes, self.model.crosspoints(packet, words)))
+
+    # Pick the next VOQ head with credit in every crosspoint of every lane
+    def pick(self, now):
+        if self.stopped or self.blocked or not self.order:
+            return None
+        for _ in range(len(self.order)):
+            key = self.order[0]
+            self.order.rotate(-1)
+            queue = self.voqs[key]
+            if not queue or queue[0].arrival > now:
+                continue
+            packet = queue[0]
+            if packet.mask & self.model.held_mask:
+                continue
+            words = self.model.charge(packet)
+            if self.has_credit(packet, words):
+                queue.popleft()
+                self.charge(packet, words)
+                return packet
+
+        # Wait for a count on any lane
+        self.blocked = True
+        for lane in self.lanes:
+            lane.blocked = True
+        return None
+
+    def charge(self, packet, words):
+        self.model.stamp(packet)
+        packet.outcome = self.model.predict(packet)
+        packet.charge = words
+        if packet.outcome == DROP_PROTOCOL or words == 0:
+            return
+        for lane, columns in zip(self.lanes, self.model.crosspoints(packet, words)):
+            lane.take(packet.cls, columns)
+
+    def lane_skews(self, rng):
+        if self.random_skew:
+            return [rng.randint(0, 4) for _ in range(LANES)]
+        return list(self.skew)
+
+    # A credit that a lane applied may unblock the gang
+    def refresh(self):
+        if self.blocked and any(not lane.blocked for lane in self.lanes):
+            self.blocked = False
+
+    def settled(self):
+        return all(lane.settled() for lane in self.lanes)
+
+    def shortfall(self):
+        return [f"lane {index}: {line}" for index, lane in enumerate(self.lanes)
+                for line in lane.shortfall()]

@@ -111,10 +111,13 @@ class RowDrain:
                  limit=DRAIN_LIMIT):
         self.env = env
         self.row = row
-        self.adapter = env.adapters[row]
-        self.mode = self.adapter.mode if mode is None else mode
+
+        # Drain a gang through its leader, with the four lane adapters reset together
+        self.adapter = env.sender(row)
+        self.lanes = getattr(self.adapter, "lanes", [self.adapter])
+        self.mode = self.lanes[0].mode if mode is None else mode
         if regions is None:
-            regions = self.adapter.region_sizes if mode is None else default_regions(self.mode)
+            regions = self.lanes[0].region_sizes if mode is None else default_regions(self.mode)
         self.regions = list(regions)
         self.discard = discard
         self.commit = commit
@@ -124,17 +127,20 @@ class RowDrain:
         self.old_mode = None
         self.old_saved = None
         self.old_sizes = None
+        self.lane_saved = None
+        self.lane_sizes = None
         self.started = None
         self.before = None
         self.epoch = None
 
     # Keep the epoch rule before a drain starts
     async def check_epoch(self):
-        if not self.adapter.words_accepted:
-            self.env.log.info("drain: row %d waits for a credit word of epoch %d first",
-                              self.row, self.adapter.epoch)
-            await wait_until(self.env, lambda: self.adapter.words_accepted > 0, BASE_LIMIT,
-                             f"row {self.row}: credit word of epoch {self.adapter.epoch}")
+        for lane in self.lanes:
+            if not lane.words_accepted:
+                self.env.log.info("drain: row %d waits for a credit word of epoch %d first",
+                                  lane.port, lane.epoch)
+                await wait_until(self.env, lambda: lane.words_accepted > 0, BASE_LIMIT,
+                                 f"row {lane.port}: credit word of epoch {lane.epoch}")
 
     # Stop the adapter and let its link finish
     # Without wait_link the drain may start inside the last packet, but never
@@ -142,11 +148,13 @@ class RowDrain:
     # begun and could report the row empty ahead of it.
     async def stop(self, wait_link=True):
         self.adapter.stopped = True
+        rows = [lane.port for lane in self.lanes]
         if wait_link:
-            await wait_until(self.env, lambda: link_idle(self.env, self.row), LINK_LIMIT,
-                             f"row {self.row}: link idle after the adapter stopped")
+            await wait_until(self.env, lambda: all(link_idle(self.env, row) for row in rows),
+                             LINK_LIMIT, f"row {self.row}: link idle after the adapter stopped")
         else:
-            await wait_until(self.env, lambda: link_started(self.env, self.row), LINK_LIMIT,
+            await wait_until(self.env, lambda: all(link_started(self.env, row) for row in rows),
+                             LINK_LIMIT,
                              f"row {self.row}: last packet started after the adapter stopped")
 
     # Write the shadows and commit the row
@@ -173,9 +181,12 @@ class RowDrain:
                 for packet in flow:
                     if packet.outcome == DELIVER:
                         packet.outcome = DRAIN_DISCARD
-        self.old_mode = self.adapter.mode
-        self.old_saved = [list(counts) for counts in self.adapter.saved]
-        self.old_sizes = [[len(queue) for queue in sizes] for sizes in self.adapter.sizes]
+        self.old_mode = self.lanes[0].mode
+        self.lane_saved = [[list(counts) for counts in lane.saved] for lane in self.lanes]
+        self.lane_sizes = [[[len(queue) for queue in sizes] for sizes in lane.sizes]
+                           for lane in self.lanes]
+        self.old_saved = self.lane_saved[0]
+        self.old_sizes = self.lane_sizes[0]
         self.before = await read_bit(env, regs.REG_ROW_EPOCH, self.row)
         flags = [regs.DRAIN_DISCARD] if self.discard else []
         await env.write_reg(regs.REG_DRAIN_CTRL, command(self.row, *flags))
@@ -203,28 +214,32 @@ class RowDrain:
     def reset_adapter(self):
         env = self.env
         env.model.set_row_mode(self.row, self.mode)
-        self.adapter.reconfigure(self.mode, self.regions, self.epoch)
+        for lane in self.lanes:
+            lane.reconfigure(self.mode, self.regions, self.epoch)
 
     async def wait_base(self):
-        await wait_until(self.env, self.adapter.based, BASE_LIMIT,
-                         f"row {self.row}: a base for every group in epoch {self.adapter.epoch}")
+        await wait_until(self.env, lambda: all(lane.based() for lane in self.lanes), BASE_LIMIT,
+                         f"row {self.row}: a base for every group in epoch {self.epoch}")
 
     def check_counts(self, lost=None):
         """With the mode kept, each base is the old count plus the packets written since.
 
         `lost` gives, by (column, class), the charged packets that the switch never wrote.
         """
-        if self.old_saved is None or self.old_mode != self.mode or not self.adapter.based():
+        if self.lane_saved is None or self.old_mode != self.mode:
+            return
+        if not all(lane.based() for lane in self.lanes):
             return
         lost = lost or {}
-        for col in range(self.env.num_ports):
-            for cls in range(min(self.adapter.classes, len(self.old_saved[col]))):
-                written = self.old_sizes[col][cls] - lost.get((col, cls), 0)
-                want = (self.old_saved[col][cls] + written) % COUNT_MOD
-                seen = self.adapter.saved[col][cls]
-                if seen != want:
-                    self.env.error(f"row {self.row} column {col} class {cls}: count {seen} "
-                                   f"after the drain, expected {want}")
+        for lane, old_saved, old_sizes in zip(self.lanes, self.lane_saved, self.lane_sizes):
+            for col in range(self.env.num_ports):
+                for cls in range(min(lane.classes, len(old_saved[col]))):
+                    written = old_sizes[col][cls] - lost.get((col, cls), 0)
+                    want = (old_saved[col][cls] + written) % COUNT_MOD
+                    seen = lane.saved[col][cls]
+                    if seen != want:
+                        self.env.error(f"row {lane.port} column {col} class {cls}: count "
+                                       f"{seen} after the drain, expected {want}")
 
     async def resume(self):
         env = self.env
@@ -234,7 +249,7 @@ class RowDrain:
         self.adapter.stopped = False
         self.adapter.blocked = False
         env.log.info("drain: row %d resumed in mode %d, regions %s, epoch %d", self.row,
-                     self.adapter.mode, self.adapter.region_sizes, self.adapter.epoch)
+                     self.lanes[0].mode, self.lanes[0].region_sizes, self.lanes[0].epoch)
 
 
 async def drain_row(env, row, mode=None, regions=None, discard=False, commit=True,

@@ -11,13 +11,15 @@ from cocotb.triggers import Lock, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from adapter import Adapter, decode_credit
+from adapter import Adapter, GangAdapter, SetTracker, decode_credit
 from drain import set_row_modes
+from gang import (LANES, REG_GANG, REG_GANG_STATUS, STATUS_ACTIVE_MASK, STATUS_PENDING_SHIFT,
+                  GangEgress, self_check, split_packet)
 from mcq_defs import D, MODE_ONE, XP_DEPTH
 from mcq_regs import regs
 from model import (DELIVER, DROP_PROTOCOL, FabricModel, OutputQueuedReference, build_packet,
                    class_count, ident_of)
-from scoreboard import Scoreboard
+from scoreboard import DELIVERED, Scoreboard
 from stats_model import SETTLE, StatsModel
 
 CORE_PERIOD_PS = 2222
@@ -26,6 +28,11 @@ COUNTER_BITS = (1 << D["STAT_W"]) - 1
 
 # Run seed that leaves every test on its own fixed seed
 DEFAULT_RUN_SEED = 1
+
+# Link cycles that every port is left after a packet before a gang commit
+CHECK_SETTLE = 32
+GANG_POLL_CYCLES = 8
+GLOBAL_PENDING_GANG = 1 << 1
 
 
 class WatchdogError(Exception):
@@ -62,6 +69,20 @@ class FabricEnv:
         self.reference = OutputQueuedReference(self.num_ports)
         self.adapters = [Adapter(port, self.num_ports, self.model, region_sizes, credit_delay)
                          for port in range(self.num_ports)]
+
+        # Gangs, with the lane count check allowed two sideband sweeps and the FIFO
+        self_check()
+        self.gangs = set()
+        self.gang_target = 0
+        self.gang_adapters = {}
+        self.gang_egress = {}
+        self.gang_skews = {}
+        self.held_rows = set()
+        self.delayed = deque()
+        self.skew_rng = random.Random(seed + 2)
+        self.tracker = SetTracker(self.model, 4 * (self.num_ports // LANES) + 64)
+        for adapter in self.adapters:
+            adapter.tracker = self.tracker
         self.egress_ready = egress_ready
         self.credit_ready = credit_ready
         self.cycle = 0
@@ -197,9 +218,14 @@ class FabricEnv:
         rng = random.Random(self.seed + 1)
         while True:
             await edge
+            # Draw once for the four lanes of a gang, so their tready stay equal
             if self.egress_ready < 1.0:
-                for sink in self.sinks:
-                    sink.pause = rng.random() >= self.egress_ready
+                draws = {}
+                for port, sink in enumerate(self.sinks):
+                    key = port // LANES if self.is_ganged(port) else -1 - port
+                    if key not in draws:
+                        draws[key] = rng.random() >= self.egress_ready
+                    sink.pause = draws[key]
             if self.credit_ready < 1.0:
                 for sink in self.credit_sinks:
                     sink.pause = rng.random() >= self.credit_ready
@@ -212,9 +238,17 @@ class FabricEnv:
 
     def offer(self, packet):
         """Hand a packet to its adapter; the ideal reference sees the same arrival."""
+        if self.is_ganged(packet.src) and packet.src % LANES:
+            raise ValueError(f"packet {packet.ident} sent from port {packet.src}, a member "
+                             f"lane of gang {self.leader_of(packet.src)}")
         if self.model.predict(packet) == DELIVER:
-            self.reference.arrive(packet, self.num_ports)
-        self.adapters[packet.src].enqueue(packet)
+            self.reference.arrive(packet, self.num_ports, self.model.output_slots)
+        self.sender(packet.src).enqueue(packet)
+
+    def sender(self, port):
+        """The adapter that sends for a port: its gang's adapter while it is ganged."""
+        gang = self.gang_adapters.get(port // LANES)
+        return gang if gang is not None else self.adapters[port]
 
     def attach(self, port, generator):
         self.generators[port] = generator
@@ -233,10 +267,12 @@ class FabricEnv:
                 self.generators[port] = None
 
     def _feed(self):
+        self._send_delayed()
         if not self.feeding:
             return
+        self._feed_gangs()
         for port, adapter in enumerate(self.adapters):
-            if adapter.blocked or not adapter.order:
+            if adapter.blocked or not adapter.order or port in self.held_rows:
                 continue
             source = self.sources[port]
             if source.count():
@@ -248,6 +284,42 @@ class FabricEnv:
             self.scoreboard.expect(packet)
             self.inflight[port].append(packet)
             source.send_nowait(AxiStreamFrame(tdata=list(packet.words), tuser=list(packet.tuser)))
+
+    # Send a gang packet as four lane packets, each lane after its own skew
+    def _feed_gangs(self):
+        for group, gang in self.gang_adapters.items():
+            rows = range(LANES * group, LANES * group + LANES)
+            if gang.blocked or not gang.order or gang.port in self.held_rows:
+                continue
+            if any(self.sources[row].count() for row in rows):
+                continue
+            if any(row in rows for _, row, _ in self.delayed):
+                continue
+            packet = gang.pick(self.cycle)
+            if packet is None:
+                continue
+            packet.sent_cycle = self.cycle
+            packet.lanes_open = LANES
+            self.scoreboard.expect(packet)
+            skews = gang.lane_skews(self.skew_rng)
+            for row, (data, user), skew in zip(rows, split_packet(packet), skews):
+                self.inflight[row].append(packet)
+                frame = AxiStreamFrame(tdata=list(data), tuser=list(user))
+                if skew:
+                    self.delayed.append((self.cycle + skew, row, frame))
+                else:
+                    self.sources[row].send_nowait(frame)
+
+    def _send_delayed(self):
+        if not self.delayed:
+            return
+        waiting = deque()
+        for due, row, frame in self.delayed:
+            if due <= self.cycle:
+                self.sources[row].send_nowait(frame)
+            else:
+                waiting.append((due, row, frame))
+        self.delayed = waiting
 
     # Per-cycle work on the link clock
     async def _link_loop(self):
@@ -293,11 +365,20 @@ class FabricEnv:
                 self.in_packet[port] = False
                 self.in_words[port] = 0
                 if packet is not None:
-                    packet.in_cycle = self.cycle
                     self.inflight[port].popleft()
-            elif packet is not None and packet.gap_after == self.in_words[port]:
+                    packet.lanes_open -= 1
+                    if packet.lanes_open <= 0:
+                        packet.in_cycle = self.cycle
+                continue
+            if packet is None:
+                continue
+            if packet.src_gang:
+                gap = packet.lane_gaps.get(port % LANES)
+            else:
+                gap = (packet.gap_after, packet.gap_cycles)
+            if gap is not None and gap[0] == self.in_words[port]:
                 self.sources[port].pause = True
-                self.unpause_at[port] = self.cycle + packet.gap_cycles
+                self.unpause_at[port] = self.cycle + gap[1]
 
     def _monitor_egress(self):
         dut = self.dut
@@ -370,17 +451,26 @@ class FabricEnv:
                 adapter.receive_credit(word, self.cycle)
             if adapter.delay_line:
                 adapter.tick(self.cycle)
+        for gang in self.gang_adapters.values():
+            gang.refresh()
 
     def _collect_egress(self):
         for port, sink in enumerate(self.sinks):
+            monitor = self.gang_egress.get(port // LANES)
             while not sink.empty():
-                self.scoreboard.egress(port, sink.recv_nowait(compact=False), self.cycle)
+                frame = sink.recv_nowait(compact=False)
+                if monitor is not None:
+                    monitor.receive(port % LANES, frame, self.cycle)
+                else:
+                    self.scoreboard.egress(port, frame, self.cycle)
 
     # Wait for every offered packet to leave and every credit to come home
     def quiet(self):
         if any(generator is not None for generator in self.generators):
             return False
         if any(adapter.pending() for adapter in self.adapters):
+            return False
+        if any(gang.pending() for gang in self.gang_adapters.values()) or self.delayed:
             return False
         if any(self.inflight[port] or not self.sources[port].idle() for port in range(self.num_ports)):
             return False
@@ -502,7 +592,13 @@ class FabricEnv:
             self.error("statistics and interrupt causes were not compared after the last packet")
         for adapter in self.adapters:
             self.errors.extend(adapter.errors)
+        self.errors.extend(self.tracker.errors)
+        for key, counts in self.tracker.open_sets().items():
+            self.error(f"set {key}: lanes saw {counts} departures more than the slowest lane")
         self.errors.extend(self.scoreboard.errors)
+        if self.tracker.checked:
+            self.log.info("gang sets: %d departures seen on all four lanes, widest spread %d "
+                          "link cycles", self.tracker.checked, self.tracker.worst)
         board = self.scoreboard
         ignored = sum(adapter.words_ignored for adapter in self.adapters)
         self.log.info("packets sent %d, delivered %d copies, dropped %s, credit words %d "
@@ -512,6 +608,199 @@ class FabricEnv:
         for text in self.errors[:20]:
             self.log.error("%s", text)
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
+
+    # Gangs
+    def is_ganged(self, port):
+        return port // LANES in self.gangs
+
+    def leader_of(self, port):
+        return LANES * (port // LANES)
+
+    def set_lane_skew(self, group, skews):
+        """Lane delays in link cycles (0 to 4), or "random" for a new draw per packet."""
+        self.gang_skews[group] = skews
+        gang = self.gang_adapters.get(group)
+        if gang is not None:
+            self._apply_skew(gang)
+
+    def _apply_skew(self, gang):
+        skews = self.gang_skews.get(gang.group, [0] * LANES)
+        gang.random_skew = skews == "random"
+        if not gang.random_skew:
+            if len(skews) != LANES or not all(0 <= skew <= 4 for skew in skews):
+                raise ValueError(f"lane skews {skews} are not four values of 0 to 4")
+            gang.skew = list(skews)
+
+    def _changed_groups(self, groups):
+        return {group for group in range(self.num_ports // LANES)
+                if bool((groups >> group) & 1) != (group in self.gangs)}
+
+    async def _settle_links(self, limit):
+        """Stop sending and wait until every packet on a link has passed the header check."""
+        self.feeding = False
+        start = self.cycle
+        while self.delayed or any(self.inflight):
+            if self.cycle - start > limit:
+                raise WatchdogError(f"links not idle within {limit} link cycles before a gang "
+                                    f"commit")
+            await RisingEdge(self.dut.link_clk)
+        await self.cycles(CHECK_SETTLE)
+
+    async def commit_gangs(self, groups, limit=2000):
+        """Write GANG and GLOBAL_COMMIT, leaving every changed group pending in the model."""
+        await self._settle_links(limit)
+        changed = self._changed_groups(groups)
+        self.log.info("gangs: commit %#x at link cycle %d, groups %s change", groups, self.cycle,
+                      sorted(changed))
+        await self.write_reg(REG_GANG, groups)
+        await self.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        self.gang_target = groups
+        self.model.pending = changed
+        self.feeding = True
+
+    async def wait_gangs(self, limit=20000):
+        """Poll GANG_STATUS until the last commit has switched, then follow it."""
+        start = self.cycle
+        while True:
+            status = await self.read_reg(REG_GANG_STATUS)
+            active = status & STATUS_ACTIVE_MASK
+            pending = (status >> STATUS_PENDING_SHIFT) & STATUS_ACTIVE_MASK
+            if active == self.gang_target and not pending:
+                break
+            if self.cycle - start > limit:
+                raise WatchdogError(f"GANG_STATUS reads {status:#06x} {limit} link cycles after "
+                                    f"the commit of {self.gang_target:#x}")
+            await self.cycles(GANG_POLL_CYCLES)
+        waited = self.cycle - start
+        if await self.read_reg(regs.REG_GLOBAL_PENDING) & GLOBAL_PENDING_GANG:
+            self.error("GLOBAL_PENDING shows a gang change after GANG_STATUS shows none")
+        await self._follow_gangs(self.gang_target)
+        self.log.info("gangs: %s ganged at link cycle %d, %d link cycles after polling began",
+                      sorted(self.gangs), self.cycle, waited)
+        return waited
+
+    async def set_gangs(self, groups, limit=20000):
+        """Gang the groups of the bit mask and unmake the others, with their traffic held.
+
+        The rows of every changing group stop sending, and packets whose mask names a
+        changing group wait in their adapters, until the switch has happened.
+        """
+        changed = self._changed_groups(groups)
+        rows = {LANES * group + lane for group in changed for lane in range(LANES)}
+        bits = self.model.group_bits(changed)
+        self.model.held_mask = bits
+        self.held_rows = rows
+        start = self.cycle
+        while not self._rows_quiet(rows):
+            if self.cycle - start > limit:
+                raise WatchdogError(f"rows {sorted(rows)} not quiet within {limit} link cycles "
+                                    f"before the gang commit")
+            await RisingEdge(self.dut.link_clk)
+
+        # Disable the group's ports, switch, then enable the gang or the four ports
+        await self.write_enables(self.model.in_enable & ~bits, self.model.out_enable & ~bits)
+        await self.commit_gangs(groups)
+        waited = await self.wait_gangs(limit)
+        enabled = sum(1 << (LANES * group) if group in self.gangs else 0xF << (LANES * group)
+                      for group in changed)
+        await self.write_enables(self.model.in_enable | enabled, self.model.out_enable | enabled)
+        self.model.held_mask = 0
+        self.held_rows = set()
+        for adapter in self.adapters + list(self.gang_adapters.values()):
+            adapter.blocked = False
+        return waited
+
+    async def write_enables(self, inputs, outputs):
+        """Write IN_ENABLE and OUT_ENABLE and let the model follow them."""
+        await self.write_reg(regs.REG_IN_ENABLE, inputs)
+        self.model.in_enable = inputs
+        await self.write_reg(regs.REG_OUT_ENABLE, outputs)
+        self.model.out_enable = outputs
+
+    def _rows_quiet(self, rows):
+        """The rows have nothing in flight, their counts are home and their columns are empty."""
+        for row in rows:
+            sender = self.sender(row)
+            if self.inflight[row] or not self.sources[row].idle() or not sender.settled():
+                return False
+        if any(row in rows for _, row, _ in self.delayed):
+            return False
+        for (_, port, _), flow in self.scoreboard.flows.items():
+            if port in rows and any(self.scoreboard.outcome_at(packet, port) in DELIVERED
+                                    for packet in flow):
+                return False
+
+        # Wait for every count of the group's columns too, so none lands after the switch
+        for adapter in self.adapters:
+            if any(adapter.sizes[column][cls] for column in rows
+                   for cls in range(adapter.classes)):
+                return False
+        return not any(self.gang_egress[group].pending() for group in self.gang_egress
+                       if LANES * group in rows)
+
+    # Swap port adapters and gang adapters after a switch
+    async def _follow_gangs(self, groups):
+        target = {group for group in range(self.num_ports // LANES) if (groups >> group) & 1}
+        epochs = await self.read_reg(regs.REG_ROW_EPOCH)
+        if self.tracker.open_sets():
+            self.error(f"gang switch with sets still open: {self.tracker.open_sets()}")
+        for group in sorted(target - self.gangs):
+            self._form_gang(group, (epochs >> (LANES * group)) & 1)
+        for group in sorted(self.gangs - target):
+            self._dissolve_gang(group, epochs)
+        self.gangs = target
+        self.model.gangs = set(target)
+        self.model.pending = set()
+        self.tracker.clear()
+
+    def _form_gang(self, group, epoch):
+        rows = range(LANES * group, LANES * group + LANES)
+        leader = self.adapters[LANES * group]
+        for row in rows:
+            lane = self.adapters[row]
+            if row != leader.port and lane.pending():
+                self.error(f"port {row}: {lane.pending()} packets queued at a member lane "
+                           f"of gang {leader.port}")
+            lane.own_setting = (lane.mode, list(lane.region_sizes))
+            lane.reconfigure(leader.mode, leader.region_sizes, epoch)
+        gang = GangAdapter(group, [self.adapters[row] for row in rows], self.model)
+        gang.voqs, gang.order = leader.voqs, leader.order
+        leader.voqs, leader.order = {}, deque()
+        self._apply_skew(gang)
+        self.gang_adapters[group] = gang
+        self.gang_egress[group] = GangEgress(self, group, LINK_PERIOD_PS)
+
+    def _dissolve_gang(self, group, epochs):
+        gang = self.gang_adapters.pop(group)
+        monitor = self.gang_egress.pop(group)
+        if monitor.pending():
+            self.error(f"output gang {gang.port}: lane frames left unpaired when the gang ended")
+        leader = self.adapters[gang.port]
+        leader.voqs, leader.order = gang.voqs, gang.order
+        for lane in gang.lanes:
+            mode, regions = lane.own_setting or (lane.mode, lane.region_sizes)
+            lane.reconfigure(mode, regions, (epochs >> lane.port) & 1)
+            lane.stopped = False
+
+    def gang_core_reset(self):
+        """Follow a core reset, which leaves every group as ports with the enables at reset."""
+        for group in list(self.gang_adapters):
+            gang = self.gang_adapters.pop(group)
+            self.gang_egress.pop(group).core_reset()
+            leader = self.adapters[gang.port]
+            leader.voqs, leader.order = gang.voqs, gang.order
+            for lane in gang.lanes:
+                lane.stopped = False
+        self.gangs = set()
+        self.gang_target = 0
+        self.model.in_enable = (1 << self.num_ports) - 1
+        self.model.out_enable = (1 << self.num_ports) - 1
+        self.model.gangs = set()
+        self.model.pending = set()
+        self.model.held_mask = 0
+        self.held_rows = set()
+        self.delayed = deque()
+        self.tracker.clear()
 
     # Registers
     async def read_reg(self, address):

@@ -16,7 +16,7 @@ DV = os.path.join(ROOT, "dv")
 TOPLEVEL = "mcq_gate_tb"
 
 # The reset test comes first, because it needs the state left unknown at time zero
-TESTS = ("test_gate_reset", "test_smoke")
+TESTS = ("test_gate_reset", "test_smoke", "test_gang_smoke")
 
 
 def main():
@@ -63,7 +63,7 @@ def main():
     )
     print(f"gate: compiled in {time.time() - start:.0f} s", flush=True)
 
-    # Run the reset test and the smoke test in one simulation
+    # Run the tests in one simulation
     start = time.time()
     xml = os.path.join(build_dir, "results.xml")
     if os.path.exists(xml):

@@ -3,6 +3,7 @@
 from dataclasses import dataclass, field
 
 from crc16 import crc16
+from gang import LANES, beats_of, group_of, reassemble, split_packet
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, WORD_BYTES, WORD_W
 
 # Outcomes the model predicts for a packet
@@ -75,6 +76,11 @@ class Packet:
     link_lost: bool = False
     maybe_marked: bool = False
     stats_free: bool = False
+    src_gang: bool = False
+    gang_outputs: frozenset = frozenset()
+    lane_frames: list = None
+    lane_gaps: dict = field(default_factory=dict)
+    lanes_open: int = 0
 
     @property
     def declared_words(self):
@@ -113,8 +119,53 @@ def gap_inside(packet):
             and packet.gap_after < min(len(packet.words), packet.declared_words))
 
 
+def lane_faults(packet):
+    """Per lane of a gang packet: words written before the lane closed, and why it closed.
+
+    The reason is "gap", "short", "long" or None, and the count includes no filler.
+    """
+    beats = beats_of(packet.declared_words)
+    faults = []
+    for lane, (data, _) in enumerate(split_packet(packet)):
+        gap = packet.lane_gaps.get(lane)
+        if gap is not None and gap[0] < min(len(data), beats):
+            faults.append((gap[0], "gap"))
+        elif len(data) < beats:
+            faults.append((len(data), "short"))
+        elif len(data) > beats:
+            faults.append((beats, "long"))
+        else:
+            faults.append((beats, None))
+    return faults
+
+
+def gang_errored(packet):
+    faults = lane_faults(packet)
+    return (any(reason for _, reason in faults)
+            or any(any(user) for _, user in split_packet(packet)))
+
+
+def gang_link_loss(packet):
+    return any(reason == "gap" for _, reason in lane_faults(packet))
+
+
+def gang_length_error(packet):
+    return any(reason in ("short", "long") for _, reason in lane_faults(packet))
+
+
+def gang_written(packet):
+    """Slice words of a gang packet as written, errored filler in place of lost words."""
+    beats = beats_of(packet.declared_words)
+    lanes = []
+    for (data, _), (good, _) in zip(split_packet(packet), lane_faults(packet)):
+        lanes.append(data[:good] + [0] * (beats - good))
+    return lanes
+
+
 def errored_frame(packet):
     """Words an errored packet leaves in its crosspoint, the error on the last one."""
+    if packet.src_gang:
+        return reassemble(gang_written(packet), packet.declared_words)
     if gap_inside(packet):
         return packet.words[:packet.gap_after] + [0]
     return packet.words[:min(len(packet.words), packet.declared_words)]
@@ -131,6 +182,27 @@ class FabricModel:
         self.in_enable = (1 << num_ports) - 1 if in_enable is None else in_enable
         self.cut_through = cut_through
         self.thresholds = {}
+        self.gangs = set()
+        self.pending = set()
+        self.held_mask = 0
+
+    # Gang state
+    def is_ganged(self, port):
+        return group_of(port) in self.gangs
+
+    def group_bits(self, groups):
+        return sum(0xF << (LANES * group) for group in groups)
+
+    def forbidden_bits(self):
+        """Mask bits that are header rule 2: gang members and every bit of a pending group."""
+        members = sum(0xE << (LANES * group) for group in self.gangs)
+        return members | self.group_bits(self.pending)
+
+    def stamp(self, packet):
+        """Freeze the gang roles of a packet when its adapter sends it."""
+        packet.src_gang = self.is_ganged(packet.src)
+        packet.gang_outputs = frozenset(port for port in packet.outputs(self.num_ports)
+                                        if self.is_ganged(port) and port % LANES == 0)
 
     def predict(self, packet):
         if not (self.in_enable >> packet.src) & 1:
@@ -140,15 +212,19 @@ class FabricModel:
                 or packet.length == 0
                 or packet.length > MAX_BYTES
                 or packet.mask == 0
-                or packet.mask >> self.num_ports):
+                or packet.mask >> self.num_ports
+                or packet.mask & self.forbidden_bits()):
             return DROP_PROTOCOL
         if (packet.length % 4
                 or packet.length < MIN_BYTES
                 or packet.mask & ~self.out_enable):
             return DROP_MARKED
-        errored = (len(packet.words) != packet.declared_words
-                   or any(packet.tuser)
-                   or packet.gap_after is not None)
+        if self.is_ganged(packet.src):
+            errored = gang_errored(packet)
+        else:
+            errored = (len(packet.words) != packet.declared_words
+                       or any(packet.tuser)
+                       or packet.gap_after is not None)
         if errored:
             return DROP_ERROR
         return DELIVER
@@ -174,15 +250,56 @@ class FabricModel:
         threshold = self.thresholds.get(port)
         if outcome != DROP_ERROR or threshold is None:
             return outcome
-        if max(threshold, 1) < len(errored_frame(packet)):
+        if max(threshold, 1) < self.progress_at_error(packet, port):
             return DELIVER_ERRORED
         return outcome
 
+    # Words (port column) or beats (gang column) written when the error closes the packet
+    def progress_at_error(self, packet, port):
+        if not packet.src_gang:
+            # A port to an output gang is always store-and-forward
+            if port in packet.gang_outputs:
+                return 0
+            return len(errored_frame(packet))
+        beats = min(good for good, _ in lane_faults(packet))
+        if port in packet.gang_outputs:
+            return beats
+        return min(packet.declared_words, LANES * beats)
+
     def charge(self, packet):
-        """Words the adapter charges in every crosspoint of the mask."""
+        """Words of the packet the adapter charges, before slicing by gang."""
         if self.predict(packet) in (DROP_PROTOCOL, DROP_DISABLED):
             return 0
         return packet.declared_words
+
+    def crosspoints(self, packet, words):
+        """Per lane of the input, the (column, words) that a packet of `words` occupies.
+
+        A port input has one lane. A slice is S words where the row or the column is ganged.
+        """
+        src_gang = self.is_ganged(packet.src)
+        lanes = LANES if src_gang else 1
+        beats = beats_of(words)
+        result = []
+        for lane in range(lanes):
+            columns = []
+            for port in packet.outputs(self.num_ports):
+                if self.is_ganged(port):
+                    if src_gang:
+                        columns.append((port + lane, beats))
+                    else:
+                        columns.extend((port + index, beats) for index in range(LANES))
+                else:
+                    columns.append((port, beats if src_gang else words))
+            result.append(columns)
+        return result
+
+    def input_slots(self, src, words):
+        """Link cycles a packet takes at its input: beats at a gang, words at a port."""
+        return beats_of(words) if self.is_ganged(src) else words
+
+    def output_slots(self, packet, port):
+        return beats_of(packet.declared_words) if self.is_ganged(port) else packet.declared_words
 
 
 class OutputQueuedReference:
@@ -192,10 +309,10 @@ class OutputQueuedReference:
         self.free_at = [0] * num_ports
         self.busy = [[] for _ in range(num_ports)]
 
-    def arrive(self, packet, num_ports):
+    def arrive(self, packet, num_ports, slots=None):
         for port in packet.outputs(num_ports):
             start = max(packet.arrival, self.free_at[port])
-            end = start + packet.declared_words
+            end = start + (slots(packet, port) if slots else packet.declared_words)
             self.busy[port].append((start, end))
             self.free_at[port] = end
 

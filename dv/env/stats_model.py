@@ -4,8 +4,9 @@ from collections import defaultdict
 
 from mcq_defs import D
 from mcq_regs import bit_index, regs
+from gang import split_packet
 from model import (CREDIT_REFUSED, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED,
-                   DROP_PROTOCOL, gap_inside)
+                   DROP_PROTOCOL, gang_length_error, gang_link_loss, gap_inside)
 
 CORE_PER_LINK = 450.0 / 390.625
 STAT_BITS = (1 << D["STAT_W"]) - 1
@@ -51,11 +52,23 @@ def stat_address(port, offset, cls=None):
 
 def filler_closed(packet):
     """A packet closed by a filler word: a gap, a link reset or an input disable."""
+    if packet.src_gang:
+        if gang_link_loss(packet) or packet.link_lost:
+            return True
+        return (packet.outcome == DROP_ERROR and not gang_length_error(packet)
+                and not any(any(user) for _, user in split_packet(packet)))
+
     # A gap among the extra words of an overlong packet comes after it was closed
     if gap_inside(packet) or packet.link_lost:
         return True
     return packet.outcome == DROP_ERROR and not any(packet.tuser) and (
         len(packet.words) == packet.declared_words)
+
+
+def length_error(packet):
+    if packet.src_gang:
+        return gang_length_error(packet)
+    return len(packet.words) != packet.declared_words
 
 
 def discard_reason(packet, port):
@@ -211,7 +224,7 @@ class StatsModel:
             if filler_closed(packet):
                 values[stat_address(src, regs.REG_STAT_IN_LINK_LOSS_OFFSET)].add(1, certain)
                 cause_events[bit_index(regs.INT_LINK_LOSS)].append((early, late, certain))
-            elif len(packet.words) != packet.declared_words:
+            elif length_error(packet):
                 values[stat_address(src, regs.REG_STAT_IN_LENGTH_OFFSET)].add(1, certain)
 
             # Sent or discarded at each output of the mask

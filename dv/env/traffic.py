@@ -39,7 +39,7 @@ def stream(env, rng, src, destinations, sizes, load=1.0, count=None, start=0, st
             return
         yield env.new_packet(src, mask, cls, length, arrival=arrival)
         made += 1
-        slots = words_of(length)
+        slots = env.model.input_slots(src, words_of(length))
         if load >= 1.0:
             time += slots
         else:

@@ -1,4 +1,5 @@
-# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain, mcq_colread and the RAM wrapper
+# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain, mcq_cfg, mcq_colread and
+# the RAM wrapper
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
@@ -8,6 +9,10 @@ SEED ?= 7
 # folder, and each run leaves coverage.dat there
 COVERAGE ?= 0
 RTL_COVERAGE := $(COVERAGE)
+
+# Optimize the model code at -O1 rather than the simulator's -Os, which takes
+# more than twice as long to compile the scheduler's evaluation code
+OPT_FAST ?= -O1
 
 # Keep cocotb's Python coverage off, because cocotb reads COVERAGE as its
 # switch
@@ -22,7 +27,7 @@ endif
 
 ifeq ($(BENCH),)
 
-BENCHES := xpoint xpoint_macros osched stats stats4 contain colread ram_data ram_desc ram_data_macros ram_desc_macros
+BENCHES := xpoint xpoint_macros osched stats stats4 contain contain8 cfg colread ram_data ram_desc ram_data_macros ram_desc_macros
 
 .PHONY: test list $(BENCHES) clean
 
@@ -37,7 +42,7 @@ list:
 $(BENCHES):
 	rm -f $(BUILD)/$@/results.xml
 	$(MAKE) -f $(UNIT_DIR)/Makefile BENCH=$@ REPO=$(REPO) BUILD=$(BUILD) SEED=$(SEED) \
-	  COVERAGE=$(RTL_COVERAGE)
+	  COVERAGE=$(RTL_COVERAGE) OPT_FAST=$(OPT_FAST)
 
 clean:
 	rm -rf $(BUILD)
@@ -62,6 +67,13 @@ CHECKERS_stats := mcq_check_arm.sv mcq_stats_check.sv mcq_stats_port_check.sv \
 SOURCES_contain := $(call flist,$(REPO)/rtl/contain/contain.f)
 CHECKERS_contain := mcq_check_arm.sv mcq_contain_check.sv mcq_contain_cover.sv
 PORTS_contain := 4
+# The drain unit runs again with two port groups, so a gang switch meets the
+# terms of another group
+UNIT_contain8 := contain
+PORTS_contain8 := 8
+SOURCES_cfg := $(call flist,$(REPO)/rtl/cfg/cfg.f)
+CHECKERS_cfg := mcq_check_arm.sv mcq_cfg_check.sv mcq_cfg_cover.sv
+PORTS_cfg := 8
 SOURCES_colread := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/colread/colread.f)
 CHECKERS_colread := mcq_check_arm.sv mcq_async_fifo_check.sv mcq_colread_check.sv \
@@ -125,6 +137,15 @@ export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
 
 # Assertions on, random initial state, two build jobs
 COMPILE_ARGS += --assert -Wno-fatal -j 2
+# Keep every generated file its own compile unit. With -j, Verilator otherwise
+# joins them into one file per job, and the scheduler's first file then takes
+# most of the build on its own.
+COMPILE_ARGS += --output-groups 0
+# Compile the model on two jobs, unless a parallel make already shares its
+# job slots with this bench
+ifeq ($(filter --jobserver%,$(MAKEFLAGS)),)
+BUILD_ARGS += -j 2
+endif
 COMPILE_ARGS += --x-assign unique --x-initial unique
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 ifeq ($(RTL_COVERAGE),1)

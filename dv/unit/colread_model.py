@@ -114,6 +114,9 @@ def header(length, cls, mask=1):
     return (mask << D["HDR_MASK_LSB"]) | (length << D["HDR_LEN_LSB"]) | (cls << D["HDR_CLASS_LSB"])
 
 
+GANG_LANES = 4
+
+
 class Word:
     def __init__(self, data, flips=()):
         self.data = data
@@ -121,6 +124,10 @@ class Word:
 
 
 class Packet:
+    pads = frozenset()
+    lane = 0
+    slices = None
+
     def __init__(self, row, cls, words, stamp=0, error=False, name=""):
         self.stuck = False
         self.dropped_from = None
@@ -136,9 +143,62 @@ class Packet:
                            last=index == len(self.words) - 1, stamp=self.stamp,
                            error=self.error, flips=self.words[index].flips)
 
+    def lane_error(self, lane=0):
+        """The error the reader registers with the packet's last word."""
+        return self.error or any(word_decode(self.stored(index))[1] == UNCORRECTABLE
+                                 for index in range(len(self.words)))
+
     def __repr__(self):
         return (f"packet {self.name or '?'} row {self.row} class {self.cls} "
                 f"({len(self.words)} words)")
+
+
+class GangPacket(Packet):
+    """One packet of an output gang as one lane's reader sees it.
+
+    Word k of the packet is lane k mod 4's word k // 4. Every lane holds ceil(W / 4) words,
+    and a lane with no word in the last beat holds a pad there. ``pad_data`` gives the stored
+    content of each pad, keyed by (lane, beat), which never reaches the port.
+    """
+
+    def __init__(self, row, cls, words, lane, pad_data, stamp=0, error=False, name=""):
+        beats = -(-len(words) // GANG_LANES)
+        self.packet_words = words
+        self.slices = []
+        pads = []
+        for slice_lane in range(GANG_LANES):
+            lane_words = []
+            for beat in range(beats):
+                index = beat * GANG_LANES + slice_lane
+                if index < len(words):
+                    lane_words.append(words[index])
+                else:
+                    lane_words.append(pad_data[(slice_lane, beat)])
+                    if slice_lane == lane:
+                        pads.append(beat)
+            self.slices.append(lane_words)
+        super().__init__(row, cls, self.slices[lane], stamp=stamp, error=error, name=name)
+        self.lane = lane
+        self.pads = frozenset(pads)
+
+    def lane_stored(self, lane, index):
+        words = self.slices[lane]
+        return stored_word(words[index].data, first=index == 0, last=index == len(words) - 1,
+                           stamp=self.stamp, error=self.error, flips=words[index].flips)
+
+    def lane_poison(self, lane):
+        """Whether a lane's reader finds an uncorrectable word in its slice, pads included."""
+        return any(word_decode(self.lane_stored(lane, index))[1] == UNCORRECTABLE
+                   for index in range(len(self.slices[lane])))
+
+    def lane_error(self, lane):
+        """The error a lane reports to the other lanes with its last word."""
+        return self.lane_poison(lane) or self.error
+
+    def __repr__(self):
+        return (f"gang packet {self.name or '?'} row {self.row} class {self.cls} "
+                f"({len(self.packet_words)} words, lane {self.lane} of "
+                f"{len(self.words)} with pads {sorted(self.pads)})")
 
 
 class ColreadModel:
@@ -151,6 +211,14 @@ class ColreadModel:
         self.residence = []       # (stamp, packet)
 
     def read(self, packet):
+        """Take one packet, or one gang lane's share of it.
+
+        A gang lane's last word carries the error of every lane, and only the leader
+        lane reports the packet and its residence.
+        """
+        if packet.slices is not None:
+            self.read_lane(packet)
+            return
         poison = False
         delivered_first = None
         for index, word in enumerate(packet.words):
@@ -167,6 +235,25 @@ class ColreadModel:
             if last:
                 length = (delivered_first >> D["HDR_LEN_LSB"]) & ((1 << D["HDR_LEN_W"]) - 1)
                 self.packet_events.append((packet.cls, length, int(user), packet))
+
+    def read_lane(self, packet):
+        member = packet.lane != 0
+        combined = any(packet.lane_error(lane) for lane in range(GANG_LANES))
+        count = len(packet.words)
+        for index in range(count):
+            data, status, _ = word_decode(packet.stored(index))
+            last = index == count - 1
+            if status != CLEAN:
+                self.ecc_events.append((status, packet, index))
+            if index in packet.pads:
+                data = 0
+            if index == 0 and not member:
+                self.residence.append(((packet.stored(0) >> STAMP_LSB) & STAMP_MASK, packet))
+            self.egress.append((data, last, last and combined, packet))
+        if not member:
+            header_word = word_decode(packet.lane_stored(0, 0))[0]
+            length = (header_word >> D["HDR_LEN_LSB"]) & ((1 << D["HDR_LEN_W"]) - 1)
+            self.packet_events.append((packet.cls, length, int(combined), packet))
 
     def drop_from(self, packet, index):
         """Drop a packet's words from ``index`` on under the stuck-egress rule.

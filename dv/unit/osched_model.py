@@ -16,7 +16,7 @@ DISC_DISABLED = D["DISC_DISABLED"]
 DISC_DRAIN = D["DISC_DRAIN"]
 DISC_TIMEOUT = D["DISC_TIMEOUT"]
 
-# Core cycles without egress credit before a disabled output is taken as stuck
+# Core cycles without egress credit before a disabled port is taken as stuck
 STUCK_CYCLES = 1024
 # Cycles from an enable change to the scheduler's packet boundary
 ENABLE_SLACK = 2
@@ -27,6 +27,24 @@ XP_PUSH_LOOP = 4
 XP_DESC_DELAY = 2
 # Cycles from a push to its entry being visible to the class pick
 PRIORITY_SLACK = 4
+
+# Lanes of a gang
+LANES = 4
+
+
+def gang_words(units):
+    """Return the words of a packet of the given 4-byte units."""
+    return (units * 4 + 31) // 32
+
+
+def gang_beats(words):
+    return (words + LANES - 1) // LANES
+
+
+def pad_lanes(units):
+    """Return the mask of lanes that carry a pad in the last beat of an output gang."""
+    last = (gang_words(units) - 1) % LANES
+    return sum(1 << lane for lane in range(LANES) if lane > last)
 
 
 class OsPacket:
@@ -48,10 +66,15 @@ class OsPacket:
         self.read_next = 0
         self.started = None
         self.later_starts = 0
+        self.done_seen = None
 
     def show(self, cycle, words):
         while len(self.shown) < words:
             self.shown.append(cycle)
+
+    def closed(self, cycle):
+        if self.done_seen is None:
+            self.done_seen = cycle
 
     def __repr__(self):
         return (
@@ -63,12 +86,15 @@ class OsPacket:
 class RowStub:
     """One crosspoint of the column: writes packets, pushes them, exports progress."""
 
-    def __init__(self, row, rng, ct_enable=0, threshold=1, p_gap=0.0):
+    def __init__(self, row, rng, ct_enable=0, threshold=1, p_gap=0.0, step_words=1):
         self.row = row
         self.rng = rng
         self.ct_enable = ct_enable
         self.threshold = threshold
         self.p_gap = p_gap
+        # An input gang's leader in a port column counts packet words, and a
+        # beat writes four of them at once
+        self.step_words = step_words
         self.reset()
 
     def reset(self):
@@ -101,6 +127,7 @@ class RowStub:
             self.writing.show(cycle, open_words)
         if self.last_done is not None and done_words and done_tag == self.last_done.tag:
             self.last_done.show(cycle, done_words)
+            self.last_done.closed(cycle)
 
         while self.returns and self.returns[0][0] <= cycle:
             self.credits[self.returns.popleft()[1]] += 1
@@ -115,7 +142,7 @@ class RowStub:
             self.unpushed[cls].append(self.writing)
         packet = self.writing
         if packet is not None and (packet.written == 0 or self.rng.random() >= self.p_gap):
-            packet.written += 1
+            packet.written = min(packet.count, packet.written + self.step_words)
             if packet.written == packet.count:
                 packet.complete_cycle = cycle
                 packet.final = packet.count
@@ -153,6 +180,7 @@ class RowStub:
             packet.push_complete = push_complete
             if push_complete:
                 packet.show(cycle, packet.count)
+                packet.closed(cycle)
             return packet
         return None
 
@@ -160,9 +188,14 @@ class RowStub:
 class OschedChecker:
     """Checks the command stream of the column against the pushed packets."""
 
-    def __init__(self, bench, rows):
+    def __init__(self, bench, rows, row_gang=(), col_gang=False, col_lane=0):
         self.bench = bench
         self.rows = rows
+        # Rows of active input gangs, and the role of the column
+        self.row_gang = set(row_gang)
+        self.col_gang = col_gang
+        self.col_lane = col_lane
+        self.lane_returned = [0] * LANES
         self.queues = {(row, cls): deque() for row in range(rows) for cls in range(CLASSES)}
         self.current = None
         self.reads = 0
@@ -174,6 +207,7 @@ class OschedChecker:
         self.discards = 0
         self.commands = 0
         self.incomplete = 0
+        self.incomplete_rows = {}
         self.fairness = False
         self.rotation = None
         self.last_row = None
@@ -194,12 +228,80 @@ class OschedChecker:
 
     def pushed(self, packet):
         self.incomplete += 0 if packet.push_complete else 1
+        if not packet.push_complete:
+            self.incomplete_rows[packet.row] = self.incomplete_rows.get(packet.row, 0) + 1
         self.queues[(packet.row, packet.cls)].append(packet)
         if packet.cls == 0 and not packet.mark:
             self.waiting_class0.append(packet)
 
-    def credits_returned(self, count):
+    def credits_returned(self, count, lanes=(0, 0, 0)):
         self.returned_before += count
+        self.lane_returned[0] += count
+        for lane, returned in enumerate(lanes, 1):
+            self.lane_returned[lane] += returned
+
+    def gang_leader(self):
+        return self.col_gang and self.col_lane == 0
+
+    def set_row(self, row):
+        """Tell whether a row reads as one row of an input gang's set in this column."""
+        return row in self.row_gang and not self.col_gang
+
+    def packet_row(self, row):
+        return row - row % LANES if self.set_row(row) else row
+
+    def set_mask(self, lead):
+        if self.set_row(lead):
+            return ((1 << LANES) - 1) << lead
+        return 1 << lead
+
+    def lane_room(self, lane):
+        """Return the free entries of a lane's egress FIFO as the scheduler counts them."""
+        return EG_DEPTH + self.lane_returned[lane] - self.reads
+
+    def share(self, packet):
+        """Return the words of a packet known to the scheduler when it may start it."""
+        words = packet.count if packet.push_complete else packet.declared
+        if packet.final is not None:
+            words = min(words, packet.final)
+        return words
+
+    def waiting_shares(self):
+        """Return the shares of the first unmarked packet of every queue."""
+        shares = []
+        for queue in self.queues.values():
+            for packet in queue:
+                if not packet.mark:
+                    shares.append(self.share(packet))
+                    break
+        return shares
+
+    def check_share(self, packet):
+        """Check that every lane of an output gang has room for the packet's whole share."""
+        share = self.share(packet)
+        for lane in range(LANES):
+            room = self.lane_room(lane)
+            if room < share:
+                self.error(
+                    f"{packet} started with room for {room} beats on lane {lane}, "
+                    f"its share is {share}"
+                )
+
+    def charge_read(self, what):
+        """Count one word into every lane's egress FIFO and check each lane's credit."""
+        self.reads += 1
+        if self.reads > EG_DEPTH + self.returned_before:
+            self.error(
+                f"{what} with no egress credit: {self.reads} reads, "
+                f"{self.returned_before} credits returned"
+            )
+        if self.gang_leader():
+            for lane in range(1, LANES):
+                if self.reads > EG_DEPTH + self.lane_returned[lane]:
+                    self.error(
+                        f"{what} with no credit on lane {lane}: {self.reads} beats, "
+                        f"{self.lane_returned[lane]} credits returned"
+                    )
 
     def pending(self):
         return sum(len(queue) for queue in self.queues.values())
@@ -217,40 +319,58 @@ class OschedChecker:
         return None
 
     def filler(self, cycle):
+        if self.gang_leader():
+            self.error("filler from an output gang, where stuck egress cannot arise")
         if not self.fillers_owed:
             self.error("filler with no packet ended under the stuck-egress rule")
             return
         self.fillers_owed -= 1
         self.fillers += 1
-        self.reads += 1
-        if self.reads > EG_DEPTH + self.returned_before:
-            self.error("filler with no egress credit")
+        self.charge_read("filler")
 
-    def command(self, cycle, sel, op, cls, first, last, words, meta, discard_event, reason=None):
+    def command(
+        self, cycle, sel, op, cls, first, last, words, meta, discard_event, reason=None, gang=None
+    ):
         meta_valid, meta_first, meta_last, meta_row, meta_class = meta[:5]
         drop, filler = meta[5:] if len(meta) > 5 else (0, 0)
+        free_sel, lane_pad, row_gang = gang if gang is not None else (None, 0, 0)
+        if self.col_gang and self.col_lane != 0 and (sel or meta_valid or discard_event):
+            self.error(f"command sel={sel:#x} from a gang member column")
         if sel == 0:
             if meta_valid and filler and not drop:
                 self.filler(cycle)
             elif meta_valid or discard_event:
                 self.error(f"meta valid {meta_valid} or discard event {discard_event} with no command")
+            if free_sel or lane_pad:
+                self.error(f"free select {free_sel:#x} or pad lanes {lane_pad:#x} with no command")
             return None
         if filler:
             self.error("filler flag on a crosspoint command")
         if sel & (sel - 1):
             self.error(f"command select {sel:#x} is not one-hot")
             return None
-        row = sel.bit_length() - 1
+        read_row = sel.bit_length() - 1
+        row = self.packet_row(read_row)
         self.commands += 1
         queue = self.queues[(row, cls)]
-        seen = f"row {row} class {cls} op {op} first {first} last {last} words {words}"
+        seen = f"row {read_row} class {cls} op {op} first {first} last {last} words {words}"
         if not queue:
             self.error(f"command with nothing pushed: {seen}")
             return None
         packet = queue[0]
+        ending = op == OP_DISCARD or last
+        expected_free = self.set_mask(row) if ending else 0
+        if free_sel is not None and free_sel != expected_free:
+            self.error(f"free select {free_sel:#x} on {seen}, expected {expected_free:#x}")
+        if gang is not None and row_gang != int(row in self.row_gang):
+            self.error(f"row gang flag {row_gang} on {seen}")
         if packet.push_cycle >= cycle:
             self.error(f"command in the cycle of its push: {seen}")
         if op == OP_DISCARD:
+            if read_row != row:
+                self.error(f"discard of {packet} names row {read_row}, not its leader")
+            if lane_pad:
+                self.error(f"pad lanes {lane_pad:#x} on a discard")
             if not discard_event:
                 self.error(f"discard without m_evt_discard: {seen}")
             if meta_valid:
@@ -272,6 +392,8 @@ class OschedChecker:
             if packet in self.waiting_class0:
                 self.waiting_class0.remove(packet)
             return packet
+        if (drop or filler) and self.gang_leader():
+            self.error(f"stuck-egress drop on {seen} of an output gang")
         if discard_event and not (drop and last):
             self.error(f"discard event on a read: {seen}")
         if drop and last and not discard_event:
@@ -301,6 +423,19 @@ class OschedChecker:
         index = packet.read_next
         final = packet.final if packet.final is not None else packet.declared
         expected_last = int(index == final - 1)
+        expected_row = row + index % LANES if self.set_row(row) else row
+        if read_row != expected_row:
+            self.error(f"word {index} of {packet} read from row {read_row}, expected {expected_row}")
+        expected_pad = pad_lanes(packet.units) if self.gang_leader() and expected_last else 0
+        if gang is not None and lane_pad != expected_pad:
+            self.error(f"pad lanes {lane_pad:#x} on word {index} of {packet}, expected {expected_pad:#x}")
+        if (
+            index == 0
+            and self.gang_leader()
+            and row not in self.row_gang
+            and (packet.done_seen is None or packet.done_seen >= cycle)
+        ):
+            self.error(f"port row {packet} read into an output gang before it was complete")
         if index >= len(packet.shown) or packet.shown[index] > cycle - 1:
             self.error(f"read of word {index} of {packet} before the crosspoint showed it written")
         if first != int(index == 0) or last != expected_last:
@@ -308,7 +443,7 @@ class OschedChecker:
                 f"read {seen} of word {index} of {packet}: expected first {int(index == 0)} "
                 f"last {expected_last}"
             )
-        if (meta_valid, meta_first, meta_last, meta_row, meta_class) != (1, first, last, row, cls):
+        if (meta_valid, meta_first, meta_last, meta_row, meta_class) != (1, first, last, read_row, cls):
             self.error(f"meta {meta} does not match {seen}")
         if drop:
             self.dropped += 1
@@ -323,12 +458,9 @@ class OschedChecker:
                 self.reasons[DISC_DISABLED] = self.reasons.get(DISC_DISABLED, 0) + 1
                 return packet
             return None
-        self.reads += 1
-        if self.reads > EG_DEPTH + self.returned_before:
-            self.error(
-                f"read with no egress credit: {self.reads} reads, "
-                f"{self.returned_before} credits returned"
-            )
+        if index == 0 and self.gang_leader():
+            self.check_share(packet)
+        self.charge_read("read")
         if index == 0:
             self.start(cycle, packet)
         packet.read_next += 1

@@ -4,10 +4,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from colread_model import (CODE_EXAMPLES, CORRECTED, DATA_POSITIONS, ERROR_BIT, LANE_CODE_W,
-                           LANE_MASK, LANE_W, LANES, PARITY_BIT, STAMP_LSB, STAMP_MASK,
-                           UNCORRECTABLE, ColreadModel, Packet, Word, check_bit, data_bit, header,
-                           lane_check, lane_decode, lane_encode, word_decode)
+from colread_model import (CODE_EXAMPLES, CORRECTED, DATA_POSITIONS, ERROR_BIT, GANG_LANES,
+                           LANE_CODE_W, LANE_MASK, LANE_W, LANES, PARITY_BIT, STAMP_LSB,
+                           STAMP_MASK, UNCORRECTABLE, ColreadModel, GangPacket, Packet, Word,
+                           check_bit, data_bit, header, lane_check, lane_decode, lane_encode,
+                           word_decode)
 from unit_bench import CORE_PERIOD_PS, Bench, CheckError, get
 from unit_defs import D
 
@@ -38,6 +39,14 @@ class ColreadBench(Bench):
         self.in_reset = True
         self.gap_max = 3
         self.credit_waits = 0
+
+        # Gang lane of the reader, the other lanes' poison to drive by cycle and the
+        # reader's own poison expected by cycle
+        self.lane = None
+        self.poison_drive = {}
+        self.poison_expect = {}
+        self.poison_noise = False
+        self.poison_checked = 0
 
         # Egress sink state
         self.ready_level = 1.0
@@ -70,6 +79,8 @@ class ColreadBench(Bench):
         await Timer(self.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
         Clock(dut.link_clk, LINK_PERIOD_PS, unit="ps").start()
         dut.m_axis_tready.value = 0
+        dut.cfg_gang.value = 0
+        dut.cfg_lane.value = 0
         cocotb.start_soon(self.link_loop())
         await FallingEdge(dut.core_clk)
 
@@ -93,6 +104,8 @@ class ColreadBench(Bench):
         dut.s_meta_filler.value = 0
         dut.s_meta_row.value = 0
         dut.s_meta_class.value = 0
+        dut.s_meta_pad.value = 0
+        dut.s_gang_poison.value = self.rng.randrange(1 << 3) if self.poison_noise else 0
 
     # Assert the link resets before the core reset and release them first
     async def reset(self, cycles=8):
@@ -189,6 +202,15 @@ class ColreadBench(Bench):
             later = []
         self.model.egress = kept + later
 
+    # Make the reader a lane of an output gang, or a port for None. The reader must be idle.
+    def set_lane(self, lane, port_lane=0):
+        self.expect_settled("before the gang lane changes")
+        self.lane = lane
+        self.poison_checked = 0
+        self.dut.cfg_gang.value = int(lane is not None)
+        self.dut.cfg_lane.value = port_lane if lane is None else lane
+        self.log.info("reader now %s", "a port" if lane is None else f"gang lane {lane}")
+
     def expect_settled(self, when):
         model = self.model
         pending = (len(model.ecc_events) - self.ecc_seen, len(model.packet_events)
@@ -213,6 +235,9 @@ class ColreadBench(Bench):
     def issue(self):
         dut = self.dut
         self.drive_idle()
+        others = self.poison_drive.pop(self.cycle, None)
+        if others is not None:
+            dut.s_gang_poison.value = others
         due = self.reads_due.pop(self.cycle, None)
         if due is not None:
             row, word = due
@@ -252,8 +277,21 @@ class ColreadBench(Bench):
         last = index == len(packet.words) - 1
         dut.s_meta_first.value = int(index == 0)
         dut.s_meta_last.value = int(last)
+        dut.s_meta_pad.value = int(index in packet.pads)
+        if last:
+            self.expect_poison(packet)
         self.command_cycle[(id(packet), index)] = (self.cycle, self.count)
         self.reads_due[self.cycle + D["XP_RD_LAT"]] = (packet.row, packet.stored(index))
+
+    # Expect the reader's poison one cycle after the last word leaves the tree, and give it
+    # the other lanes' poison in that cycle, as the other readers of the gang would
+    def expect_poison(self, packet):
+        due = self.cycle + TREE_LATENCY + 1
+        self.poison_expect[due] = int(packet.lane_error(packet.lane))
+        if self.lane is not None and packet.slices is not None:
+            others = [(self.lane + 1 + number) % GANG_LANES for number in range(GANG_LANES - 1)]
+            self.poison_drive[due] = sum(int(packet.lane_error(lane)) << bit
+                                         for bit, lane in enumerate(others))
 
     # Check that one kind of event keeps a fixed delay after its command
     def check_latency(self, kind, packet, index):
@@ -276,6 +314,11 @@ class ColreadBench(Bench):
         model = self.model
         if self.in_reset:
             return
+        expected = self.poison_expect.pop(self.cycle, 0)
+        seen = get(dut.m_gang_poison)
+        if seen != expected:
+            self.error(f"m_gang_poison {seen}, expected {expected}")
+        self.poison_checked += expected
         returned = get(dut.m_eg_credit_return)
         self.credits += returned
         if self.credits > EG_CREDITS:
@@ -449,6 +492,16 @@ def random_packet(rng, ports, words=None, cls=None, name=""):
                   stamp=rng.randrange(1 << D["STAMP_W"]), name=name)
 
 
+def random_gang_packet(rng, ports, lane, words=None, cls=None, name=""):
+    """A packet of an output gang as lane ``lane`` holds it, pads with random content."""
+    packet = random_packet(rng, ports, words=words, cls=cls, name=name)
+    beats = -(-len(packet.words) // GANG_LANES)
+    pad_data = {(pad_lane, beats - 1): Word(random_data(rng)) for pad_lane in range(GANG_LANES)
+                if (beats - 1) * GANG_LANES + pad_lane >= len(packet.words)}
+    return GangPacket(packet.row, packet.cls, packet.words, lane, pad_data, stamp=packet.stamp,
+                      name=name)
+
+
 def single_flip(rng, lane, position):
     """One stored bit of a lane: a data bit for 'data', else check bit 0 to 7."""
     if position == "data":
@@ -478,11 +531,12 @@ def place(rng, packet, flips, where):
     return index
 
 
-async def start_bench(dut, seed_offset, max_cycles, ready_level=1.0):
+async def start_bench(dut, seed_offset, max_cycles, ready_level=1.0, lane=None):
     bench = ColreadBench(dut, cocotb.RANDOM_SEED + seed_offset, max_cycles)
     await bench.start()
     await bench.reset()
     bench.ready_level = ready_level
+    bench.set_lane(lane)
     return bench
 
 
@@ -779,3 +833,177 @@ async def test_link_reset_mid_packet(dut):
     """A link reset alone drops the rest of a packet cut at the port and keeps the others."""
     bench = await start_bench(dut, 10, 40000, ready_level=0.8)
     await reset_mid_packet(bench, "link reset", bench.link_reset, gapless=False)
+
+
+@cocotb.test()
+async def test_port_ignores_gang_poison(dut):
+    """A port ignores the other lanes' poison and its lane number, errors and all."""
+    bench = await start_bench(dut, 11, 60000, ready_level=0.6)
+    rng = bench.rng
+    bench.poison_noise = True
+    for port_lane in range(GANG_LANES):
+        bench.set_lane(None, port_lane)
+        for number in range(40):
+            packet = random_packet(rng, bench.ports, name=f"port lane {port_lane} {number}")
+            packet.error = rng.random() < 0.1
+            if rng.random() < 0.3:
+                place(rng, packet, rng.choice((double_flip(rng, rng.randrange(LANES)),
+                                               single_flip(rng, rng.randrange(LANES), "data"))),
+                      rng.choice(("first", "middle", "last")))
+            bench.send(packet)
+        await bench.run(f"port with lane number {port_lane} and random gang poison")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_pads(dut):
+    """Every gang lane sends its share of each size with zero pads and one packet per lane."""
+    bench = await start_bench(dut, 12, 60000, ready_level=0.7)
+    rng = bench.rng
+    for lane in range(GANG_LANES):
+        bench.set_lane(lane)
+        sizes = list(range(1, D["MAX_WORDS"] + 1)) * 3 + \
+            [rng.randrange(1, D["MAX_WORDS"] + 1) for _ in range(20)]
+        for number, words in enumerate(sizes):
+            bench.send(random_gang_packet(rng, bench.ports, lane, words=words,
+                                          name=f"lane {lane} pads {number}"))
+        await bench.run(f"gang lane {lane}, {len(sizes)} clean packets")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_error_combine(dut):
+    """The last word of every lane carries the error of any lane, pads included."""
+    bench = await start_bench(dut, 13, 80000, ready_level=0.7)
+    rng = bench.rng
+    cases = ("own word", "own pad", "other lane word", "other lane pad", "error flag",
+             "other lane corrected", "own pad side parity", "own pad corrected")
+    for lane in range(GANG_LANES):
+        bench.set_lane(lane)
+
+        # Lane 0 holds word 0 of every beat, so it never pads
+        lane_cases = [case for case in cases if lane or "own pad" not in case]
+        for case in lane_cases:
+            for repeat in range(3):
+                # Take a size whose pads sit where the case needs them
+                own_pad = "own pad" in case
+                other_pad = case == "other lane pad"
+                while True:
+                    words = rng.randrange(1, D["MAX_WORDS"] + 1)
+                    packet = random_gang_packet(rng, bench.ports, lane, words=words,
+                                                name=f"lane {lane} {case} {repeat}")
+                    last_beat = (len(packet.words) - 1) * GANG_LANES
+                    pad_lanes = [other for other in range(GANG_LANES)
+                                 if other != lane and last_beat + other >= words]
+                    own_data = len(packet.pads) < len(packet.words)
+                    other_data = words > 1 or lane > 0
+                    if (not own_pad or packet.pads) and (not other_pad or pad_lanes) and \
+                            (case != "own word" or own_data) and \
+                            (case != "other lane word" or other_data):
+                        break
+                count = len(packet.words)
+                if case == "own word":
+                    index = rng.choice([index for index in range(count)
+                                        if index not in packet.pads])
+                    packet.words[index].flips += tuple(double_flip(rng, rng.randrange(LANES)))
+                elif case == "own pad":
+                    packet.words[count - 1].flips += tuple(double_flip(rng, rng.randrange(LANES)))
+                elif case == "own pad side parity":
+                    packet.words[count - 1].flips += (PARITY_BIT,)
+                elif case == "own pad corrected":
+                    packet.words[count - 1].flips += tuple(single_flip(rng, rng.randrange(LANES),
+                                                                       "data"))
+                elif case == "other lane word":
+                    other = rng.choice([other for other in range(GANG_LANES) if other != lane
+                                        and other < words])
+                    index = rng.randrange((words - 1 - other) // GANG_LANES + 1)
+                    packet.slices[other][index] = Word(packet.slices[other][index].data,
+                                                       double_flip(rng, rng.randrange(LANES)))
+                elif case == "other lane pad":
+                    other = rng.choice(pad_lanes)
+                    packet.slices[other][count - 1] = Word(
+                        packet.slices[other][count - 1].data, double_flip(rng, rng.randrange(LANES)))
+                elif case == "other lane corrected":
+                    other = rng.choice([other for other in range(GANG_LANES) if other != lane])
+                    index = rng.randrange(count)
+                    packet.slices[other][index] = Word(packet.slices[other][index].data,
+                                                       single_flip(rng, rng.randrange(LANES), "data"))
+                else:
+                    packet.error = True
+                bench.send(packet)
+                bench.send(random_gang_packet(rng, bench.ports, lane,
+                                              name=f"lane {lane} clean after {case} {repeat}"))
+        await bench.run(f"gang lane {lane}, {len(lane_cases) * 3} errored packets")
+        bench.log.info("gang lane %d: %d lane poisons seen on m_gang_poison", lane,
+                       bench.poison_checked)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_random_errors(dut):
+    """Random gang packets with errors on any lane under random backpressure."""
+    bench = await start_bench(dut, 14, 200000, ready_level=0.5)
+    rng = bench.rng
+    bench.gap_max = 2
+    for block in range(8):
+        lane = rng.randrange(GANG_LANES)
+        bench.set_lane(lane)
+        for number in range(60):
+            packet = random_gang_packet(rng, bench.ports, lane,
+                                        name=f"random lane {lane} {block * 60 + number}")
+            packet.error = rng.random() < 0.05
+            for slice_lane, words in enumerate(packet.slices):
+                for index, word in enumerate(words):
+                    if rng.random() > 0.1:
+                        continue
+                    flips = []
+                    for code_lane in rng.sample(range(LANES), rng.randrange(1, LANES + 1)):
+                        flips += rng.choice((single_flip(rng, code_lane, "data"),
+                                             single_flip(rng, code_lane, rng.randrange(8)),
+                                             double_flip(rng, code_lane)))
+                    if rng.random() < 0.1:
+                        flips.append(rng.choice((STAMP_LSB + rng.randrange(D["SIDE_STAMP_W"]),
+                                                 ERROR_BIT, PARITY_BIT)))
+                    words[index] = Word(word.data, flips)
+            bench.send(packet)
+        bench.hold_link_cycles = rng.randrange(50, 400)
+        await bench.run(f"gang lane {lane}, random packets of block {block}")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_stuck_filler(dut):
+    """A gang lane ends a packet cut under the stuck-egress rule with a filler, as a port does."""
+    bench = await start_bench(dut, 15, 40000, ready_level=0.7)
+    rng = bench.rng
+    beat_words = (GANG_LANES * 2 + 1, D["MAX_WORDS"])
+    for number in range(8):
+        lane = number % GANG_LANES
+        bench.set_lane(lane)
+
+        # Fill all but one entry of the held port, so the stuck packet runs out after a word
+        bench.accept_limit = bench.received
+        for ahead in range((EG_CREDITS - 1) // 3):
+            bench.send(random_gang_packet(rng, bench.ports, lane,
+                                          words=rng.randrange(beat_words[0], beat_words[1] + 1),
+                                          name=f"lane {lane} ahead {number}.{ahead}"))
+        for _ in range((EG_CREDITS - 1) % 3):
+            bench.send(random_gang_packet(rng, bench.ports, lane, words=1,
+                                          name=f"lane {lane} one-beat ahead {number}"))
+        stuck = random_gang_packet(rng, bench.ports, lane,
+                                   words=rng.randrange(beat_words[0], beat_words[1] + 1),
+                                   name=f"lane {lane} stuck {number}")
+        if rng.random() < 0.5:
+            stuck.slices[rng.randrange(GANG_LANES)][0].flips += tuple(double_flip(rng, 0))
+        bench.send(stuck, stuck=True)
+        await bench.advance(lambda: not bench.reads_due and all(
+            command is None or command[1] is None for command in bench.commands))
+        bench.log.info("%s: words from %s on dropped", stuck, stuck.dropped_from)
+        if stuck.dropped_from is None:
+            bench.error(f"stimulus: credit never ran out inside {stuck}")
+
+        bench.accept_limit = None
+        bench.send(random_gang_packet(rng, bench.ports, lane,
+                                      name=f"lane {lane} clean after stuck {number}"))
+        await bench.run(f"gang lane {lane}, stuck packet {number} ended by a filler")
+    bench.finish()

@@ -5,7 +5,16 @@ from collections import deque
 
 import cocotb
 
-from osched_model import CLASSES, STUCK_CYCLES, OschedChecker, OsPacket, RowStub
+from osched_model import (
+    CLASSES,
+    LANES,
+    STUCK_CYCLES,
+    OschedChecker,
+    OsPacket,
+    RowStub,
+    gang_beats,
+    pad_lanes,
+)
 from unit_bench import Bench, get
 from unit_defs import D, pack
 
@@ -73,20 +82,64 @@ def random_length(rng, words):
 
 
 class OschedBench(Bench):
-    def __init__(self, dut, seed, max_cycles, ct_enable=0, threshold=1, quanta=None, p_gap=0.0):
+    def __init__(
+        self,
+        dut,
+        seed,
+        max_cycles,
+        ct_enable=0,
+        threshold=1,
+        quanta=None,
+        p_gap=0.0,
+        row_gang=(),
+        col_gang=False,
+        col_lane=0,
+    ):
         super().__init__(dut, seed, max_cycles)
         self.rows = len(dut.m_cmd_sel)
         self.ct_enable = ct_enable
         self.threshold = threshold
         self.quanta = quanta or [DEFAULT_QUANTUM] * CLASSES
-        self.stubs = [RowStub(row, self.rng, ct_enable, threshold, p_gap) for row in range(self.rows)]
-        self.checker = OschedChecker(self, self.rows)
+        self.row_gang = set(row_gang)
+        self.col_gang = col_gang
+        self.col_lane = col_lane
+        self.stubs = [
+            RowStub(row, self.rng, ct_enable, threshold, p_gap, self.step_words(row))
+            for row in range(self.rows)
+        ]
+        self.checker = self.new_checker()
         self.egress = Egress(self.rng)
+        # Egress FIFOs of lanes 1 to 3 when the column leads an output gang
+        self.lane_egress = [Egress(self.rng) for _ in range(1, LANES)]
+        self.spurious_returns = False
         self.feed = None
         self.in_reset = False
         self.read_cycles = []
         window = os.environ.get("UNIT_TRACE", "")
         self.trace_window = tuple(int(x) for x in window.split(":")) if window else (0, -1)
+
+    def new_checker(self):
+        return OschedChecker(self, self.rows, self.row_gang, self.col_gang, self.col_lane)
+
+    def step_words(self, row):
+        return LANES if row in self.row_gang and not self.col_gang else 1
+
+    def gang_leader(self):
+        return self.col_gang and self.col_lane == 0
+
+    def sources(self):
+        """Rows that push packets: every row but the members of input gangs."""
+        return [row for row in range(self.rows) if row not in self.row_gang or row % LANES == 0]
+
+    def offer_words(self, stub, cls, words, mark, p_short=0.0):
+        """Offer a packet of the given words as this column's crosspoint counts it."""
+        rng = self.rng
+        units = random_length(rng, words)
+        declared = gang_beats(words) if self.gang_leader() else words
+        count = declared
+        if declared > 1 and rng.random() < p_short:
+            count = rng.randint(1, declared - 1)
+        stub.offer(cls, declared, units, mark, count)
 
     def trace(self, text):
         if self.trace_window[0] <= self.cycle <= self.trace_window[1]:
@@ -101,6 +154,10 @@ class OschedBench(Bench):
         dut.ctl_row_discard.value = 0
         dut.s_tmo_valid.value = 0
         dut.s_tmo_tag.value = 0
+        dut.cfg_row_gang.value = sum(1 << row for row in self.row_gang)
+        dut.cfg_col_gang.value = int(self.col_gang)
+        dut.cfg_col_lane.value = self.col_lane
+        dut.s_gang_credit_return.value = 0
 
     def drive_idle(self):
         dut = self.dut
@@ -123,6 +180,7 @@ class OschedBench(Bench):
         dut.s_prog_done_tag.value = 0
         dut.s_prog_done_words.value = 0
         dut.s_eg_credit_return.value = 0
+        dut.s_gang_credit_return.value = 0
 
     def drive(self, pushes):
         dut = self.dut
@@ -206,18 +264,25 @@ class OschedBench(Bench):
         )
         discard = get(dut.m_evt_discard)
         reason = get(dut.m_evt_discard_reason)
+        gang = (get(dut.m_cmd_free_sel), get(dut.m_cmd_lane_pad), get(dut.m_cmd_row_gang))
         if sel:
             self.trace(
-                f"command sel={sel:#x} op={op} class={cls} first={first} last={last} words={words}"
+                f"command sel={sel:#x} op={op} class={cls} first={first} last={last} words={words} "
+                f"free={gang[0]:#x} pad={gang[1]:#x} row_gang={gang[2]}"
             )
         if self.in_reset:
             if sel or meta[0] or discard:
                 self.error("command issued during reset")
             return
         reads_before = self.checker.reads
-        ended = self.checker.command(cycle, sel, op, cls, first, last, words, meta, discard, reason)
+        ended = self.checker.command(
+            cycle, sel, op, cls, first, last, words, meta, discard, reason, gang
+        )
         if self.checker.reads > reads_before:
             self.egress.add(cycle)
+            if self.gang_leader():
+                for egress in self.lane_egress:
+                    egress.add(cycle)
             self.read_cycles.append(cycle)
         if ended is not None:
             self.stubs[ended.row].credit_back(cycle, ended.cls)
@@ -226,7 +291,8 @@ class OschedBench(Bench):
         for _ in range(cycles):
             self.sample()
             returned = self.egress.step(self.cycle)
-            self.checker.credits_returned(returned)
+            lanes = [egress.step(self.cycle) for egress in self.lane_egress]
+            self.checker.credits_returned(returned, lanes)
             if feeding and self.feed is not None:
                 self.feed(self)
             pushes = [stub.step(self.cycle) for stub in self.stubs]
@@ -235,6 +301,13 @@ class OschedBench(Bench):
                     self.checker.pushed(packet)
             self.drive(pushes)
             self.dut.s_eg_credit_return.value = returned
+            self.dut.s_gang_credit_return.value = sum(
+                count << (2 * lane) for lane, count in enumerate(lanes)
+            )
+            if self.spurious_returns:
+                # A member column's reader returns its credits to the leader,
+                # and its own scheduler must not count them
+                self.dut.s_eg_credit_return.value = self.rng.randrange(3)
             await self.step()
 
     async def reset(self, cycles=4):
@@ -256,6 +329,8 @@ class OschedBench(Bench):
     async def drain(self, limit=12000):
         self.log.info("draining at cycle %d", self.cycle)
         self.egress.p_drain = 1.0
+        for egress in self.lane_egress:
+            egress.p_drain = 1.0
         for _ in range(limit):
             await self.run(1, feeding=False)
             if self.stubs_idle() and self.checker.pending() == 0:
@@ -548,7 +623,7 @@ async def os_reset_mid_traffic(dut):
     await bench.reset(3)
     for stub in bench.stubs:
         stub.reset()
-    bench.checker = OschedChecker(bench, bench.rows)
+    bench.checker = bench.new_checker()
     bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
     bench.log.info("pushing in the first cycle after reset")
     stub = bench.stubs[3]
@@ -868,6 +943,335 @@ async def os_timeout_limit(dut):
     if reason_count(bench, D["DISC_TIMEOUT"]) != len(keys):
         bench.error(f"{reason_count(bench, D['DISC_TIMEOUT'])} timeout discards, expected {len(keys)}")
 
+    bench.feed = None
+    await bench.drain()
+    bench.finish()
+
+
+def gang_feed(classes, load=0.9, p_mark=0.1, p_short=0.0, max_words=MAX_WORDS, limit=4, rows=None):
+    """Offer packets at a load in packet words per cycle, sized for the column's role."""
+
+    def feed(bench):
+        rng = bench.rng
+        sources = rows if rows is not None else bench.sources()
+        p_load = load / (len(sources) * (1 + max_words) / 2)
+        for row in sources:
+            stub = bench.stubs[row]
+            if rng.random() >= p_load:
+                continue
+            cls = rng.choice(classes)
+            if stub.backlog(cls) >= limit:
+                continue
+            words = rng.randint(1, max_words)
+            bench.offer_words(stub, cls, words, int(rng.random() < p_mark), p_short)
+
+    return feed
+
+
+def gang_rows(groups):
+    return {LANES * group + lane for group in groups for lane in range(LANES)}
+
+
+class ReadCount:
+    """Counts the reads of each row and the beats that carry pads."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.rows = [0] * bench.rows
+        self.pads = {}
+
+    def watch(self):
+        dut = self.bench.dut
+        sel = get(dut.m_cmd_sel)
+        if sel and get(dut.m_meta_valid):
+            self.rows[sel.bit_length() - 1] += 1
+            pad = get(dut.m_cmd_lane_pad)
+            if pad:
+                self.pads[pad] = self.pads.get(pad, 0) + 1
+
+
+async def run_counted(bench, count, cycles):
+    for _ in range(cycles):
+        count.watch()
+        await bench.run(1)
+
+
+async def finish_packet(bench, count, limit=100):
+    """Run until no packet is in progress, so that the scheduler waits at a packet boundary."""
+    for _ in range(limit):
+        if bench.checker.current is None:
+            return
+        count.watch()
+        await bench.run(1)
+    bench.error(f"{bench.checker.current} still in progress after {limit} cycles")
+
+
+def gang_groups(dut):
+    return [1, len(dut.m_cmd_sel) // LANES - 1]
+
+
+def gang_sources(bench):
+    """Return the gang leaders and four port rows, so that the gangs carry much of the load."""
+    leaders = sorted(row for row in bench.row_gang if row % LANES == 0)
+    ports = [row for row in bench.sources() if row not in bench.row_gang]
+    return leaders + ports[:: max(1, len(ports) // 4)][:4]
+
+
+@cocotb.test()
+async def os_gang_input_rows(dut):
+    groups = gang_groups(dut)
+    bench = await start_bench(
+        dut, 31, 40000, ct_enable=1, threshold=3, p_gap=0.3, row_gang=gang_rows(groups)
+    )
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
+    sources = gang_sources(bench)
+    bench.feed = gang_feed([0, 1, 2, 3], load=0.9, p_mark=0.1, p_short=0.1, rows=sources)
+    bench.log.info("input gangs of groups %s in a port column, cut-through at 3 words", groups)
+    count = ReadCount(bench)
+    await run_counted(bench, count, 5000)
+    await bench.drain()
+    for group in groups:
+        lead = LANES * group
+        lanes = count.rows[lead : lead + LANES]
+        early = bench.checker.incomplete_rows.get(lead, 0)
+        bench.log.info("gang %d: reads per row %s, %d cut-through pushes", lead, lanes, early)
+        if min(lanes) < 50:
+            bench.error(f"rows of gang {lead} read {lanes} times, expected every row in turn")
+        if early < 10:
+            bench.error(f"only {early} cut-through pushes from gang {lead}")
+    bench.finish()
+
+
+@cocotb.test()
+async def os_gang_input_discards(dut):
+    groups = gang_groups(dut)
+    bench = await start_bench(
+        dut, 32, 40000, ct_enable=1, threshold=2, p_gap=0.3, row_gang=gang_rows(groups)
+    )
+    lead = LANES * groups[0]
+    bench.egress = Egress(bench.rng, delay=10, p_drain=0.8)
+    bench.feed = gang_feed([0, 1, 2, 3], load=0.9, p_mark=0.2, rows=gang_sources(bench))
+    bench.log.info("input gangs of groups %s with marked packets", groups)
+    await bench.run(1000)
+
+    bench.log.info("drain with discard of gang %d, all four rows", lead)
+    bench.checker.row_discard = set(range(lead, lead + LANES))
+    bench.checker.row_discard_cycle = bench.cycle
+    await bench.run(1500)
+    drained = reason_count(bench, D["DISC_DRAIN"])
+    bench.log.info("%d drain discards", drained)
+    if drained < 10:
+        bench.error(f"only {drained} packets of gang {lead} discarded for the drain")
+    bench.checker.row_discard = set()
+    marked = reason_count(bench, D["DISC_MARKED"])
+    if marked < 20:
+        bench.error(f"only {marked} marked packets discarded")
+
+    bench.feed = None
+    await bench.drain()
+    bench.log.info("egress held with row 0 in progress, then a timeout of gang %d's head", lead)
+    bench.egress.p_drain = 0.0
+    bench.feed = saturate_feed([0], MAX_WORDS, rows=[0], depth=2)
+    await bench.run(100)
+    bench.feed = None
+    bench.stubs[lead].offer(2, 7, random_length(bench.rng, 7), 0)
+    head = (await wait_pushed(bench, lead, 2, 1))[0]
+    await bench.run(20)
+    if head is not None:
+        bench.checker.timeouts = {(lead, 2): head.tag}
+        await bench.run(100)
+        if reason_count(bench, D["DISC_TIMEOUT"]) != 1:
+            bench.error(f"{reason_count(bench, D['DISC_TIMEOUT'])} timeout discards, expected 1")
+        bench.checker.timeouts = {}
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_gang_output_leader(dut):
+    groups = gang_groups(dut)
+    bench = await start_bench(
+        dut,
+        33,
+        60000,
+        ct_enable=1,
+        threshold=1,
+        p_gap=0.3,
+        row_gang=gang_rows(groups),
+        col_gang=True,
+        col_lane=0,
+    )
+    rng = bench.rng
+    bench.egress = Egress(rng, delay=8, p_drain=0.9)
+    bench.lane_egress = [Egress(rng, delay=8, p_drain=p) for p in (0.8, 0.95, 0.7)]
+    bench.feed = gang_feed([0, 1, 2, 3], load=0.9, p_mark=0.05, p_short=0.05)
+    bench.log.info("output gang leader, input gangs of groups %s, lanes drained unevenly", groups)
+    count = ReadCount(bench)
+    await run_counted(bench, count, 3000)
+
+    # Hold one lane at a time while the others drain
+    for lane in range(LANES):
+        egresses = [bench.egress] + bench.lane_egress
+        held = egresses[lane]
+        saved = held.p_drain
+        held.p_drain = 0.0
+        bench.log.info("lane %d held", lane)
+        reads = bench.checker.reads
+        await run_counted(bench, count, 400)
+        await finish_packet(bench, count)
+        room = bench.checker.lane_room(lane)
+        shares = bench.checker.waiting_shares()
+        bench.log.info(
+            "lane %d: room for %d beats, %d beats while held, waiting shares %s",
+            lane,
+            room,
+            bench.checker.reads - reads,
+            sorted(set(shares)),
+        )
+        # The lane fills until the next packet's share no longer fits
+        if not shares:
+            bench.error(f"nothing waiting while lane {lane} was held")
+        elif room >= max(shares):
+            bench.error(f"lane {lane} held with room for {room} beats, every waiting share fits")
+        held.p_drain = saved
+        await run_counted(bench, count, 300)
+    await bench.drain()
+
+    ports = [row for row in bench.sources() if row not in bench.row_gang]
+    early_ports = sum(bench.checker.incomplete_rows.get(row, 0) for row in ports)
+    early_gangs = sum(bench.checker.incomplete_rows.get(LANES * group, 0) for group in groups)
+    bench.log.info(
+        "pad beats %s, early pushes from ports %d and gangs %d", count.pads, early_ports, early_gangs
+    )
+    for pad in (0x8, 0xC, 0xE):
+        if count.pads.get(pad, 0) < 20:
+            bench.error(f"only {count.pads.get(pad, 0)} last beats with pad lanes {pad:#x}")
+    if early_ports < 20:
+        bench.error(f"only {early_ports} early pushes from port rows, store-and-forward not exercised")
+    if early_gangs < 20:
+        bench.error(f"only {early_gangs} cut-through pushes from input gangs")
+    bench.finish()
+
+
+@cocotb.test()
+async def os_gang_output_disable(dut):
+    lead = LANES
+    bench = await start_bench(
+        dut, 34, 30000, ct_enable=1, threshold=1, row_gang=gang_rows([1]), col_gang=True, col_lane=0
+    )
+    rng = bench.rng
+    checker = bench.checker
+    depth = D["EG_FIFO_DEPTH"]
+    disabled = D["DISC_DISABLED"]
+    bench.egress = Egress(rng, delay=6, p_drain=1.0)
+    bench.lane_egress = [Egress(rng, delay=6, p_drain=p) for p in (1.0, 0.0, 1.0)]
+    held = bench.lane_egress[1]
+    row = 2
+    beats = gang_beats(MAX_WORDS)
+
+    # Fill lane 2 with whole packets
+    for _ in range(8):
+        bench.offer_words(bench.stubs[row], 0, MAX_WORDS, 0)
+    bench.log.info("output gang with lane 2 held, %d-beat packets from port row %d", beats, row)
+    await bench.run(200)
+    expected = depth - depth % beats
+    bench.log.info("%d beats read, lane 2 has room for %d", checker.reads, checker.lane_room(2))
+    if checker.reads != expected:
+        bench.error(f"{checker.reads} beats read with lane 2 held, expected {expected}")
+
+    # Disable with no packet in progress
+    bench.log.info("output disabled, lane 2 still held")
+    checker.disabled_since = bench.cycle
+    await bench.run(STUCK_CYCLES + 100)
+    owed = 8 - expected // beats
+    bench.log.info("%d discards for the disable", reason_count(bench, disabled))
+    if checker.reads != expected:
+        bench.error(f"{checker.reads - expected} beats read after the disable")
+    if reason_count(bench, disabled) != owed:
+        bench.error(f"{reason_count(bench, disabled)} packets discarded, expected {owed}")
+    if checker.pending():
+        bench.error(f"{checker.pending()} packets left on the disabled output")
+
+    # Start a packet of the input gang whose later beats are not written yet
+    bench.log.info("lane 2 released and output enabled")
+    held.p_drain = 1.0
+    checker.disabled_since = None
+    await bench.run(50)
+    held.p_drain = 0.0
+    writer = bench.stubs[lead]
+    writer.p_gap = 1.0
+    bench.offer_words(writer, 0, MAX_WORDS, 0)
+    reads = checker.reads
+    for _ in range(100):
+        if checker.current is not None:
+            break
+        await bench.run(1)
+    started = checker.current
+    if started is None or started.row != lead:
+        bench.error(f"no packet of gang {lead} in progress, current {started}")
+        bench.finish()
+    bench.log.info("%s started with beat 0 only written, lane 2 held", started)
+    for _ in range(4):
+        bench.offer_words(bench.stubs[row], 0, MAX_WORDS, 0)
+    await wait_pushed(bench, row, 0, 4)
+
+    # Disable inside the packet, then finish writing it
+    bench.log.info("output disabled inside the packet")
+    checker.disabled_since = bench.cycle
+    discards = reason_count(bench, disabled)
+    await bench.run(STUCK_CYCLES + 100)
+    if started.read_next != 1:
+        bench.error(f"{started.read_next} beats of {started} read before its data, expected 1")
+    bench.log.info("rest of the packet written")
+    writer.p_gap = 0.0
+    await bench.run(100)
+    bench.log.info(
+        "%d beats of the started packet read, %d discards",
+        checker.reads - reads,
+        reason_count(bench, disabled) - discards,
+    )
+    if started.read_next != beats or checker.reads - reads != beats:
+        bench.error(f"{checker.reads - reads} beats read of the started packet, expected {beats}")
+    if reason_count(bench, disabled) - discards != 4:
+        bench.error(f"{reason_count(bench, disabled) - discards} packets discarded, expected 4")
+    if checker.pending():
+        bench.error(f"{checker.pending()} packets left on the disabled output")
+
+    # Back to traffic
+    bench.log.info("lane 2 released and output enabled")
+    held.p_drain = 1.0
+    checker.disabled_since = None
+    bench.feed = gang_feed([0], load=0.5, rows=[0, lead])
+    await bench.run(500)
+    bench.feed = None
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def os_gang_member_idle(dut):
+    bench = await start_bench(dut, 35, 30000, col_gang=True, col_lane=2)
+    bench.log.info("gang member column, its reader returning credits to the leader")
+    # A member's reader returns credits only for beats of the leader, which
+    # cannot reach it in the first cycles after reset
+    await bench.run(2)
+    bench.spurious_returns = True
+    await bench.run(500)
+    if bench.checker.commands:
+        bench.error(f"{bench.checker.commands} commands from a gang member")
+    bench.spurious_returns = False
+
+    bench.log.info("column back to a port, egress held")
+    bench.col_gang = False
+    bench.col_lane = 0
+    bench.configure()
+    bench.checker = bench.new_checker()
+    bench.egress = Egress(bench.rng, delay=6, p_drain=0.0)
+    await bench.run(5)
+    bench.feed = random_feed([0], load=1.0, p_mark=0.0)
+    await bench.run(400)
+    if bench.checker.reads != D["EG_FIFO_DEPTH"]:
+        bench.error(f"{bench.checker.reads} reads with egress held, expected {D['EG_FIFO_DEPTH']}")
     bench.feed = None
     await bench.drain()
     bench.finish()

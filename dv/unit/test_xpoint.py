@@ -235,6 +235,8 @@ class XpointBench(Bench):
         self.tick_phase = 0
         self.tick_rng = random.Random(seed + 1)
         self.inject_done = []
+        self.gang = (0, 0, 0, 0)
+        self.export_hold = 0
         window = os.environ.get("UNIT_TRACE", "")
         self.trace_window = tuple(int(x) for x in window.split(":")) if window else (0, -1)
 
@@ -258,6 +260,13 @@ class XpointBench(Bench):
         dut.s_inject_lane.value = 0
         dut.s_inject_double.value = 0
         dut.s_inject_generation.value = 0
+        row_gang, row_lane, col_gang, col_lane = self.gang
+        self.model.set_gang(row_gang, row_lane, col_gang, col_lane)
+        dut.cfg_row_gang.value = row_gang
+        dut.cfg_row_lane.value = row_lane
+        dut.cfg_col_gang.value = col_gang
+        dut.cfg_col_lane.value = col_lane
+        dut.s_set_clear.value = 0
 
     def drive_row_idle(self):
         dut = self.dut
@@ -273,8 +282,13 @@ class XpointBench(Bench):
         dut.s_row_mark.value = rng.getrandbits(1)
         dut.s_row_error.value = rng.getrandbits(1)
         dut.s_row_stamp.value = rng.getrandbits(D["STAMP_W"])
+        dut.s_row_beat_first.value = rng.getrandbits(1)
+        dut.s_row_beat_last.value = rng.getrandbits(1)
+        dut.s_row_beats.value = rng.getrandbits(2)
 
     def drive_row(self, packet, selected, word):
+        if isinstance(packet, GangPacket):
+            return self.drive_slice_row(packet, selected, word)
         dut = self.dut
         first, last, code, error = word
         self.trace(
@@ -292,6 +306,10 @@ class XpointBench(Bench):
         dut.s_row_mark.value = packet.mark
         dut.s_row_error.value = error
         dut.s_row_stamp.value = packet.stamp if first else self.rng.getrandbits(D["STAMP_W"])
+        # A port crosspoint ignores the beat flags
+        dut.s_row_beat_first.value = self.rng.getrandbits(1)
+        dut.s_row_beat_last.value = self.rng.getrandbits(1)
+        dut.s_row_beats.value = self.rng.getrandbits(2)
         if selected and not self.in_reset:
             return self.model.row_word(
                 self.cycle,
@@ -307,6 +325,39 @@ class XpointBench(Bench):
             )
         return None
 
+    def drive_slice_row(self, packet, selected, word):
+        dut = self.dut
+        here, beat_first, beat_last, row_first, row_last, code, error = word
+        taken = int(selected and here)
+        self.trace(
+            f"slice row sel={taken} beat first/last={beat_first}/{beat_last} "
+            f"row last={row_last} class={packet.cls} words={packet.packet_words} error={error}"
+        )
+        dut.s_row_valid.value = 1
+        dut.s_row_sel.value = taken
+        dut.s_row_first.value = row_first
+        dut.s_row_last.value = row_last
+        dut.s_row_data.value = code
+        dut.s_row_class.value = packet.cls
+        dut.s_row_words.value = packet.packet_words
+        dut.s_row_units.value = packet.units
+        dut.s_row_mark.value = packet.mark
+        dut.s_row_error.value = error
+        dut.s_row_stamp.value = packet.stamp
+        dut.s_row_beat_first.value = beat_first
+        dut.s_row_beat_last.value = beat_last
+        dut.s_row_beats.value = packet.beats
+        if self.in_reset:
+            return None
+        slice_packet = self.model.slice_word(
+            self.cycle, taken, beat_first, beat_last, row_last, code, packet.cls, packet.beats,
+            packet.units, packet.mark, error, packet.stamp
+        )
+        if slice_packet is not None and slice_packet.open_cycle == self.cycle:
+            if isinstance(self.column, SliceColumn):
+                self.column.opened(slice_packet)
+        return slice_packet
+
     def drive_command(self, command):
         dut = self.dut
         if command is None:
@@ -316,17 +367,26 @@ class XpointBench(Bench):
             dut.s_cmd_first.value = self.rng.getrandbits(1)
             dut.s_cmd_last.value = self.rng.getrandbits(1)
             dut.s_cmd_words.value = self.rng.getrandbits(D["WORDS_W"])
+            dut.s_cmd_free.value = 0
             return
-        op, cls, first, last, words = command
-        self.trace(f"command op={op} class={cls} first={first} last={last} words={words}")
-        dut.s_cmd_valid.value = 1
+        op, cls, first, last, words = command[:5]
+        if len(command) > 5:
+            valid, free = command[5:]
+        else:
+            valid, free = 1, int(bool(last) or op == OP_DISCARD)
+        self.trace(
+            f"command valid={valid} free={free} op={op} class={cls} first={first} last={last} "
+            f"words={words}"
+        )
+        dut.s_cmd_valid.value = valid
         dut.s_cmd_op.value = op
         dut.s_cmd_class.value = cls
         dut.s_cmd_first.value = first
         dut.s_cmd_last.value = last
         dut.s_cmd_words.value = words
-        if not self.in_reset:
-            self.model.command(self.cycle, op, cls, first, last, words)
+        dut.s_cmd_free.value = free
+        if not self.in_reset and (valid or free):
+            self.model.command(self.cycle, op, cls, first, last, words, valid, free)
 
     async def reset(self, cycles=4):
         self.in_reset = True
@@ -389,7 +449,8 @@ class XpointBench(Bench):
             get(dut.m_prog_done_tag),
             get(dut.m_prog_done_words),
         )
-        model.check_export(cycle, *export)
+        if cycle >= self.export_hold:
+            model.check_export(cycle, *export)
         if self.column is not None:
             self.column.observe_export(*export)
 
@@ -1452,4 +1513,471 @@ async def xp_timeout_random(dut):
     )
     if bench.column.timeout_discards < 5:
         bench.error(f"only {bench.column.timeout_discards} timeout discards")
+    bench.finish()
+
+
+# Gang slices
+
+
+def beats_of(words):
+    return (words + 3) // 4
+
+
+class GangPacket:
+    """A packet of an input gang or of a port sending to an output gang, as one row sees it."""
+
+    def __init__(self, cls, packet_words, units, mark, stamp, error):
+        self.cls = cls
+        self.packet_words = packet_words
+        self.beats = beats_of(packet_words)
+        # The adapter charges every crosspoint of the set with the slice
+        self.declared = self.beats
+        self.units = units
+        self.mark = mark
+        self.stamp = stamp
+        self.error = error
+        self.words = []
+
+
+class SliceSource(RowSource):
+    """Ingress stand-in for one lane row of an input gang, or for a port row sending to a gang.
+
+    A lane row carries its lane's word of every beat, pads included. A port row carries every
+    word of the packet, and the column lane takes word k when k mod 4 is its lane, or the pad
+    written with the last word when its lane has no word in the last beat.
+    """
+
+    def __init__(self, bench, sizes, classes, row_gang, lane, **options):
+        super().__init__(bench, sizes, classes, **options)
+        self.row_gang = row_gang
+        self.lane = lane
+
+    def random_packet(self):
+        rng = self.rng
+        words = rng.randint(self.min_words, self.max_words)
+        if words == 1:
+            length = D["MIN_BYTES"]
+        else:
+            length = rng.randrange(32 * (words - 1) + 4, 32 * words + 1, 4)
+        packet = GangPacket(
+            rng.choice(self.classes),
+            words,
+            length // 4,
+            int(rng.random() < self.p_mark),
+            rng.getrandbits(D["STAMP_W"]),
+            int(rng.random() < self.p_error),
+        )
+        codes = [encode_word(rng.getrandbits(D["WORD_W"])) for _ in range(words)]
+        beats = packet.beats
+        if self.row_gang:
+            for beat in range(beats):
+                index = 4 * beat + self.lane
+                code = codes[index] if index < words else ZERO_CODE
+                last = beat == beats - 1
+                error = packet.error if last else rng.getrandbits(1)
+                packet.words.append(
+                    (
+                        1,
+                        int(beat == 0),
+                        int(last),
+                        rng.getrandbits(1),
+                        rng.getrandbits(1),
+                        code,
+                        error,
+                    )
+                )
+        else:
+            for index in range(words):
+                last = index == words - 1
+                here = index % 4 == self.lane or (last and self.lane > (words - 1) % 4)
+                error = packet.error if last else rng.getrandbits(1)
+                packet.words.append(
+                    (
+                        int(here),
+                        int(index < 4),
+                        int(index >= 4 * (beats - 1)),
+                        int(index == 0),
+                        int(last),
+                        codes[index],
+                        error,
+                    )
+                )
+        return packet
+
+    def next_word(self):
+        self.refill()
+        if not self.queue:
+            return None
+        packet, selected, word = self.queue[0]
+        if word is not packet.words[0] and self.rng.random() < self.p_gap:
+            return None
+        self.queue.popleft()
+        return packet, selected, word
+
+
+class SliceColumn(TbColumn):
+    """Scheduler stand-in for a gang set.
+
+    A gang column reads a slice beat by beat, every lane in the same command. A port column
+    reads an input gang's packet word by word, word k from lane k mod 4, so this crosspoint is
+    named only by its own lane's words, and the command of the last word frees every lane.
+    A member learns of a packet when its own slice opens. It is read as its leader would show
+    it written, whole first when the packet is marked, errored or comes from a port.
+    """
+
+    def __init__(self, bench, lane, col_gang, p_command=0.7):
+        super().__init__(bench, p_command)
+        self.lane = lane
+        self.col_gang = col_gang
+        self.leader = bench.model.leader
+        self.open_reads = 0
+
+    def opened(self, packet):
+        if self.leader:
+            return
+        words = packet.declared if self.col_gang else packet.packet_words
+        self.queues[packet.cls].append(
+            {
+                "packet": packet,
+                "tag": packet.tag,
+                "words": words,
+                "mark": 0,
+                "final": words,
+                "seen": 0,
+                "next": 0,
+                "member": True,
+            }
+        )
+
+    def ready(self, entry):
+        if not entry.get("member"):
+            return super().ready(entry)
+        packet = entry["packet"]
+        model = self.bench.model
+        settled = packet.complete and packet.complete_cycle <= self.bench.cycle - 2
+        if packet.mark or (packet.error and entry["next"] == 0) or model.port_to_gang:
+            entry["mark"] = int(settled and (packet.mark or packet.error) and entry["next"] == 0)
+            if not settled:
+                return False
+        entry["seen"] = model.shown_words(packet, packet.written_by(self.bench.cycle - 2))
+        return super().ready(entry)
+
+    def discard(self, cls, words):
+        # A port column names the leader row only, a gang column every lane
+        valid = int(self.col_gang or self.lane == 0)
+        return (OP_DISCARD, cls, 1, 1, words, valid, 1)
+
+    def next_command(self):
+        command = self.timeout_command()
+        if command is not None:
+            return self.discard(command[1], command[4])
+        if self.rng.random() >= self.p_command:
+            return None
+        choices = [
+            cls for cls in self.served if self.queues[cls] and self.ready(self.queues[cls][0])
+        ]
+        if not choices:
+            return None
+        cls = self.rng.choice(choices)
+        entry = self.queues[cls][0]
+        if entry["mark"]:
+            self.queues[cls].popleft()
+            return self.discard(cls, entry["words"])
+        index = entry["next"]
+        entry["next"] += 1
+        last = entry["final"] is not None and entry["next"] == entry["final"]
+        if last:
+            self.queues[cls].popleft()
+        valid = 1 if self.col_gang else int(index % 4 == self.lane)
+        if valid and not entry["packet"].complete:
+            self.open_reads += 1
+        return (OP_READ, cls, int(index == 0), int(last), entry["words"], valid, int(last))
+
+
+async def start_gang_bench(dut, seed, max_cycles, gang, mode, bases, sizes, **options):
+    bench = XpointBench(dut, seed, max_cycles, mode, bases, sizes, **options)
+    bench.gang = gang
+    bench.configure()
+    await bench.start()
+    await bench.reset()
+    return bench
+
+
+def set_gang_role(bench, gang, sizes, classes, **options):
+    """Give an empty crosspoint a new place in a set, with a fresh source and column."""
+    row_gang, row_lane, col_gang, col_lane = gang
+    bench.gang = gang
+    bench.configure()
+    # The export pipeline shows the old role for two more cycles
+    bench.export_hold = bench.cycle + 3
+    lane = row_lane if row_gang else col_lane
+    bench.source = SliceSource(bench, sizes, classes, row_gang, lane, **options)
+    bench.column = SliceColumn(bench, row_lane, col_gang, p_command=0.6)
+    bench.log.info(
+        "row gang %d lane %d, column gang %d lane %d: %s",
+        row_gang, row_lane, col_gang, col_lane, "leader" if bench.model.leader else "member",
+    )
+
+
+@cocotb.test()
+async def xp_gang_input_port_column(dut):
+    bench = await start_gang_bench(
+        dut, 1501, 60000, (1, 0, 0, 0), MODE_FOUR, FOUR_BASES, FOUR_SIZES
+    )
+    model = bench.model
+    for lane in range(4):
+        # A port column reads four words per beat written, so the source runs slower
+        set_gang_role(bench, (1, lane, 0, 0), FOUR_SIZES, [0, 1, 2, 3], p_gap=0.5, p_packet=0.2)
+        bench.column.p_command = 0.9
+        pushes, departures = model.pushes, model.departures
+        await bench.run(5000)
+        await bench.drain()
+        bench.log.info(
+            "lane %d: pushes %d departures %d reads of open slices %d", lane,
+            model.pushes - pushes, model.departures - departures, bench.column.open_reads,
+        )
+        if lane and not bench.column.open_reads:
+            bench.error(f"member lane {lane} never read while its slice was open")
+        if model.departures - departures < 200:
+            bench.error(f"lane {lane}: only {model.departures - departures} slices freed")
+        if lane and model.pushes != pushes:
+            bench.error(f"member lane {lane} pushed")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_gang_input_cut_through(dut):
+    bench = await start_gang_bench(
+        dut, 1502, 40000, (1, 0, 0, 0), MODE_FOUR, FOUR_BASES, FOUR_SIZES, ct_enable=1, threshold=5
+    )
+    bench.source = SliceSource(
+        bench, FOUR_SIZES, [0, 1, 2, 3], 1, 0, p_gap=0.6, min_words=9, p_sel=0.95
+    )
+    bench.column = SliceColumn(bench, 0, 0, p_command=0.9)
+    bench.log.info("input gang leader in a port column, threshold 5 packet words")
+    await bench.run(12000)
+    await bench.drain()
+    bench.log.info("pushes %d, of them incomplete %d", bench.model.pushes, bench.incomplete_pushes)
+    if bench.incomplete_pushes < 50:
+        bench.error(f"only {bench.incomplete_pushes} cut-through pushes")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_gang_column_slices(dut):
+    bench = await start_gang_bench(
+        dut, 1503, 60000, (1, 0, 1, 0), MODE_FOUR, FOUR_BASES, FOUR_SIZES, ct_enable=1, threshold=2
+    )
+    model = bench.model
+    for gang in [(1, 0, 1, 0), (1, 2, 1, 2), (1, 3, 1, 3), (1, 1, 1, 0)]:
+        set_gang_role(bench, gang, FOUR_SIZES, [0, 1, 2, 3], p_gap=0.4)
+        pushes, departures = model.pushes, bench.incomplete_pushes
+        await bench.run(5000)
+        await bench.drain()
+        bench.log.info(
+            "pushes %d, of them incomplete %d, reads of open slices %d", model.pushes - pushes,
+            bench.incomplete_pushes - departures, bench.column.open_reads,
+        )
+        if not bench.column.open_reads:
+            bench.error("no slice read while it was open")
+    if bench.incomplete_pushes < 20:
+        bench.error(f"only {bench.incomplete_pushes} cut-through pushes in beats")
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_port_to_gang(dut):
+    bench = await start_gang_bench(
+        dut, 1504, 60000, (0, 0, 1, 0), MODE_FOUR, FOUR_BASES, FOUR_SIZES, ct_enable=1, threshold=1
+    )
+    model = bench.model
+    for lane in range(4):
+        set_gang_role(bench, (0, 0, 1, lane), FOUR_SIZES, [0, 1, 2, 3], p_gap=0.3, p_sel=0.8)
+        departures = model.departures
+        await bench.run(5000)
+        await bench.drain()
+        bench.log.info("column lane %d: %d slices freed", lane, model.departures - departures)
+    if bench.incomplete_pushes:
+        bench.error(f"{bench.incomplete_pushes} pushes of a port packet before it was complete")
+    bench.finish()
+
+
+async def send_slice(bench, source, cls, words):
+    """Drive one selected gang packet on the row bus and return the model's record."""
+    source.classes = [cls]
+    source.min_words = source.max_words = words
+    packet = source.random_packet()
+    for word in packet.words:
+        bench.extra_row = (packet, True, word)
+        await bench.run(1, source_on=False)
+    return bench.model.classes[cls].packets[-1] if bench.model.classes[cls].packets else None
+
+
+@cocotb.test()
+async def xp_gang_refusal(dut):
+    bench = await start_gang_bench(dut, 1505, 20000, (1, 0, 0, 0), MODE_ONE, [0] * 4, [8, 0, 0, 0])
+    model = bench.model
+    for gang in [(1, 0, 0, 0), (1, 2, 0, 0), (0, 0, 1, 0), (0, 0, 1, 3)]:
+        set_gang_role(bench, gang, [0] * 4, [0])
+        bench.column.p_command = 0.0
+        source = SliceSource(bench, [10**6] * 4, [0], gang[0], gang[1] or gang[3], p_mark=0,
+                             p_error=0)
+        violations, refusals = model.violations, model.refusals
+
+        # Fill six of eight slice words, then send three beats into two
+        bench.log.info("filling 6 of 8 words with two 3-beat slices")
+        for _ in range(2):
+            await send_slice(bench, source, 0, 10)
+            await bench.run(4, source_on=False)
+        bench.log.info("sending a 3-beat slice into 2 free words, then a 2-beat slice")
+        await send_slice(bench, source, 0, 9)
+        await bench.run(8, source_on=False)
+        await send_slice(bench, source, 0, 8)
+        await bench.run(12, source_on=False)
+        if model.refusals - refusals != 1:
+            bench.error(f"{model.refusals - refusals} refusals, expected 1")
+        expected = 1 if model.leader else 0
+        if model.violations - violations != expected:
+            bench.error(f"{model.violations - violations} violation pulses, expected {expected}")
+        bench.column.p_command = 1.0
+        await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_gang_timeout(dut):
+    bench = await start_gang_bench(
+        dut, 1506, 40000, (1, 0, 0, 0), MODE_FOUR, FOUR_BASES, FOUR_SIZES
+    )
+    model = bench.model
+    model.hol_timeout = 2
+    bench.tick_period = TICK
+    bench.tick_phase = bench.cycle + 100
+    for gang in [(1, 0, 0, 0), (0, 0, 1, 0), (1, 0, 1, 0), (1, 1, 0, 0)]:
+        set_gang_role(bench, gang, [0] * 4, [0])
+        bench.column.p_command = 0.0
+        bench.column.honour_timeouts = True
+        source = SliceSource(bench, [10**6] * 4, [0], gang[0], gang[1] or gang[3], p_mark=0,
+                             p_error=0)
+        timeouts = len(model.timeouts)
+        discards = bench.column.timeout_discards
+        bench.log.info("holding a class 2 head and a class 1 head behind nothing")
+        await send_slice(bench, source, 2, 7)
+        await send_slice(bench, source, 1, 3)
+        await send_slice(bench, source, 2, 10)
+        await bench.run(4 * TICK, source_on=False)
+        if model.leader:
+            if len(model.timeouts) - timeouts < 3:
+                bench.error(f"{len(model.timeouts) - timeouts} timeout requests, expected 3")
+            if bench.column.timeout_discards - discards < 3:
+                bench.error("heads not discarded on their timeout requests")
+        bench.column.p_command = 1.0
+        await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_gang_stopped_clear(dut):
+    bench = await start_gang_bench(
+        dut, 1507, 20000, (1, 0, 0, 0), MODE_ONE, [0] * 4, [128, 0, 0, 0]
+    )
+    model = bench.model
+    set_gang_role(bench, (1, 0, 0, 0), [0] * 4, [0])
+    bench.column.p_command = 0.0
+    bench.ecc_events = []
+    source = SliceSource(bench, [10**6] * 4, [0], 1, 0, p_mark=0, p_error=0)
+
+    # Push three slices, then stop the leader with a double-bit descriptor flip
+    bench.log.info("leader: three pushed slices, then a descriptor with two flipped bits")
+    for _ in range(3):
+        await send_slice(bench, source, 0, 6)
+    await bench.run(10, source_on=False)
+    dut.s_inject_target.value = INJECT_DESC
+    dut.s_inject_double.value = 1
+    dut.s_inject_arm.value = 1
+    await send_slice(bench, source, 0, 5)
+    await bench.run(2, source_on=False)
+    dut.s_inject_arm.value = 0
+    await bench.run(10, source_on=False)
+    await send_slice(bench, source, 0, 9)
+    await bench.run(20, source_on=False)
+    events = [(corrected, uncorrectable) for _, corrected, uncorrectable in bench.ecc_events]
+    if events != [(0, 1)]:
+        bench.error(f"descriptor ECC events {events}, expected one uncorrectable")
+    if model.pushes != 3:
+        bench.error(f"{model.pushes} pushes, expected 3 before the stop")
+
+    # Serve the pushed slices, then hold the rest outside a drain
+    bench.column.p_command = 1.0
+    await wait_for(bench, bench.column.idle, 200, "pushed slices served")
+    bench.column.p_command = 0.0
+    await bench.run(20, source_on=False)
+    if get(dut.m_empty) or get(dut.m_set_clear):
+        bench.error("stopped leader cleared outside a discard drain")
+
+    # In a discard drain the leader announces its clear and clears one cycle later
+    bench.log.info("discard drain: one set clear pulse, then empty")
+    bench.check_empty = False
+    dut.s_drain_discard.value = 1
+    pulses = []
+    for _ in range(12):
+        await bench.run(1, source_on=False)
+        if get(dut.m_set_clear):
+            pulses.append(bench.cycle)
+    if len(pulses) != 1:
+        bench.error(f"set clear pulses at {pulses}, expected one")
+    if not get(dut.m_empty):
+        bench.error("stopped leader not empty after its set clear")
+    lost = model.clear_held()
+    if lost != 2:
+        bench.error(f"{lost} slices lost at the clear, expected 2")
+    dut.s_drain_discard.value = 0
+    bench.stored_history.clear()
+    bench.check_empty = True
+    bench.ecc_events = None
+
+    # A member holds its slices until its leader's clear comes in a discard drain
+    await bench.reset()
+    model.reset()
+    bench.stored_history.clear()
+    set_gang_role(bench, (1, 2, 0, 0), [0] * 4, [0])
+    bench.column.p_command = 0.0
+    source = SliceSource(bench, [10**6] * 4, [0], 1, 2, p_mark=0, p_error=0)
+    bench.log.info("member: three slices held, a set clear outside a drain")
+    for _ in range(3):
+        await send_slice(bench, source, 0, 7)
+    await bench.run(10, source_on=False)
+    dut.s_set_clear.value = 1
+    await bench.run(1, source_on=False)
+    dut.s_set_clear.value = 0
+    await bench.run(10, source_on=False)
+    if get(dut.m_empty):
+        bench.error("member cleared by a set clear outside a discard drain")
+
+    bench.log.info("member: set clear in a discard drain")
+    dut.s_drain_discard.value = 1
+    await bench.run(3, source_on=False)
+    if get(dut.m_empty) or get(dut.m_set_clear):
+        bench.error("member cleared or announced a clear on its own")
+    bench.check_empty = False
+    dut.s_set_clear.value = 1
+    await bench.run(1, source_on=False)
+    dut.s_set_clear.value = 0
+    await bench.run(3, source_on=False)
+    if not get(dut.m_empty):
+        bench.error("member not empty after its leader's clear")
+    lost = model.clear_held()
+    if lost != 3:
+        bench.error(f"{lost} slices lost at the clear, expected 3")
+    bench.column.queues = [deque() for _ in range(CLASSES)]
+    dut.s_drain_discard.value = 0
+    bench.stored_history.clear()
+    bench.check_empty = True
+
+    # The cleared member takes slices again from its region base
+    bench.log.info("member: traffic after the clear")
+    bench.source = SliceSource(bench, [120, 0, 0, 0], [0], 1, 2)
+    bench.column.p_command = 0.7
+    await bench.run(1500)
+    await bench.drain()
     bench.finish()

@@ -45,6 +45,9 @@ class XpPacket:
         self.command_cycle = None
         self.timeout_cycle = None
         self.timeout_missed = False
+        self.slice = False
+        self.role = 0
+        self.packet_words = declared
 
     @property
     def written(self):
@@ -56,12 +59,16 @@ class XpPacket:
 
     @property
     def final_units(self):
-        if self.written == self.declared:
+        if self.slice or self.written == self.declared:
             return self.units_declared
         return self.written * 8
 
     def written_by(self, cycle):
         return sum(1 for written_cycle in self.write_cycles if written_cycle <= cycle)
+
+    @property
+    def all_read(self):
+        return self.complete and self.read_count == self.written
 
     def __repr__(self):
         return (
@@ -90,7 +97,36 @@ class XpointModel:
         self.ct_enable = 0
         self.ct_threshold = 1
         self.hol_timeout = 0
+        self.set_gang(False, 0, False, 0)
         self.reset()
+
+    def set_gang(self, row_gang, row_lane, col_gang, col_lane):
+        """Take the crosspoint's place in a gang set."""
+        self.row_gang = bool(row_gang)
+        self.col_gang = bool(col_gang)
+        self.slice = self.row_gang or self.col_gang
+        self.leader = (not row_gang or row_lane == 0) and (not col_gang or col_lane == 0)
+        # A port column reads an input gang's packet word by word
+        self.packet_export = self.row_gang and not self.col_gang
+        # A port sending to a gang is stored whole before it is read
+        self.port_to_gang = self.col_gang and not self.row_gang
+        # The export of a packet closed in the old role is not checked
+        self.last_complete = None
+        self.role = getattr(self, "role", 0) + 1
+
+    def shown_words(self, packet, written):
+        """Written words as the progress export counts them."""
+        if self.packet_export:
+            return min(packet.packet_words, 4 * written)
+        return written
+
+    def done_words(self, packet):
+        return packet.packet_words if self.packet_export else packet.written
+
+    def push_words(self, packet):
+        if not self.slice:
+            return packet.written
+        return packet.declared if self.col_gang else packet.packet_words
 
     def reset(self):
         self.classes = [XpClass() for _ in range(CLASSES)]
@@ -105,6 +141,7 @@ class XpointModel:
         self.pushes = 0
         self.departures = 0
         self.violations = 0
+        self.refusals = 0
         self.timeouts = []
         self.last_heads = deque()
 
@@ -123,6 +160,7 @@ class XpointModel:
                 return None
             self.dropping = False
             packet = XpPacket(self.next_tag, cls, words, units, mark, stamp, cycle)
+            packet.role = self.role
             self.next_tag = (self.next_tag + 1) % TAG_MOD
             if not state.packets:
                 packet.head_cycle = cycle
@@ -147,8 +185,58 @@ class XpointModel:
             self.open = None
         return packet
 
+    # Row bus word in slice mode
+    def slice_word(self, cycle, selected, beat_first, beat_last, row_last, code, cls, beats,
+                   units, mark, error, stamp):
+        """One row bus word, taken or not, while the crosspoint holds slices."""
+        # A gang row closes a slice on its last beat, a port row on its last word
+        end = (selected and beat_last) if self.row_gang else row_last
+        if selected and beat_first:
+            if self.open is not None:
+                self.error(f"slice start while {self.open} is open (stimulus)")
+            state = self.classes[cls]
+            if beats > self.sizes[cls] - state.used:
+                self.refusals += 1
+                if self.leader:
+                    self.expect_viol.append(cycle)
+                return None
+            packet = XpPacket(self.next_tag, cls, beats, units, mark, stamp, cycle)
+            packet.slice = True
+            packet.role = self.role
+            packet.packet_words = (units + 7) // 8
+            self.next_tag = (self.next_tag + 1) % TAG_MOD
+            if not state.packets:
+                packet.head_cycle = cycle
+            state.packets.append(packet)
+            self.accepted.append(packet)
+            self.open = packet
+        packet = self.open
+        if packet is None:
+            return None
+        if selected:
+            index = packet.written
+            side = side_word(packet.stamp, index == 0, end, error)
+            packet.words.append((side << CODE_W) | code)
+            packet.write_cycles.append(cycle)
+            self.classes[packet.cls].used += 1
+        if end:
+            if packet.written != packet.declared:
+                self.error(
+                    f"slice closed with {packet.written} of {packet.declared} words (stimulus)"
+                )
+            packet.error = error
+            packet.complete_cycle = cycle
+            self.last_complete = packet
+            self.open = None
+        return packet
+
     # Column command
-    def command(self, cycle, op, cls, first, last, words):
+    def command(self, cycle, op, cls, first, last, words, valid=1, free=None):
+        if free is None:
+            free = valid and (last or op == D["OP_DISCARD"])
+        if self.slice:
+            self.slice_command(cycle, op, cls, valid, free)
+            return
         state = self.classes[cls]
         if not state.packets or not state.packets[0].pushed:
             self.error(f"command to class {cls} with no pushed packet (stimulus)")
@@ -170,11 +258,41 @@ class XpointModel:
             state.used -= words
             self._free(cycle, state, packet)
 
+    def slice_command(self, cycle, op, cls, valid, free):
+        """A read reads the head slice's next word, a free frees what is left of it."""
+        state = self.classes[cls]
+        if not state.packets:
+            self.error(f"slice command to class {cls} holding nothing (stimulus)")
+            return
+        packet = state.packets[0]
+        if self.leader and not packet.pushed:
+            self.error(f"command to class {cls} with no pushed packet (stimulus)")
+            return
+        if valid and packet.command_cycle is None:
+            packet.command_cycle = cycle
+        if valid and op == D["OP_READ"]:
+            index = packet.read_count
+            if index >= packet.written_by(cycle - 1):
+                self.error(f"read of unwritten word {index} of {packet} (stimulus)")
+                return
+            self.expect_rd[cycle + RD_LAT] = packet.words[index]
+            packet.read_count += 1
+            state.used -= 1
+        if free:
+            if not packet.complete:
+                self.error(f"free of an incomplete {packet} (stimulus)")
+            state.used -= packet.written - packet.read_count
+            packet.read_count = packet.written
+            self._free(cycle, state, packet)
+
     def _free(self, cycle, state, packet):
         state.packets.popleft()
         self.last_heads.append((cycle, packet))
         if state.packets:
             state.packets[0].head_cycle = cycle
+        if not self.leader:
+            self.expect_dep.append((packet.cls, cycle, packet))
+            return
         state.outstanding -= 1
         state.end_cycles.append(cycle)
         self.expect_dep.append((packet.cls, cycle, packet))
@@ -183,6 +301,9 @@ class XpointModel:
     def push(self, cycle, cls, tag, words, units, mark, complete):
         state = self.classes[cls]
         candidates = [packet for packet in state.packets if not packet.pushed]
+        if not self.leader:
+            self.error(f"push class {cls} tag {tag} from a member crosspoint")
+            return None
         if not candidates:
             self.error(f"push class {cls} tag {tag} with nothing to push")
             return None
@@ -194,7 +315,7 @@ class XpointModel:
             if not packet.complete or packet.complete_cycle >= cycle:
                 self.error(f"complete push of an incomplete {packet}: {seen}")
             else:
-                expected = (packet.written, packet.final_units, packet.error | packet.mark)
+                expected = (self.push_words(packet), packet.final_units, packet.error | packet.mark)
                 if (words, units, mark) != expected:
                     self.error(
                         f"push class {cls}: expected words/units/mark {expected}, seen {seen}"
@@ -204,14 +325,18 @@ class XpointModel:
                 self.error(f"incomplete push with cut-through off: {seen} for {packet}")
             if packet.mark:
                 self.error(f"incomplete push of a marked {packet}")
-            if packet.written_by(cycle) < self.ct_threshold:
+            if self.port_to_gang:
+                self.error(f"incomplete push of {packet} from a port to a gang")
+            shown = self.shown_words(packet, packet.written_by(cycle))
+            if shown < self.ct_threshold:
                 self.error(
-                    f"incomplete push of {packet} with {packet.written_by(cycle)} words "
+                    f"incomplete push of {packet} with {shown} words "
                     f"written, threshold {self.ct_threshold}"
                 )
             if packet.complete and packet.complete_cycle < cycle - EXPORT_SLACK:
                 self.error(f"incomplete push of {packet} completed at {packet.complete_cycle}")
-            expected = (packet.declared, packet.units_declared, 0)
+            declared = packet.packet_words if self.packet_export else packet.declared
+            expected = (declared, packet.units_declared, 0)
             if (words, units, mark) != expected:
                 self.error(f"cut-through push class {cls}: expected {expected}, seen {seen}")
         if state.outstanding >= WIN_DEPTH:
@@ -276,6 +401,13 @@ class XpointModel:
             self.expect_viol.popleft()
 
     def check_export(self, cycle, open_valid, open_tag, open_words, done_tag, done_words):
+        if not self.leader:
+            if open_valid or open_words or done_words:
+                self.error(
+                    f"member export open valid/words ({open_valid}, {open_words}), "
+                    f"done words {done_words}"
+                )
+            return
         if open_valid:
             owners = [
                 packet
@@ -286,12 +418,13 @@ class XpointModel:
             ]
             if not owners:
                 self.error(f"export names open tag {open_tag}, which is not open")
-            elif open_words > owners[-1].written_by(cycle - 1):
+            elif open_words > self.shown_words(owners[-1], owners[-1].written_by(cycle - 1)):
                 self.error(
                     f"export shows {open_words} words of {owners[-1]}, "
                     f"written {owners[-1].written_by(cycle - 1)}"
                 )
-        if done_words:
+        # A done record left from the old role names no packet of this one
+        if done_words and self.last_complete is not None:
             owners = [
                 packet
                 for packet in self.accepted
@@ -301,25 +434,35 @@ class XpointModel:
             ]
             if not owners:
                 self.error(f"export names done tag {done_tag}, which is not complete")
-            elif done_words != owners[-1].written:
-                self.error(f"export done words {done_words}, expected {owners[-1].written}")
+            elif owners[-1].role != self.role:
+                pass
+            elif done_words != self.done_words(owners[-1]):
+                self.error(
+                    f"export done words {done_words}, expected {self.done_words(owners[-1])}"
+                )
         packet = self.open
         if packet is not None and packet.write_cycles[-1] <= cycle - EXPORT_SLACK:
-            if (open_valid, open_tag, open_words) != (1, packet.tag, packet.written):
+            shown = self.shown_words(packet, packet.written)
+            if (open_valid, open_tag, open_words) != (1, packet.tag, shown):
                 self.error(
                     f"export open valid/tag/words ({open_valid}, {open_tag}, {open_words}), "
-                    f"expected (1, {packet.tag}, {packet.written}) for {packet}"
+                    f"expected (1, {packet.tag}, {shown}) for {packet}"
                 )
         last = self.last_complete
         if last is not None and last.complete_cycle <= cycle - EXPORT_SLACK:
-            if (done_tag, done_words) != (last.tag, last.written):
+            if (done_tag, done_words) != (last.tag, self.done_words(last)):
                 self.error(
                     f"export done tag/words ({done_tag}, {done_words}), expected "
-                    f"({last.tag}, {last.written}) for {last}"
+                    f"({last.tag}, {self.done_words(last)}) for {last}"
                 )
 
     def stored(self):
-        return sum(state.used for state in self.classes) + (1 if self.open else 0)
+        """Words held, counting the open packet and a read slice not yet freed as one."""
+        held = sum(state.used for state in self.classes) + (1 if self.open else 0)
+        for state in self.classes:
+            if state.packets and state.packets[0].all_read:
+                held += 1
+        return held
 
     # Head-of-line timeout request
     def head_wait_start(self, packet):
@@ -335,6 +478,10 @@ class XpointModel:
             self.check_class_timeout(cycle, cls, (valid_bits >> cls) & 1, tags[cls])
 
     def check_class_timeout(self, cycle, cls, valid, tag):
+        if not self.leader:
+            if valid:
+                self.error(f"timeout request class {cls} from a member crosspoint")
+            return
         limit = self.hol_timeout
         state = self.classes[cls]
         head = state.packets[0] if state.packets else None

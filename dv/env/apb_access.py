@@ -1,0 +1,54 @@
+"""APB transfers with byte strobes, PSLVERR and wait states."""
+
+from cocotb.triggers import FallingEdge, RisingEdge
+
+# Wait states after which a transfer is given up
+APB_LIMIT = 64
+
+
+def strobe_mask(strobes):
+    """Bits of the byte lanes that the strobes enable."""
+    return sum(0xFF << (8 * byte) for byte in range(4) if (strobes >> byte) & 1)
+
+
+async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_LIMIT):
+    """Drive one transfer, a write when value is given, and return read data, PSLVERR and waits.
+
+    The transfer is given up after limit wait states. A write that the switch
+    accepts is passed on to the statistics model.
+    """
+    dut = env.dut
+    bus = env.apb.bus
+    write = value is not None
+    async with env.apb_lock:
+        # The master's idle event is first set by its own first transfer
+        while not env.apb.idle:
+            await RisingEdge(dut.core_clk)
+        await RisingEdge(dut.core_clk)
+        bus.paddr.value = address
+        bus.pwrite.value = int(write)
+        bus.pwdata.value = value if write else 0
+        bus.pstrb.value = strobes if write else 0
+        bus.pprot.value = prot
+        bus.penable.value = 0
+        bus.psel.value = 1
+        await RisingEdge(dut.core_clk)
+        bus.penable.value = 1
+        waits = 0
+        while True:
+            await FallingEdge(dut.core_clk)
+            if int(bus.pready.value):
+                break
+            waits += 1
+            if waits > limit:
+                break
+        data = int(bus.prdata.value)
+        error = int(bus.pslverr.value)
+        await RisingEdge(dut.core_clk)
+        bus.psel.value = 0
+        bus.penable.value = 0
+        bus.pwrite.value = 0
+        bus.pstrb.value = 0
+    if write and not error:
+        env.stats.register_write(address, value & strobe_mask(strobes), env.cycle)
+    return data, error, waits

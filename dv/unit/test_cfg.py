@@ -1,0 +1,379 @@
+# Register block unit tests of port ganging
+
+import cocotb
+from cocotb.triggers import Timer
+
+from unit_bench import Bench, get
+from unit_defs import D, regs
+
+LANES = regs.GANG_LANES
+MAX_WAIT = 4
+CLASSES = D["CLASSES"]
+ADDR_W = D["XP_ADDR_W"]
+SIZE_W = D["ROW_REGION_SIZE_W"]
+THR_W = regs.COL_MODE_THR_MASK.bit_length() - regs.COL_MODE_THR_SHIFT
+QUANTA_W = CLASSES * regs.QUANTUM_W
+
+
+class GangRegisters:
+    """The GANG shadow, its global commit and the switch, as software sees them."""
+
+    def __init__(self, groups):
+        self.mask = (1 << groups) - 1
+        self.shadow = 0
+        self.target = 0
+        self.pending = 0
+        self.active = 0
+
+    def write(self, value, strobe):
+        for lane in range(4):
+            if (strobe >> lane) & 1:
+                keep = ~(0xFF << (8 * lane))
+                self.shadow = (self.shadow & keep) | (value & (0xFF << (8 * lane)))
+        self.shadow &= self.mask
+
+    def switch(self, groups):
+        """Groups the unit switches; only pending ones take their target."""
+        taken = groups & self.pending
+        self.active = (self.active & ~taken) | (self.target & taken)
+        self.pending &= ~taken
+        return taken
+
+    def commit(self):
+        self.target = self.shadow
+        self.pending = self.shadow ^ self.active
+
+    def status(self):
+        return (self.active << regs.GANG_STATUS_ACTIVE_SHIFT
+                | self.pending << regs.GANG_STATUS_PENDING_SHIFT)
+
+    def member(self, port):
+        return bool((self.active >> (port // LANES)) & 1) and port % LANES != 0
+
+
+class RowSetting:
+    """Mode and region sizes of a row, with the bases the block must derive."""
+
+    def __init__(self, mode, sizes):
+        self.mode = mode
+        self.sizes = sizes
+
+    def region(self):
+        return sum(size << (SIZE_W * cls) for cls, size in enumerate(self.sizes))
+
+    def bases(self):
+        total, bases = 0, 0
+        for cls, size in enumerate(self.sizes):
+            bases |= (total % (1 << ADDR_W)) << (ADDR_W * cls)
+            total += size
+        return bases
+
+
+def random_row(rng):
+    mode = rng.choice([regs.MODE_ONE, regs.MODE_TWO, regs.MODE_FOUR])
+    used = {regs.MODE_ONE: 1, regs.MODE_TWO: 2, regs.MODE_FOUR: 4}[mode]
+    sizes = [rng.randint(10, 32) if cls < used else 0 for cls in range(CLASSES)]
+    return RowSetting(mode, sizes)
+
+
+class CfgBench(Bench):
+
+    def __init__(self, dut, seed, max_cycles):
+        super().__init__(dut, seed, max_cycles)
+        self.ports = int(dut.NUM_PORTS.value)
+        self.groups = self.ports // LANES
+        self.gangs = GangRegisters(self.groups)
+        self.switch_next = 0
+        self.samples = []
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst.value = 1
+        for name in ("s_apb_paddr", "s_apb_psel", "s_apb_penable", "s_apb_pwrite",
+                     "s_apb_pwdata", "s_apb_pprot", "ctl_row_apply", "ctl_gang_switch",
+                     "s_fwd_ack", "s_fwd_rdata", "s_fwd_error"):
+            getattr(dut, name).value = 0
+        dut.s_apb_pstrb.value = 0xF
+        for _ in range(8):
+            await self.step()
+        dut.rst.value = 0
+        await self.step()
+
+    async def tick(self):
+        """One cycle, with a switch pulse driven for its edge if one is queued."""
+        dut = self.dut
+        dut.ctl_gang_switch.value = self.switch_next
+        switched = self.switch_next
+        self.switch_next = 0
+        await self.step()
+        dut.ctl_gang_switch.value = 0
+        taken = self.gangs.switch(switched)
+        self.samples.append((taken, get(dut.cfg_row_apply)))
+
+    async def access(self, address, write=False, data=0, strobe=0xF, switch=0):
+        """One APB transfer; switch is driven in the cycle the write takes effect."""
+        dut = self.dut
+        dut.s_apb_paddr.value = address
+        dut.s_apb_pwrite.value = int(write)
+        dut.s_apb_pwdata.value = data
+        dut.s_apb_pstrb.value = strobe
+        dut.s_apb_psel.value = 1
+        dut.s_apb_penable.value = 0
+        await self.tick()
+        dut.s_apb_penable.value = 1
+        go_seen = False
+        for _ in range(MAX_WAIT):
+            await Timer(1, unit="ps")
+            go_seen = go_seen or bool(get(dut.ctl_drain_go))
+            if get(dut.s_apb_pready):
+                rdata = get(dut.s_apb_prdata)
+                error = get(dut.s_apb_pslverr)
+                self.switch_next = switch
+                await self.tick()
+                dut.s_apb_psel.value = 0
+                dut.s_apb_penable.value = 0
+                self.go_seen = go_seen
+                return rdata, error
+            await self.tick()
+        self.error(f"access {address:#06x}: no pready after {MAX_WAIT} cycles")
+        return 0, 1
+
+    async def read(self, address):
+        value, error = await self.access(address)
+        if error:
+            self.error(f"read {address:#06x}: pslverr")
+        return value
+
+    async def write(self, address, data, strobe=0xF, switch=0):
+        _, error = await self.access(address, True, data, strobe, switch)
+        return error
+
+    async def check_gang_state(self, what):
+        model = self.gangs
+        status = await self.read(regs.REG_GANG_STATUS)
+        shadow = await self.read(regs.REG_GANG)
+        pending = (await self.read(regs.REG_GLOBAL_PENDING)) & regs.GLOBAL_PENDING_GANG
+        active = get(self.dut.cfg_gang_active)
+        block = get(self.dut.cfg_gang_block)
+        expected = (model.status(), model.shadow, regs.GLOBAL_PENDING_GANG if model.pending else 0,
+                    model.active, model.pending)
+        seen = (status, shadow, pending, active, block)
+        if seen != expected:
+            self.error(f"{what}: status, shadow, pending, active, block "
+                       f"{[hex(value) for value in seen]}, expected "
+                       f"{[hex(value) for value in expected]}")
+
+    def check_applies(self):
+        """A taken switch applies the group's four rows in the next cycle and nothing else."""
+        for taken, applies in self.samples:
+            expected = 0
+            for group in range(self.groups):
+                if (taken >> group) & 1:
+                    expected |= ((1 << LANES) - 1) << (LANES * group)
+            if applies != expected:
+                self.error(f"row applies {applies:#x} after switches {taken:#x}, expected "
+                           f"{expected:#x}")
+                break
+        self.samples = []
+
+
+@cocotb.test()
+async def test_gang_commit(dut):
+    """GANG commits mark changing groups pending, a switch takes the target, a commit replaces it."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED, 20000)
+    await bench.start()
+    await bench.reset()
+    model = bench.gangs
+    await bench.check_gang_state("reset")
+
+    counts = {"write": 0, "commit": 0, "switch": 0, "commit with switch": 0, "stray switch": 0}
+    for step in range(150):
+        choice = bench.rng.choice(list(counts))
+        counts[choice] += 1
+        groups = bench.rng.randrange(1 << bench.groups)
+        if choice == "write":
+            value = bench.rng.getrandbits(32)
+            strobe = bench.rng.randrange(16)
+            await bench.write(regs.REG_GANG, value, strobe)
+            model.write(value, strobe)
+        elif choice == "commit":
+            await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+            model.commit()
+        elif choice == "commit with switch":
+            # The switch lands on the edge of the commit, so the commit sees the new state
+            await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO, switch=groups)
+            model.commit()
+        elif choice == "switch":
+            bench.switch_next = model.pending & (groups or model.pending)
+            await bench.tick()
+        else:
+            bench.switch_next = ~model.pending & groups & model.mask
+            await bench.tick()
+        await bench.tick()
+        await bench.check_gang_state(f"step {step}, {choice}")
+        bench.check_applies()
+        if step % 30 == 29:
+            bench.log.info("commit: %d steps, state %#x, pending %#x, counts %s", step + 1,
+                           model.active, model.pending, counts)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_follow(dut):
+    """Members of an active gang carry the leader's row and column settings, enables and status."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED, 20000)
+    await bench.start()
+    await bench.reset()
+    ports = bench.ports
+    rng = bench.rng
+    rows = [RowSetting(regs.MODE_ONE, [D["XP_DEPTH"], 0, 0, 0]) for _ in range(ports)]
+    epochs = [0] * ports
+    drained = [0] * ports
+
+    async def apply_rows(selected):
+        bench.dut.ctl_row_apply.value = sum(1 << port for port in selected)
+        await bench.tick()
+        bench.dut.ctl_row_apply.value = 0
+        await bench.tick()
+
+    async def set_row(port, setting):
+        await bench.write(regs.REG_ROW_MODE(port), setting.mode)
+        await bench.write(regs.REG_ROW_REGION(port), setting.region())
+        await bench.tick()
+        await bench.write(regs.REG_ROW_COMMIT, regs.COMMIT_GO | port)
+
+    # Give every row and column settings of its own
+    columns = []
+    for port in range(ports):
+        rows[port] = random_row(rng)
+        await set_row(port, rows[port])
+        column = (rng.randrange(2), rng.randrange(1, 16),
+                  [rng.randrange(1, 256) for _ in range(CLASSES)])
+        columns.append(column)
+        await bench.write(regs.REG_COL_MODE(port), column[0] << regs.COL_MODE_CT_SHIFT
+                          | column[1] << regs.COL_MODE_THR_SHIFT)
+        await bench.write(regs.REG_COL_QUANTA(port),
+                          sum(quantum << (regs.QUANTUM_W * cls)
+                              for cls, quantum in enumerate(column[2])))
+        await bench.write(regs.REG_COL_COMMIT, regs.COMMIT_GO | port)
+    await apply_rows(range(ports))
+    for port in range(ports):
+        epochs[port] ^= 1
+        drained[port] = 1
+    in_enable = rng.getrandbits(ports)
+    out_enable = rng.getrandbits(ports)
+    await bench.write(regs.REG_IN_ENABLE, in_enable)
+    await bench.write(regs.REG_OUT_ENABLE, out_enable)
+
+    def source(port):
+        return LANES * (port // LANES) if bench.gangs.member(port) else port
+
+    async def check(what):
+        dut = bench.dut
+        outputs = {name: get(getattr(dut, name)) for name in
+                   ("cfg_row_mode", "cfg_row_base", "cfg_row_size", "cfg_row_epoch",
+                    "cfg_col_ct_enable", "cfg_col_ct_threshold", "cfg_col_quanta",
+                    "cfg_in_enable", "cfg_out_enable")}
+        wrong = []
+        for port in range(ports):
+            lead = source(port)
+            row, column = rows[lead], columns[lead]
+            expected = {
+                "cfg_row_mode": (row.mode, D["MODE_W"]),
+                "cfg_row_base": (row.bases(), CLASSES * ADDR_W),
+                "cfg_row_size": (row.region(), CLASSES * D["XP_USED_W"]),
+                "cfg_row_epoch": (epochs[lead], 1),
+                "cfg_col_ct_enable": (column[0], 1),
+                "cfg_col_ct_threshold": (column[1], THR_W),
+                "cfg_col_quanta": (sum(quantum << (regs.QUANTUM_W * cls)
+                                       for cls, quantum in enumerate(column[2])), QUANTA_W),
+                "cfg_in_enable": ((in_enable >> lead) & 1, 1),
+                "cfg_out_enable": ((out_enable >> lead) & 1, 1),
+            }
+            for name, (value, width) in expected.items():
+                seen = (outputs[name] >> (port * width)) & ((1 << width) - 1)
+                if seen != value:
+                    wrong.append(f"{name}[{port}] {seen:#x} expected {value:#x}")
+        reads = {
+            regs.REG_ROW_EPOCH: sum(epochs[source(port)] << port for port in range(ports)),
+            regs.REG_DRAIN_STATUS: sum(drained[source(port)] << port for port in range(ports)),
+        }
+        for address, value in reads.items():
+            seen = await bench.read(address)
+            if seen != value:
+                wrong.append(f"read {address:#05x} {seen:#x} expected {value:#x}")
+        if wrong:
+            bench.error(f"{what}: {len(wrong)} wrong, first {wrong[:3]}")
+        else:
+            bench.log.info("follow: %s, every port as expected", what)
+
+    await check("no gang")
+    for group in range(bench.groups):
+        leader = LANES * group
+        members = list(range(leader + 1, leader + LANES))
+        bench.gangs.write(1 << group, 0xF)
+        bench.gangs.commit()
+        await bench.write(regs.REG_GANG, 1 << group)
+        await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        bench.samples = []
+        bench.switch_next = 1 << group
+        await bench.tick()
+        await bench.tick()
+        bench.check_applies()
+        await check(f"group {group} ganged")
+
+        # Apply new leader settings at a gang drain end, and ignore a member's own end
+        rows[leader] = random_row(rng)
+        await set_row(leader, rows[leader])
+        pending = await bench.read(regs.REG_ROW_PENDING)
+        expected = sum(1 << port for port in range(leader, leader + LANES))
+        if (pending & expected) != expected:
+            bench.error(f"group {group}: ROW_PENDING {pending:#x}, expected the leader's bit "
+                        f"at all four rows {expected:#x}")
+        await apply_rows([leader] + members)
+        epochs[leader] ^= 1
+        await check(f"group {group} after a gang drain")
+
+        # Split the gang and expect the members' own settings back
+        bench.gangs.write(0, 0xF)
+        bench.gangs.commit()
+        await bench.write(regs.REG_GANG, 0)
+        await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        bench.samples = []
+        bench.switch_next = 1 << group
+        await bench.tick()
+        await bench.tick()
+        bench.check_applies()
+        await check(f"group {group} split")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_drain_refused(dut):
+    """A drain command naming a member row of an active gang is refused; the leader's is taken."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED, 20000)
+    await bench.start()
+    await bench.reset()
+    group = bench.rng.randrange(bench.groups)
+    leader = LANES * group
+    await bench.write(regs.REG_GANG, 1 << group)
+    await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+    bench.gangs.write(1 << group, 0xF)
+    bench.gangs.commit()
+
+    for ganged in (False, True):
+        if ganged:
+            bench.switch_next = 1 << group
+            await bench.tick()
+            await bench.tick()
+        for port in range(leader, leader + LANES):
+            for command in (regs.DRAIN_GO, regs.DRAIN_GO | regs.DRAIN_RESUME):
+                error = await bench.write(regs.REG_DRAIN_CTRL, command | port)
+                refused = ganged and port != leader
+                if error != int(refused) or bench.go_seen == refused:
+                    bench.error(f"drain command {command | port:#x} with the group "
+                                f"{'ganged' if ganged else 'not ganged'}: pslverr {error}, "
+                                f"command {'sent' if bench.go_seen else 'not sent'}")
+        bench.log.info("refused: drain commands to group %d checked %s", group,
+                       "ganged" if ganged else "before the switch")
+    bench.finish()
