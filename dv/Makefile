@@ -48,7 +48,13 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # with 4 and with 32 groups a row. The smoke test also runs at 4 ports with
 # the RAM wrapper built on the register-file macros (a size ending in m). The
 # soak test runs at 4 ports here, and its 32-port run is shorter and left out
-# to keep the suite short.
+# to keep the suite short. The gang tests run at 8 ports, the smallest build
+# with a gang beside four ports or two gangs side by side. At 32 ports the
+# traffic set and multicast over four gangs beside sixteen ports and over
+# eight gangs run as one test per layout, with two packets per input and
+# case. The gang smoke test of make gate also runs at 4 ports, where the
+# one group is ganged. The gang throughput and latency run at 32 ports under
+# make measure.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -62,6 +68,17 @@ TOP_TESTS ?= \
 	test_errors \
 	test_back_to_back \
 	test_smoke \
+	test_gang_set \
+	test_gang_traffic:8 \
+	test_gang_contain:8 \
+	test_gang_commit:8 \
+	test_gang_lanes:8 \
+	test_gang_egress:8 \
+	test_gang_latency:8 \
+	test_gang_cases:8 \
+	test_gang_review:8 \
+	test_gang_settings:8 \
+	test_gang_smoke:4 \
 	test_classes:4 \
 	test_soak:4 \
 	test_smoke:4 \
@@ -82,7 +99,9 @@ TOP_TESTS ?= \
 
 # Modules whose figures are in the README, and the folder of their logs. The
 # containment tests run whole at 32 ports here, with the output held for 10,000
-# link cycles, and the one-word bursts send 128 packets from every input.
+# link cycles, and the one-word bursts send 128 packets from every input. The
+# gang latency times every gang-to-gang and gang-to-port pair once per lane
+# skew.
 MEASURE_LOGS ?= measure
 MEASURE_TESTS ?= \
 	test_classes \
@@ -92,12 +111,15 @@ MEASURE_TESTS ?= \
 	test_latency \
 	test_drain \
 	test_contain \
-	test_back_to_back
+	test_back_to_back \
+	test_gang_traffic \
+	test_gang_latency
 
-# Coverage takes the unit benches and the 4-port modules on instrumented
-# builds and runs the 32-port modules on the plain build, which already takes
-# the longest to build and run
-COVER_SIZES ?= 4
+# Coverage takes the unit benches and the 4-port and 8-port modules on
+# instrumented builds and runs the 32-port modules on the plain build, which
+# already takes the longest to build and run. The 8-port build is the one that
+# gangs ports.
+COVER_SIZES ?= 4 8
 COVER_LOGS ?= cover
 COVER_DIR ?= $(abspath ../build/coverage)
 UNIT_COVER_BUILD := $(abspath ../build/unit_cov)

@@ -23,7 +23,10 @@ PARAM_RESET = {4: 0x0000_8004, 32: 0x0000_8020}
 ENABLE_RESET = {4: 0x0000_000F, 32: 0xFFFF_FFFF}
 XP_WORDS = 128
 
-# Global registers: offset, type, reset, fields (None for the port enables)
+# Ports of a group, which GANG and GANG_STATUS name by one bit each
+GANG_LANES = 4
+
+# Global registers: offset, type, reset, fields (None for one bit per port or group)
 GLOBALS = {
     "ID": (0x000, RO, ID_VALUE, ALL_ONES),
     "PARAM": (0x004, RO, None, 0x00FF_FFFF),
@@ -40,10 +43,12 @@ GLOBALS = {
     "COL_PENDING": (0x03C, RO, 0, None),
     "DRAIN_CTRL": (0x040, WO, 0, 0xC000_011F),
     "DRAIN_STATUS": (0x044, RO, 0, None),
-    "GLOBAL_PENDING": (0x048, RO, 0, 0x0000_0001),
+    "GLOBAL_PENDING": (0x048, RO, 0, 0x0000_0003),
     "COMMIT_ERROR": (0x04C, W1C, 0, None),
     "ECC_INJECT": (0x050, RW, 0, 0x1F | 0x1F << 8 | 0x3 << 16 | 0x3 << 20 | 1 << 24 | 1 << 31),
     "ROW_EPOCH": (0x054, RO, 0, None),
+    "GANG": (0x058, SH, 0, None),
+    "GANG_STATUS": (0x05C, RO, 0, None),
     "ECC_CORR": (0x800, RO, 0, ALL_ONES),
     "ECC_UNCORR": (0x804, RO, 0, ALL_ONES),
     "CREDIT_VIOL": (0x808, RO, 0, ALL_ONES),
@@ -92,18 +97,20 @@ FIELDS = {
     "INJECT_TARGET": (16, 0x0003_0000),
     "INJECT_LANE": (20, 0x0030_0000),
     "STAT_MAX_RES": (0, 0x0000_FFFF),
+    "GANG_STATUS_ACTIVE": (0, 0x0000_00FF),
+    "GANG_STATUS_PENDING": (8, 0x0000_FF00),
 }
 FLAGS = {
     "COMMIT_GO": 1 << 31, "DRAIN_DISCARD": 1 << 8, "DRAIN_RESUME": 1 << 30, "DRAIN_GO": 1 << 31,
     "INJECT_DOUBLE": 1 << 24, "INJECT_ARM": 1 << 31, "STAT_BYTES_HI_MASK": 0x0000_FFFF,
-    "INT_MASK": 0x0000_00FF,
+    "INT_MASK": 0x0000_00FF, "GLOBAL_PENDING_GANG": 1 << 1,
 }
 CAUSES = ("PROTOCOL", "CREDIT_VIOL", "DESC_UNCORR", "DATA_UNCORR", "CORRECTED", "DRAIN_DONE",
           "TIMEOUT", "LINK_LOSS")
 CODES = {
     "MODE_ONE": 0, "MODE_TWO": 1, "MODE_FOUR": 2, "INJECT_TARGET_DATA": 0,
     "INJECT_TARGET_SIDE": 1, "INJECT_TARGET_DESC": 2, "TIMEOUT_TICK": 1024, "APB_ADDR_W": 16,
-    "ROW_REGION_SIZE_W": 8, "QUANTUM_W": 8,
+    "ROW_REGION_SIZE_W": 8, "QUANTUM_W": 8, "GANG_LANES": GANG_LANES,
 }
 INJECT_TARGET_RESERVED = 3
 
@@ -140,14 +147,17 @@ def spec_map(ports):
     if ports not in PARAM_RESET:
         raise ValueError(f"the register table gives no PARAM reset for {ports} ports")
     port_bits = (1 << ports) - 1
+    group_bits = (1 << (ports // GANG_LANES)) - 1
+    bits = {"GANG": group_bits, "GANG_STATUS": group_bits | group_bits << 8}
     registers = []
     for name, (_, kind, reset, fields) in GLOBALS.items():
         if name == "PARAM":
             reset = PARAM_RESET[ports]
         elif name in ("IN_ENABLE", "OUT_ENABLE"):
             reset = ENABLE_RESET[ports]
-        registers.append(Register(name, regs[f"REG_{name}"], kind, reset,
-                                  port_bits if fields is None else fields))
+        if fields is None:
+            fields = bits.get(name, port_bits)
+        registers.append(Register(name, regs[f"REG_{name}"], kind, reset, fields))
     for index in range(ports):
         for table in (ROWS, COLUMNS):
             for name, (_, kind, reset, fields) in table.items():
@@ -165,7 +175,7 @@ def spec_map(ports):
 
 def unmapped_addresses(ports):
     """Word addresses that the register table leaves free, and unaligned ones."""
-    addresses = [0x008, 0x00C, 0x02C, 0x058, 0x05C, 0x080, 0x0FC, 0x300, 0x400, 0x7FC, 0x810,
+    addresses = [0x008, 0x00C, 0x02C, 0x060, 0x07C, 0x080, 0x0FC, 0x300, 0x400, 0x7FC, 0x810,
                  0x814, 0xFFC, 0x8000, 0xFFFC]
     if ports < 32:
         for base in (0x100, 0x200):
@@ -371,10 +381,13 @@ def check_header(check):
         same(f"PORT_MASK({size})", regs.PORT_MASK(size), ENABLE_RESET[size])
         same(f"IN_ENABLE_RESET({size})", regs.IN_ENABLE_RESET(size), ENABLE_RESET[size])
         same(f"OUT_ENABLE_RESET({size})", regs.OUT_ENABLE_RESET(size), ENABLE_RESET[size])
+        same(f"GANG_GROUPS({size})", regs.GANG_GROUPS(size), size // GANG_LANES)
+        same(f"GANG_MASK({size})", regs.GANG_MASK(size), (1 << (size // GANG_LANES)) - 1)
     resets = {
         "HOL_TIMEOUT": "HOL_TIMEOUT", "INT_STATUS": "INT_STATUS", "INT_ENABLE": "INT_ENABLE",
         "PENDING": "ROW_PENDING", "DRAIN_STATUS": "DRAIN_STATUS", "COMMIT_ERROR": "COMMIT_ERROR",
         "ROW_EPOCH": "ROW_EPOCH", "ECC_INJECT": "ECC_INJECT", "STAT": "ECC_CORR",
+        "GANG": "GANG", "GANG_STATUS": "GANG_STATUS",
     }
     for name, register in resets.items():
         same(f"{name}_RESET", regs[f"{name}_RESET"], GLOBALS[register][2])
@@ -545,6 +558,14 @@ async def drain_idle_row(check, row, what, refused=False):
     await check.write(regs.REG_INT_STATUS, regs.INT_DRAIN_DONE)
 
 
+async def global_commit(check):
+    """Commit the global set with GANG at 0, so that every group stays split."""
+    await check.expect(check.register("GANG"), 0, " before a global commit")
+    await check.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+    await check.expect(check.register("GLOBAL_PENDING"), 0, " after a global commit")
+    await check.expect(check.register("GANG_STATUS"), 0, " after a global commit")
+
+
 async def check_commands(check):
     env = check.env
     ports = check.ports
@@ -554,13 +575,11 @@ async def check_commands(check):
     check.group = "global commit"
     timeout = check.register("HOL_TIMEOUT")
     await check.put(timeout, 0x0000_0005)
-    await check.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
-    await check.expect(check.register("GLOBAL_PENDING"), 0, " after a global commit")
+    await global_commit(check)
     await check.expect(check.register("GLOBAL_COMMIT"), 0)
     await check.expect(timeout, 5)
     await check.put(timeout, 0)
-    await check.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
-    await check.expect(check.register("GLOBAL_PENDING"), 0, " after a global commit")
+    await global_commit(check)
 
     # Refuse a row commit of mode 3 on each row
     check.group = "row commit and COMMIT_ERROR"
@@ -819,7 +838,8 @@ async def check_core_reset(check):
     env = check.env
     ports = check.ports
 
-    # Leave row 0 drained and held, and a valid commit pending on the last row
+    # Leave row 0 drained and held, a valid commit pending on the last row and
+    # every GANG bit written but not committed
     await check.write(regs.REG_DRAIN_CTRL, command(0))
     await read_core_cycles(check, regs.REG_DRAIN_STATUS, 0, 1, 4 * IDLE_DRAIN_CORE)
     await check.put(check.by_address[regs.REG_ROW_MODE(ports - 1)], 0)
@@ -827,8 +847,10 @@ async def check_core_reset(check):
     await check.write(regs.REG_ROW_COMMIT, commit_command(ports - 1))
     await check.put(check.register("ECC_INJECT"), regs.INJECT_ARM)
     await check.put(check.register("IN_ENABLE"), 0x5)
+    await check.put(check.register("GANG"), (1 << (ports // GANG_LANES)) - 1)
     state = {name: await check.read(regs[f"REG_{name}"])
-             for name in ("DRAIN_STATUS", "ROW_PENDING", "ROW_EPOCH", "INT_STATUS", "ECC_INJECT")}
+             for name in ("DRAIN_STATUS", "ROW_PENDING", "ROW_EPOCH", "INT_STATUS", "ECC_INJECT",
+                          "GANG")}
     env.log.info("registers: before the core reset %s",
                  ", ".join(f"{name} {value:#x}" for name, value in state.items()))
 
