@@ -411,12 +411,19 @@ module mcq_formal_osched (
       .cfg_quanta          (quanta_reg),
       .cfg_out_enable      (out_enable),
       .ctl_row_discard     (row_discard),
+      .cfg_row_gang        ({N{1'b0}}),
+      .cfg_col_gang        (1'b0),
+      .cfg_col_lane        (2'd0),
+      .s_gang_credit_return(6'd0),
       .m_cmd_sel           (cmd_sel),
+      .m_cmd_free_sel      (),
       .m_cmd_op            (cmd_op),
       .m_cmd_class         (cmd_class),
       .m_cmd_first         (cmd_first),
       .m_cmd_last          (cmd_last),
       .m_cmd_words         (cmd_words),
+      .m_cmd_lane_pad      (),
+      .m_cmd_row_gang      (),
       .m_meta_valid        (meta_valid),
       .m_meta_first        (),
       .m_meta_last         (),
@@ -425,7 +432,8 @@ module mcq_formal_osched (
       .m_meta_row          (),
       .m_meta_class        (),
       .m_evt_discard       (),
-      .m_evt_discard_reason()
+      .m_evt_discard_reason(),
+      .m_egress_idle       ()
   );
 
   // Egress credits held by the column
@@ -749,6 +757,27 @@ module mcq_formal_osched (
       assert (u_osched.u_side.side_valid_reg ==
                              (u_osched.u_side.side_grant_reg != {(CLASSES * N) {1'b0}}));
       l_side_onehot : assert ((side_grant & (side_grant - 1'b1)) == {(CLASSES * N) {1'b0}});
+    end
+  end
+
+  // Gang state stays in port mode
+  // The gang inputs are tied off, so every gang register keeps its port value
+  // and the read and free selects follow the packet's own row.
+  always @(*) begin
+    if (!rst) begin
+      l_gang_settings :
+      assert (u_osched.row_gang_reg == {N{1'b0}} &&
+          u_osched.set_rows_reg == {N{1'b0}} && u_osched.store_forward_reg == {N{1'b0}} &&
+          !u_osched.gang_leader_reg && !u_osched.gang_member_reg);
+      l_gang_current :
+      assert (u_osched.u_cmd.cur_read_sel_reg == cur_sel &&
+          u_osched.u_cmd.cur_free_sel_reg == cur_sel && !u_osched.u_cmd.cur_set_reg &&
+          !u_osched.u_cmd.cur_row_gang_reg && u_osched.u_cmd.cur_lane_pad_reg == 4'd0);
+      l_gang_command :
+      assert (u_osched.u_cmd.cmd_sel_reg == cmd_sel &&
+          u_osched.u_cmd.cmd_free_sel_reg == (cmd_sel & {N{u_osched.u_cmd.cmd_last_reg}}) &&
+          !u_osched.u_cmd.cmd_row_gang_reg && u_osched.u_cmd.cmd_lane_pad_reg == 4'd0);
+      l_gang_lane_credit : assert (u_osched.u_cmd.lane_credit_reg == {3{EGRESS_CREDITS}});
     end
   end
 

@@ -284,6 +284,7 @@ module mcq_formal_xpoint (
   wire               cmd_first;
   wire               cmd_last;
   wire [WORDS_W-1:0] cmd_words;
+  wire               cmd_free;
   wire               apply;
 
   assign cmd_op = in_cmd_op;
@@ -294,6 +295,9 @@ module mcq_formal_xpoint (
   assign cmd_last = cmd_op == `MCQ_OP_READ ? head_last[in_cmd_class] : in_cmd_last;
   assign cmd_words = cmd_op == `MCQ_OP_DISCARD ? head_words[in_cmd_class*WORDS_W+:WORDS_W] :
       in_cmd_words;
+
+  // Free the head packet on its last command or a discard, as a port row does
+  assign cmd_free = cmd_valid && (cmd_last || cmd_op == `MCQ_OP_DISCARD);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -324,11 +328,18 @@ module mcq_formal_xpoint (
       .s_row_mark         (row_mark),
       .s_row_error        (row_error),
       .s_row_stamp        ({`MCQ_STAMP_W{1'b0}}),
+      .s_row_beat_first   (1'b0),
+      .s_row_beat_last    (1'b0),
+      .s_row_beats        (2'd0),
       .cfg_mode           (`MCQ_MODE_TWO),
       .cfg_base           ({7'd0, 7'd0, ADDR_W'(REGION_WORDS), 7'd0}),
       .cfg_size           ({8'd0, 8'd0, USED_W'(REGION_WORDS), USED_W'(REGION_WORDS)}),
       .cfg_ct_enable      (in_ct_enable),
       .cfg_ct_threshold   (in_ct_threshold),
+      .cfg_row_gang       (1'b0),
+      .cfg_row_lane       (2'd0),
+      .cfg_col_gang       (1'b0),
+      .cfg_col_lane       (2'd0),
       .s_apply            (apply),
       .s_drain_discard    (in_drain_discard),
       .s_hol_tick         (in_hol_tick),
@@ -344,6 +355,8 @@ module mcq_formal_xpoint (
       .s_cmd_first        (cmd_first),
       .s_cmd_last         (cmd_last),
       .s_cmd_words        (cmd_words),
+      .s_cmd_free         (cmd_free),
+      .s_set_clear        (1'b0),
       .m_push_valid       (m_push_valid),
       .m_push_class       (m_push_class),
       .m_push_tag         (m_push_tag),
@@ -367,6 +380,7 @@ module mcq_formal_xpoint (
       .m_evt_credit_viol  (m_evt_credit_viol),
       .m_evt_desc_corr    (),
       .m_evt_desc_uncorr  (),
+      .m_set_clear        (),
       .m_empty            (m_empty)
   );
 

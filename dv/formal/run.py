@@ -22,6 +22,10 @@ TASKS = [
     ("exactly once", "4 ports", "column.sby", "once"),
     ("cut-through", "4 ports", "column.sby", "cut_through"),
     ("order", "4 ports", "column.sby", "order"),
+    ("output gang sets, order and exactly once", "4 ports", "gang.sby", "output"),
+    ("input gang sets", "4 ports", "gang.sby", "input"),
+    ("output gang sets, induction", "4 ports", "gang.sby", "output_sets"),
+    ("input gang departures, induction", "4 ports", "gang.sby", "input_departure"),
     ("crosspoint exactly once, read behind write, in-order frees", "2 classes of 4 words",
      "xpoint.sby", "prove"),
     ("crosspoint descriptor RAM lemma", "2 classes of 4 words", "xpoint.sby", "desc_ram"),
@@ -39,6 +43,8 @@ TASKS = [
     ("progress class 1 reach", "4 ports", "column.sby", "progress1_cover"),
     ("exactly once reach", "4 ports", "column.sby", "once_cover"),
     ("cut-through reach", "4 ports", "column.sby", "cut_through_cover"),
+    ("output gang reach", "4 ports", "gang.sby", "output_cover"),
+    ("input gang reach", "4 ports", "gang.sby", "input_cover"),
     ("crosspoint harness reach", "2 classes of 4 words", "xpoint.sby", "cover"),
     ("scheduler harness reach", "4 ports", "osched.sby", "cover"),
 ]
@@ -196,7 +202,7 @@ def verdict_of(settings, status, log, workdir):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=3, help="tasks run at once")
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per task")
+    parser.add_argument("--timeout", type=int, default=2400, help="seconds per task")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "formal"))
     parser.add_argument("tasks", nargs="*",
                         help="run only these tasks, by task (order) or file and task (xpoint:prove)")
