@@ -35,6 +35,11 @@ MAX_JOBS = os.cpu_count() or 1
 # Compile jobs of each build
 BUILD_JOBS = 2
 
+# Compile the model code of unit benches at -O1 instead of Verilator's -Os.
+# The scheduler's evaluation code is one large file that takes more than
+# twice as long at -Os, and a mutant's test runs for seconds only.
+UNIT_BUILD = ["OPT_FAST=-O1"]
+
 # Seconds an equivalence proof may take before it counts as not proved
 PROOF_TIMEOUT = 900
 
@@ -191,20 +196,74 @@ def read_waivers():
     return waivers
 
 
-def candidates_of(unit, taken):
-    found = {"control": [], "other": []}
+def changed_lines(path, commit):
+    """Return the numbers of the lines of path added or changed since commit."""
+    result = subprocess.run(
+        ["git", "diff", "--no-color", "-U0", commit, "--", path],
+        cwd=REPO,
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        first = int(match.group(1))
+        count = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def unit_sources(unit):
     folder = os.path.join(REPO, "rtl", unit)
-    for name in sorted(os.listdir(folder)):
-        if not name.endswith(".v"):
-            continue
-        path = os.path.join("rtl", unit, name)
+    return [os.path.join("rtl", unit, name) for name in sorted(os.listdir(folder))
+            if name.endswith(".v")]
+
+
+def changed_code(unit, commit):
+    """Count the code lines of a unit added or changed since commit, less blanks and comments."""
+    count = 0
+    for path in unit_sources(unit):
         with open(os.path.join(REPO, path), encoding="utf-8") as handle:
             lines = handle.read().splitlines()
+        for number in changed_lines(path, commit):
+            if number <= len(lines) and lines[number - 1].split("//")[0].strip():
+                count += 1
+    return count
+
+
+def candidates_of(unit, taken, since=None):
+    found = {"control": [], "other": []}
+    for path in unit_sources(unit):
+        with open(os.path.join(REPO, path), encoding="utf-8") as handle:
+            lines = handle.read().splitlines()
+        wanted = changed_lines(path, since) if since else None
         for index, kind in classify(lines):
+            if wanted is not None and index + 1 not in wanted:
+                continue
             if (path, str(index + 1)) in taken or not mutations(lines[index].strip()):
                 continue
             found[kind].append(f"{path}:{index + 1}")
     return found
+
+
+def shares(counts, total):
+    """Split total rows in proportion to counts by largest remainder.
+
+    A unit whose exact share is half a row or more gets at least one, taken
+    from the unit with the most rows.
+    """
+    whole = sum(counts.values())
+    exact = {unit: total * count / whole for unit, count in counts.items()}
+    quota = {unit: int(value) for unit, value in exact.items()}
+    order = sorted(exact, key=lambda unit: (quota[unit] - exact[unit], unit))
+    for unit in order[: total - sum(quota.values())]:
+        quota[unit] += 1
+    for unit in sorted(exact, key=lambda unit: -exact[unit]):
+        if quota[unit] == 0 and exact[unit] >= 0.5:
+            richest = max(quota, key=lambda other: (quota[other], exact[other]))
+            quota[richest] -= 1
+            quota[unit] += 1
+    return {unit: rows for unit, rows in quota.items() if rows}
 
 
 def draw(args):
@@ -216,8 +275,21 @@ def draw(args):
         if unit not in UNITS:
             sys.exit(f"unknown unit {unit}")
 
-    # Draw per unit, or from all named units at once with --total
-    if args.total:
+    # Draw on changed lines in proportion to each unit's changed code, per
+    # unit, or from all named units at once with --total
+    split = ""
+    if args.since:
+        if not args.total:
+            sys.exit("--since needs --total")
+        counts = {unit: changed_code(unit, args.since) for unit in args.units}
+        for unit in args.units:
+            say(f"{unit}: {counts[unit]} code lines changed since {args.since}")
+        counts = {unit: count for unit, count in counts.items() if count}
+        quota = shares(counts, args.total)
+        groups = [(unit, candidates_of(unit, taken, args.since), quota[unit])
+                  for unit in sorted(quota, key=lambda unit: (-counts[unit], unit))]
+        split = " ".join(f"{unit}:{rows}" for unit, _, rows in groups)
+    elif args.total:
         pool = {"control": [], "other": []}
         for unit in args.units:
             for kind, entries in candidates_of(unit, taken).items():
@@ -226,9 +298,14 @@ def draw(args):
     else:
         groups = [(unit, candidates_of(unit, taken), args.count) for unit in args.units]
 
+    # Give the odd row of each group to control and other in turn, so that
+    # half of the whole draw is control logic
     added = []
+    odd = 0
     for label, candidates, count in groups:
-        quota = {"control": (count + 1) // 2, "other": count // 2}
+        extra = count % 2 if odd % 2 == 0 else 0
+        odd += count % 2
+        quota = {"control": count // 2 + extra, "other": count - count // 2 - extra}
         for kind in ("control", "other"):
             picked = 0
             for entry in shuffled(candidates[kind], f"{args.seed}:{label}:{kind}"):
@@ -254,6 +331,8 @@ def draw(args):
                 added.append(row)
     total = f", {args.total} in all" if args.total else ""
     units = " ".join(args.units)
+    if args.since:
+        units = f"{split}, on lines changed since {args.since}"
     notes.append(f"# Draw of {len(added)} rows, seed {args.seed}, units {units}{total}")
     write_table(rows, notes)
     for row in added:
@@ -277,8 +356,9 @@ def source_files():
 def sync_tree(target, overrides):
     """Mirror the sources into target, writing only files whose content changed.
 
-    Unchanged files keep their time stamps, so the builds of an earlier run
-    are reused when neither the RTL nor the mutant has changed.
+    Unchanged files keep their time stamps, so the builds that a run with
+    --keep-builds left are reused when neither the RTL nor the mutant has
+    changed.
     """
     wanted = set()
     for relative in source_files():
@@ -378,9 +458,9 @@ def runtime_dir(kind):
     return os.path.join(OUT, "runtime", kind)
 
 
-def unit_make(target, bench, options):
-    return ["make", "-j", str(BUILD_JOBS), "-C", os.path.join(target, "dv", "unit"), f"REPO={target}",
-            f"BUILD={os.path.join(target, 'build', 'unit')}"] + options + [bench]
+def unit_make(target, bench, options, jobs=BUILD_JOBS):
+    return ["make", "-j", str(jobs), "-C", os.path.join(target, "dv", "unit"), f"REPO={target}",
+            f"BUILD={os.path.join(target, 'build', 'unit')}"] + UNIT_BUILD + options + [bench]
 
 
 def test_commands(kind, items, options, test_filter, target):
@@ -393,6 +473,10 @@ def test_commands(kind, items, options, test_filter, target):
             verilate[-1:] = [f"BENCH={bench}", os.path.join(build, "Vtop.mk")]
             commands.append(verilate)
             commands.append(("runtime", kind, build))
+            base = os.path.join(OUT, "base")
+            if target != base:
+                commands.append(("share", build, os.path.join(base, "build", "unit", bench), target,
+                                 base))
             # Quote the pattern, as the cocotb makefile hands it to a shell
             extra = [f"COCOTB_TEST_FILTER='{test_filter}'"] if test_filter else []
             commands.append(unit_make(target, bench, options + extra))
@@ -421,6 +505,48 @@ def share_runtime(kind, build):
             shutil.copyfile(os.path.join(source, name), os.path.join(build, name))
 
 
+def share_model(build, base_build, target, base):
+    """Copy the unmutated build's objects of the files that the mutant leaves the same.
+
+    A one-line mutant changes few of the files that Verilator writes for a
+    unit bench, so most objects of the unmutated build serve it too. Files
+    are compared with the tree's folder named as in the unmutated copy, which
+    only file names in assertion messages differ by. Nothing is shared unless
+    every header is the same, as an object also depends on the class layouts
+    in the headers. The copies are newer than the C++, so make keeps them.
+    """
+    if not os.path.isdir(base_build):
+        return 0
+    mine_prefix = os.path.join(target, "").encode()
+    base_prefix = os.path.join(base, "").encode()
+
+    def read(folder, name, prefix=None):
+        with open(os.path.join(folder, name), "rb") as handle:
+            text = handle.read()
+        return text.replace(prefix, base_prefix) if prefix else text
+
+    names = [name for name in os.listdir(build) if name.endswith((".cpp", ".h"))]
+    for name in names:
+        if name.endswith(".h") and (not os.path.exists(os.path.join(base_build, name)) or
+                                    read(build, name, mine_prefix) != read(base_build, name)):
+            return 0
+    shared = [name for name in os.listdir(base_build) if "__pch.h." in name]
+    for name in names:
+        stem = name[:-len(".cpp")]
+        if not name.endswith(".cpp") or not os.path.exists(os.path.join(base_build, stem + ".o")):
+            continue
+        if read(build, name, mine_prefix) == read(base_build, name):
+            shared += [stem + ".o", stem + ".d"]
+
+    # Copy the precompiled headers first, which every object depends on
+    objects = 0
+    for name in shared:
+        if os.path.exists(os.path.join(base_build, name)):
+            shutil.copyfile(os.path.join(base_build, name), os.path.join(build, name))
+            objects += name.endswith(".o")
+    return objects
+
+
 def execute(commands, cwd, log, timeout):
     """Run commands in turn, each in its own process group.
 
@@ -433,6 +559,11 @@ def execute(commands, cwd, log, timeout):
         for command in commands:
             if command[0] == "runtime":
                 share_runtime(command[1], command[2])
+                continue
+            if command[0] == "share":
+                objects = share_model(*command[1:])
+                handle.write(f"shared {objects} objects of {command[2]}\n")
+                handle.flush()
                 continue
             handle.write(f"$ {shlex.join(command)}\n")
             handle.flush()
@@ -507,7 +638,17 @@ def prove(row, target, jobs=1):
     return passed, os.path.relpath(log, REPO)
 
 
-def run_one(row, timeout, waivers, proof_jobs=1, ready=None):
+def run_one(row, timeout, waivers, proof_jobs=1, ready=None, keep=False):
+    outcome = judge(row, timeout, waivers, proof_jobs, ready)
+    # Free the mutant's models once judged, as 40 copies fill about 9 GB
+    target = os.path.join(OUT, row["id"])
+    if not keep and os.path.isdir(target):
+        for folder in ("build", "proof"):
+            shutil.rmtree(os.path.join(target, folder), ignore_errors=True)
+    return outcome
+
+
+def judge(row, timeout, waivers, proof_jobs, ready):
     start = time.time()
     target, line = prepare(row)
     if target is None:
@@ -660,11 +801,13 @@ def keep_runtime(kind, build, objects, start):
     say(f"runtime: {' '.join(objects)} kept for {kind} builds after {time.time() - start:.0f} s")
 
 
-def prepare_unit(rows, timeout):
-    """Verilate one unmutated unit bench and compile its run-time objects once.
+def prepare_unit(rows, timeout, jobs):
+    """Compile the run-time objects once, then the unmutated model of every unit bench.
 
-    Every unit build then copies these objects instead of compiling its own.
-    A failure here only costs time, as the builds then compile their own.
+    Every unit build then copies the run-time objects instead of compiling
+    its own, and the mutant builds share the model's objects that they leave
+    the same. A failure here only costs time, as the builds then compile
+    their own.
     """
     start = time.time()
     benches = [parse_test(row["test"]) for row in rows]
@@ -687,6 +830,21 @@ def prepare_unit(rows, timeout):
         say(f"runtime: unit builds compile their own run-time objects, see {os.path.relpath(log, REPO)}")
         return
     keep_runtime("unit", build, objects, start)
+
+    # Build the unmutated models before any mutant of their bench
+    start = time.time()
+    commands = []
+    for bench, options in dict((bench, options) for bench, options in benches).items():
+        build = os.path.join(target, "build", "unit", bench)
+        verilate = unit_make(target, bench, options, jobs)
+        verilate[-1:] = [f"BENCH={bench}", os.path.join(build, "Vtop.mk")]
+        model = unit_make(target, bench, options, jobs)
+        model[-1:] = [f"BENCH={bench}", os.path.join(build, "Vtop")]
+        commands += [verilate, ("runtime", "unit", build), model]
+    log = os.path.join(OUT, "models-unit.log")
+    status = execute(commands, target, log, timeout)
+    state = "built" if status == 0 else f"not all built, see {os.path.relpath(log, REPO)}"
+    say(f"models: unmutated unit benches {state} after {time.time() - start:.0f} s")
 
 
 def prepare_top(rows, timeout, jobs, ready):
@@ -780,7 +938,7 @@ def run(args):
     others = sorted((row for row in rows if row not in proved), key=cost_rank)
     groups = baseline_jobs(rows)
     sync_tree(os.path.join(OUT, "base"), {})
-    prepare_unit(rows, args.timeout)
+    prepare_unit(rows, args.timeout, jobs)
     ready = threading.Event()
     builder = threading.Thread(target=prepare_top,
                                args=(rows, args.timeout, max(jobs, BUILD_JOBS), ready))
@@ -789,12 +947,14 @@ def run(args):
     outcomes = {}
     baselines = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(run_one, row, args.timeout, waivers, args.proof_jobs, ready): row
+        futures = {pool.submit(run_one, row, args.timeout, waivers, args.proof_jobs, ready,
+                               args.keep_builds): row
                    for row in proved}
         for key, job in groups.items():
             futures[pool.submit(run_baseline, key, job, args.timeout, ready)] = key
         for row in others:
-            futures[pool.submit(run_one, row, args.timeout, waivers, 1, ready)] = row
+            futures[pool.submit(run_one, row, args.timeout, waivers, 1, ready,
+                                args.keep_builds)] = row
         for future in concurrent.futures.as_completed(futures):
             item = futures[future]
             if isinstance(item, tuple):
@@ -860,10 +1020,15 @@ def main():
     draw_parser.add_argument("--total", type=int, help="rows drawn from all named units together")
     draw_parser.add_argument("--seed", default="1")
     draw_parser.add_argument("--test", help="test command for the drawn rows")
+    draw_parser.add_argument("--since", metavar="COMMIT",
+                             help="draw only on lines added or changed since COMMIT, --total rows "
+                             "split among the units by their changed code lines")
     run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
     run_parser.add_argument("--timeout", type=int, default=900, help="seconds per mutant")
     run_parser.add_argument("--jobs", type=int, default=MAX_JOBS)
     run_parser.add_argument("--proof-jobs", type=int, default=1, help="eqy jobs of each proof")
+    run_parser.add_argument("--keep-builds", action="store_true",
+                            help="keep each mutant's models and proof folder for a later run")
     run_parser.add_argument("ids", nargs="*")
     prove_parser = commands.add_parser("prove", help="rerun the eqy proofs of equivalent rows")
     prove_parser.add_argument("--jobs", type=int, default=MAX_JOBS)

@@ -2,17 +2,22 @@
 
 # The mutant changes the reset value of pkt_words_reg. The register is read
 # only while a packet is open, which needs a kept first word that loads it,
-# except that it is copied onto the row bus in idle cycles. Row bus fields
-# are sampled only with valid, so the proof compares the ingress core through
-# a view that clears each row field while valid is low. The registers on the
+# except that it is copied onto the row bus in idle cycles and onto a word
+# that selects no crosspoint. Row bus fields are sampled only with valid, and
+# the data fields only with a crosspoint selected, so the proof compares the
+# ingress core through a view that clears each field where no crosspoint
+# takes it. The gang ports are tied to port mode. The registers on the
 # path from pkt_words_reg to the row bus are left unmatched, and the row
 # outputs form one partition with the valid chain, so PDR carries them from
-# their reset values.
+# their reset values. The gang lane registers are left unmatched too, so that
+# PDR carries them from reset with the gang ports tied off instead of taking
+# them as free cut points.
 
 [gold]
 read_verilog -Igold/rtl/include gold/rtl/common/mcq_pipe.v
 read_verilog -Igold/rtl/include gold/rtl/common/mcq_crc16.v
 read_verilog -Igold/rtl/include gold/rtl/common/mcq_secded_enc.v
+read_verilog -Igold/rtl/include gold/rtl/ingress/mcq_ingress_gang.v
 read_verilog -Igold/rtl/include gold/rtl/ingress/mcq_ingress_core.v
 read_verilog -Igold/rtl/include gold/dv/mutants/eqy/mcq_ingress_core_view.v
 prep -top mcq_ingress_core_view -flatten
@@ -22,6 +27,7 @@ sim -clock core_clk -reset core_rst -n 1 -rstlen 1 -w mcq_ingress_core_view
 read_verilog -Igate/rtl/include gate/rtl/common/mcq_pipe.v
 read_verilog -Igate/rtl/include gate/rtl/common/mcq_crc16.v
 read_verilog -Igate/rtl/include gate/rtl/common/mcq_secded_enc.v
+read_verilog -Igate/rtl/include gate/rtl/ingress/mcq_ingress_gang.v
 read_verilog -Igate/rtl/include gate/rtl/ingress/mcq_ingress_core.v
 read_verilog -Igold/rtl/include gold/dv/mutants/eqy/mcq_ingress_core_view.v
 prep -top mcq_ingress_core_view -flatten
@@ -47,6 +53,7 @@ gold-nomatch u_core.emit
 gold-nomatch u_core.emit_last
 gold-nomatch u_core.close_disabled
 gold-nomatch u_core.start_disabled
+gold-nomatch u_core.u_gang.*
 
 # Check the row outputs together with their valid
 [partition mcq_ingress_core_view]

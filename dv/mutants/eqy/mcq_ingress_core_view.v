@@ -58,6 +58,11 @@ module mcq_ingress_core_view #(
       .cfg_mode       (cfg_mode),
       .cfg_out_enable (cfg_out_enable),
       .cfg_in_enable  (cfg_in_enable),
+      .cfg_row_gang   (1'b0),
+      .cfg_lane       (2'd0),
+      .cfg_gang_active({(NUM_PORTS / 4) {1'b0}}),
+      .cfg_gang_block ({(NUM_PORTS / 4) {1'b0}}),
+      .m_gang_ack     (),
       .s_fifo_ready   (s_fifo_ready),
       .s_fifo_empty   (s_fifo_empty),
       .s_fifo_data    (s_fifo_data),
@@ -67,6 +72,9 @@ module mcq_ingress_core_view #(
       .m_row_valid    (row_valid),
       .m_row_first    (row_first),
       .m_row_last     (row_last),
+      .m_row_beat_first(),
+      .m_row_beat_last(),
+      .m_row_beats    (),
       .m_row_data     (row_data),
       .m_row_mask     (row_mask),
       .m_row_class    (row_class),
@@ -83,20 +91,58 @@ module mcq_ingress_core_view #(
       .m_evt_in_class (m_evt_in_class),
       .m_evt_in_bytes (m_evt_in_bytes),
       .m_evt_disabled (m_evt_disabled),
-      .m_idle         (m_idle)
+      .m_idle         (m_idle),
+      .m_gang_ready   (),
+      .m_gang_seen    (),
+      .m_gang_start   (),
+      .m_gang_error   (),
+      .m_gang_loss    (),
+      .m_gang_length  (),
+      .m_gang_enable  (),
+      .m_gang_drop    (),
+      .m_gang_mark    (),
+      .m_gang_mask    (),
+      .m_gang_class   (),
+      .m_gang_words   (),
+      .m_gang_units   (),
+      .m_gang_beats   (),
+      .s_gang_ready   (4'd0),
+      .s_gang_seen    (4'd0),
+      .s_gang_error   (4'd0),
+      .s_gang_loss    (4'd0),
+      .s_gang_length  (4'd0),
+      .s_gang_start   (1'b0),
+      .s_gang_enable  (1'b0),
+      .s_gang_drop    (1'b0),
+      .s_gang_mark    (1'b0),
+      .s_gang_mask    ({NUM_PORTS{1'b0}}),
+      .s_gang_class   ({`MCQ_CLASS_W{1'b0}}),
+      .s_gang_words   ({`MCQ_WORDS_W{1'b0}}),
+      .s_gang_units   ({`MCQ_UNITS_W{1'b0}}),
+      .s_gang_beats   ({`MCQ_WORDS_W{1'b0}})
   );
 
+  // Show the written fields only for a word that selects a crosspoint
+  // A crosspoint takes the data, class, words, units, mark and stamp of a row
+  // word only when its select bit is set, while the framing bits and the
+  // error also count on a word that selects no crosspoint.
+  wire row_write;
+
+  assign row_write = row_valid && |row_mask;
+
   // Show row fields only with valid
+  // The ganging inputs are tied to port mode, in which the mutant's line sits,
+  // and the beat fields, which only a gang column reads, are left out.
   assign m_row_valid = row_valid;
   assign m_row_first = row_valid && row_first;
   assign m_row_last  = row_valid && row_last;
-  assign m_row_data  = row_data & {`MCQ_CODE_W{row_valid}};
+  assign m_row_data  = row_data & {`MCQ_CODE_W{row_write}};
   assign m_row_mask  = row_mask & {NUM_PORTS{row_valid}};
-  assign m_row_class = row_class & {`MCQ_CLASS_W{row_valid}};
-  assign m_row_words = row_words & {`MCQ_WORDS_W{row_valid}};
-  assign m_row_units = row_units & {`MCQ_UNITS_W{row_valid}};
-  assign m_row_mark  = row_valid && row_mark;
+  assign m_row_class = row_class & {`MCQ_CLASS_W{row_write}};
+  assign m_row_words = row_words & {`MCQ_WORDS_W{row_write}};
+  assign m_row_units = row_units & {`MCQ_UNITS_W{row_write}};
+  assign m_row_mark  = row_write && row_mark;
   assign m_row_error = row_valid && row_error;
-  assign m_row_stamp = row_stamp & {`MCQ_STAMP_W{row_valid}};
+  assign m_row_stamp = row_stamp & {`MCQ_STAMP_W{row_write}};
 
 endmodule
