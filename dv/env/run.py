@@ -107,7 +107,7 @@ def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=Fa
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "-CFLAGS", "-O1", "--output-split", "20000", "--timescale", "1ns/1ps",
+        "--output-split", "20000", "--timescale", "1ns/1ps",
         "--unroll-count", "256",
         f"+define+MCQ_NUM_PORTS={ports}",
     ] + macros + (["--coverage-line", "--coverage-user"] if coverage else []) + [
@@ -136,8 +136,10 @@ def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=Fa
             if name.endswith(".o"):
                 shutil.copyfile(os.path.join(runtime, name), os.path.join(build_dir, name))
         print(f"run: run-time objects copied from {runtime}", flush=True)
-    subprocess.run(["make", "-j", str(jobs), "-C", build_dir, "-f", "Vtop.mk"], check=True,
-                   stdout=subprocess.DEVNULL)
+    # Optimize the per-cycle code only. The settle and constructor code runs
+    # once, and GCC takes many minutes on its largest function at -O1.
+    subprocess.run(["make", "-j", str(jobs), "-C", build_dir, "-f", "Vtop.mk", "OPT_FAST=-O1",
+                    "OPT_SLOW=-O0"], check=True, stdout=subprocess.DEVNULL)
     print(f"run: built the model for {describe(size)} in {time.time() - start:.0f} s "
           f"(C++ {time.time() - middle:.0f} s)", flush=True)
     return build_dir
@@ -259,14 +261,24 @@ def main():
             module, ports, seed = pending.pop(0)
             folder = log_folder(module, seed, args.seed)
             test_dir = os.path.join(builds[ports], args.logs, folder)
-            os.makedirs(test_dir, exist_ok=True)
             xml = os.path.join(test_dir, "results.xml")
-            for stale in (xml, os.path.join(test_dir, "coverage.dat"),
-                          os.path.join(test_dir, "testbench_events.txt")):
-                if os.path.exists(stale):
-                    os.remove(stale)
             log_path = os.path.join(test_dir, "log.txt")
-            log = open(log_path, "w")
+            try:
+                os.makedirs(test_dir, exist_ok=True)
+                for stale in (xml, os.path.join(test_dir, "coverage.dat"),
+                              os.path.join(test_dir, "testbench_events.txt")):
+                    if os.path.exists(stale):
+                        os.remove(stale)
+                log = open(log_path, "w")
+            except OSError as error:
+                # Fail the module and go on, naming the cause and the free disk
+                free = shutil.disk_usage(builds[ports]).free / 2**30
+                bad = [f"{module} (cannot write {os.path.relpath(test_dir, ROOT)}: {error}, "
+                       f"{free:.1f} GB free)"]
+                finished.append((module, ports, seed, [], bad))
+                print(f"run: {module} at {describe(ports)}, seed {seed}, not started: {bad[0]}",
+                      flush=True)
+                continue
             command = [sys.executable, os.path.abspath(__file__), "--one", "--build-dir",
                        builds[ports], "--seed", str(seed), "--logs", args.logs,
                        "--folder", folder, f"{module}:{ports}"]
