@@ -407,3 +407,221 @@ async def test_gang_commit_under_load(dut):
     flush_queues(env, others)
     await env.drain(limit=20000)
     env.finish()
+
+
+class CountedProbes(Probes):
+    """Probes charged only where the state that checks their header lets them be written.
+
+    A probe accepted while the group is pending and held in a drain is a protocol drop,
+    so its adapter never charges it. A probe sent after the switch is checked under the
+    new state and charged as that state takes it. No charge is ever handed back by the
+    testbench, so every charge comes home through the switch's own counts or not at all.
+    """
+
+    def __init__(self, env, sources, masks, ganged_after):
+        super().__init__(env, sources, masks, ganged_after)
+        self.switched = False
+        self.before_switch = 0
+
+    def legal_after(self, mask):
+        return self.switched and super().legal_after(mask)
+
+    async def send(self, index):
+        await super().send(index)
+        packet = self.sent[-1]
+        if packet.outcome != DROP_PROTOCOL:
+            self.env.model.stamp(packet)
+            packet.outcome = DELIVER
+
+    async def run(self, count, first=0):
+        for index in range(first, first + count):
+            await self.send(index)
+            await self.env.cycles(PROBE_SPACING)
+
+    # Check each probe against the state its header met
+    def check(self, what, both_states=True):
+        env = self.env
+        for position, packet in enumerate(self.sent):
+            early = position < self.before_switch
+            if packet.in_cycle is None:
+                env.error(f"{what}: probe {packet.ident} never accepted at input {packet.src}")
+            elif packet.outcome == DROP_PROTOCOL and packet.delivered:
+                env.error(f"{what}: probe {packet.ident} with mask {packet.mask:#x}, accepted "
+                          f"{'while pending' if early else 'after the switch'}, was delivered")
+            elif packet.outcome == DELIVER and not packet.delivered:
+                env.error(f"{what}: probe {packet.ident} with mask {packet.mask:#x}, accepted "
+                          f"after the switch, was not delivered")
+        charged = [packet for packet in self.sent if packet.charge]
+        if not both_states:
+            env.log.info("%s: %d probes across the switch, %d charged, %d delivered", what,
+                         len(self.sent), len(charged),
+                         sum(1 for packet in self.sent if packet.delivered))
+            return
+        env.log.info("%s: %d probes while pending, %d after the switch, %d charged and %d of "
+                     "them delivered", what, self.before_switch,
+                     len(self.sent) - self.before_switch, len(charged),
+                     sum(1 for packet in charged if packet.delivered))
+        if not self.before_switch or not charged:
+            env.error(f"{what}: probes do not reach both states of the group")
+
+
+def credit_shortfall(env, rows):
+    """Crosspoints of the group's rows and columns whose adapter is not back to full."""
+    missing = []
+    for adapter in env.adapters:
+        columns = range(env.num_ports) if adapter.port in rows else rows
+        for column in columns:
+            for cls in range(adapter.classes):
+                free = adapter.free[column][cls]
+                outstanding = len(adapter.sizes[column][cls])
+                if free != adapter.region_sizes[cls] or outstanding:
+                    missing.append(f"({adapter.port}, {column}) class {cls}: free {free} of "
+                                   f"{adapter.region_sizes[cls]}, {outstanding} packets")
+    return missing
+
+
+async def expect_credit_home(env, rows, what, limit=2000):
+    start = env.cycle
+    while True:
+        missing = credit_shortfall(env, rows)
+        if not missing:
+            env.log.info("%s: every crosspoint of rows and columns %s back to full free space "
+                         "after %d link cycles", what, rows, env.cycle - start)
+            return
+        if env.cycle - start > limit:
+            for line in missing[:8]:
+                env.error(f"{what}: credit not returned at {line}")
+            env.error(f"{what}: {len(missing)} crosspoints short of full free space")
+            return
+        await RisingEdge(env.dut.link_clk)
+
+
+async def change_group_counted(env, target, pending_masks, probe_masks):
+    """Gang or split the group under load, with probes on both sides of the switch."""
+    leader = LANES * GROUP
+    rows = group_rows(GROUP)
+    old = 1 - target
+    others = [port for port in range(env.num_ports) if port not in rows]
+    what = "gang" if target else "split"
+    await wait_group_quiet(env, rows)
+
+    # Hold the leader row in a drain over the commit
+    drain = await hold_in_drain(env, leader, members_follow=bool(old))
+    await expect_status(env, old << GROUP, 0, f"{what}: before the commit")
+    await commit(env, target << GROUP)
+    env.gang_target = target << GROUP
+    env.model.pending = {GROUP}
+    await expect_status(env, old << GROUP, 1 << GROUP, f"{what}: committed")
+
+    # Send headers naming the group while it is pending
+    dropped = []
+    for index, mask in enumerate(pending_masks):
+        packet = env.new_packet(others[index % len(others)], mask, 0, MIN_BYTES)
+        send_first(env, packet)
+        dropped.append(packet)
+    await wait_accepted(env, dropped)
+    for packet in dropped:
+        if packet.outcome != DROP_PROTOCOL:
+            env.error(f"probe {packet.ident} with mask {packet.mask:#x} predicted "
+                      f"{packet.outcome} while the group is pending")
+
+    # Probe the held group, and let every probe in before the release
+    # The group cannot switch before the resume, so each of these headers is checked
+    # while the group is pending.
+    probes = CountedProbes(env, others, probe_masks, ganged_after=bool(target))
+    await probes.run(PROBES_BEFORE // PROBE_SPACING)
+    await wait_accepted(env, probes.sent)
+    probes.before_switch = len(probes.sent)
+    await expect_status(env, old << GROUP, 1 << GROUP, f"{what}: pending with row {leader} held")
+
+    # Release the drain and follow the switch, racing it with headers dropped in both states
+    # Only member bits of a forming gang are illegal both while pending and after the switch,
+    # so a split is raced by no probe.
+    racing_masks = [mask for mask in probe_masks if target and not Probes.legal_after(probes, mask)]
+    racing = CountedProbes(env, others, racing_masks, ganged_after=bool(target))
+    race = None
+    if racing_masks:
+        race = cocotb.start_soon(racing.run((PROBES_BEFORE + PROBES_AFTER) // PROBE_SPACING))
+    for lane in rows:
+        env.sinks[lane].pause = True
+    drain.reset_adapter()
+    await drain.wait_base()
+    poll = StatusPoll(env, target)
+    poll.pending_until = env.cycle
+    await drain.resume()
+    await poll.run()
+    env.log.info("%s: group %d switched between link cycles %s and %s", what, GROUP,
+                 poll.pending_until, poll.switched_from)
+    await env.wait_gangs()
+    await expect_status(env, target << GROUP, 0, f"{what}: switched")
+    for lane in rows:
+        env.sinks[lane].pause = False
+
+    # Probe the group in its new state
+    probes.switched = True
+    await probes.run(PROBES_AFTER // PROBE_SPACING, first=probes.before_switch)
+    if race is not None:
+        await race
+
+    # Let the probes resolve, then take the free space from the counts alone
+    await env.cycles(SETTLE)
+    probes.check(what)
+    if racing_masks:
+        racing.check(f"{what} race", both_states=False)
+    await expect_credit_home(env, rows, f"{what}: probes resolved")
+
+
+async def cross_group(env, what):
+    """Send a packet across every crosspoint of the group's rows and columns."""
+    rows = group_rows(GROUP)
+    leader = LANES * GROUP
+    ganged = GROUP in env.model.gangs
+    ports = [port for port in range(env.num_ports) if not (ganged and port in rows[1:])]
+    inputs = [leader] if ganged else rows
+    first = env.next_ident
+
+    # Send from the group to every output, and from every input into the group
+    send_through(env, inputs, ports, count=1)
+    send_through(env, [port for port in ports if port not in inputs], inputs, count=1)
+    env.log.info("%s: %d packets across the crosspoints of rows and columns %s", what,
+                 env.next_ident - first, rows)
+    await wait_group_quiet(env, rows, limit=20000)
+    await expect_credit_home(env, rows, f"{what}: traffic across the group done")
+
+
+@cocotb.test()
+async def test_gang_commit_no_stranded(dut):
+    env = FabricEnv(dut, seed=3302, credit_delay=8, cycle_limit=200000)
+    await env.start()
+    if env.num_ports < 2 * LANES:
+        env.error(f"gang commit: {env.num_ports} ports leave no port outside group {GROUP}")
+        env.finish()
+        return
+    leader = LANES * GROUP
+    rows = group_rows(GROUP)
+    others = [port for port in range(env.num_ports) if port not in rows]
+    await expect_status(env, 0, 0, "after reset")
+
+    # Run the other ports at full load for the whole test
+    start = env.cycle
+    for src in others:
+        env.attach(src, stream(env, env.rng, src, others, "random", load=1.0, start=start))
+    env.log.info("no stranded probe: ports %s at full load among themselves, group %d is "
+                 "ports %s", others, GROUP, rows)
+
+    # Gang the group, probing its leader and a member, then cross it
+    await change_group_counted(env, 1, [1 << leader, 1 << (leader + 1),
+                                        (1 << leader) | (1 << others[0])],
+                               [1 << leader, 1 << (leader + 1)])
+    await cross_group(env, "gang")
+
+    # Split it again, probing its leader and two members, then cross it
+    await change_group_counted(env, 0, [1 << leader, 1 << (leader + 2),
+                                        (1 << (leader + 3)) | (1 << others[-1])],
+                               [1 << leader, 1 << (leader + 2), 1 << (leader + 3)])
+    await cross_group(env, "split")
+
+    # Stop the load and compare everything
+    flush_queues(env, others)
+    await env.drain(limit=20000)
+    env.finish()

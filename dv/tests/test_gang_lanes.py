@@ -2,12 +2,14 @@
 
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamFrame
 
 from fabric_env import LINK_PERIOD_PS, WatchdogError, knob
 from gang import LANES, beats_of, split_packet
 from latency import set_column
 from mcq_defs import MAX_BYTES, MIN_BYTES, WORD_W
+from mcq_regs import regs
 from model import DELIVER, DELIVER_ERRORED, DROP_ERROR, words_of
 from test_gang_traffic import (ONE_GANG, describe, endpoints, gang_leaders, ganged_env,
                                plain_ports)
@@ -582,4 +584,209 @@ async def test_link_reset_short_pulse(dut):
         if not drained:
             break
     watch.stop()
+    env.finish()
+
+
+# Link reset with lane 0 two packets ahead of lane 1
+
+# Lane skews in link cycles, lane 1 two to four behind lane 0
+AHEAD_SKEWS = ([0, 2, 0, 0], [0, 3, 1, 0], [0, 4, 0, 2], [1, 3, 0, 1], [0, 4, 4, 4],
+               [1, 4, 0, 3])
+
+# Link cycles from handing the packets to the lanes to the fall of the reset pin
+AHEAD_LEADS = range(1, 7)
+
+# Shortest link reset, in cycles of the link clock, the slower of the two
+RESET_MIN_CYCLES = 8
+
+
+def idents(packets):
+    return [packet.ident for packet in packets]
+
+
+def send_gang_now(env, gang, packets):
+    """Hand picked gang packets to the lanes back to back, each lane after its skew.
+
+    The feeder waits for every lane to start a packet before it sends the next,
+    so it cannot put two packets on lane 0 ahead of lane 1.
+    """
+    rows = range(gang.port, gang.port + LANES)
+    skews = gang.lane_skews(env.skew_rng)
+    for packet in packets:
+        packet.sent_cycle = env.cycle
+        packet.lanes_open = LANES
+        env.scoreboard.expect(packet)
+        for row, (data, user), skew in zip(rows, split_packet(packet), skews):
+            env.inflight[row].append(packet)
+            frame = AxiStreamFrame(tdata=list(data), tuser=list(user))
+            if skew:
+                env.delayed.append((env.cycle + skew, row, frame))
+            else:
+                env.sources[row].send_nowait(frame)
+
+
+class AheadResets:
+    """Link resets that land while lane 0 of the gang runs ahead of lane 1."""
+
+    def __init__(self, env):
+        self.env = env
+        self.gang = gang_leaders(env)[0]
+        self.rows = range(self.gang, self.gang + LANES)
+        self.ports = plain_ports(env)
+        self.outputs = [self.gang] + self.ports
+        self.watch = ReleaseWatch(env)
+        self.reached = {}
+        self.cases = 0
+
+    def queue_packets(self):
+        """Offer h and h2 of one beat and a third packet, and take them from the gang adapter."""
+        # Import here, because that module imports this one at its top
+        from test_gang_cases import one_beat
+
+        env = self.env
+        adapter = env.sender(self.gang)
+        packets = []
+        for index in range(3):
+            out = self.outputs[(self.cases + index) % len(self.outputs)]
+            if index < 2:
+                packet = one_beat(env, self.gang, 1 << out)
+            else:
+                packet = env.new_packet(self.gang, 1 << out, 0,
+                                        length_of_beats(env.rng, env.rng.randrange(1, 4)))
+            env.offer(packet)
+            if adapter.pick(env.cycle) is not packet:
+                env.error(f"lane ahead: gang adapter did not release packet {packet.ident}")
+            packets.append(packet)
+        return packets
+
+    async def run(self, skew, lead):
+        from test_gang_cases import lane_words
+
+        env = self.env
+        dut = env.dut
+        errors = len(env.errors)
+        env.set_lane_skew(self.gang // LANES, skew)
+
+        # Clear the link loss cause and note the gang's count
+        await env.write_reg(regs.REG_INT_STATUS, regs.INT_LINK_LOSS)
+        loss_address = env.stats_address(self.gang, "IN_LINK_LOSS")
+        loss_before = await env.read_reg(loss_address)
+
+        # Send the packets and drop the reset pin the lead later
+        env.feeding = False
+        packets = self.queue_packets()
+        send_gang_now(env, env.gang_adapters[self.gang // LANES], packets)
+        await env.cycles(lead)
+        await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
+        dut.link_rst_n.value = 0
+        env.in_reset = True
+        fall = get_sim_time("ps")
+
+        # Note each lane's words once the ports are quiet, then restart the links
+        await wait_ports_quiet(env)
+        taken = [[lane_words(env, row, packet) for row in self.rows] for packet in packets]
+        cut = cut_inputs(env)
+        cut_port_outputs(env)
+
+        # Hold the reset for the minimum width and up to 24 link cycles more
+        width = (RESET_MIN_CYCLES + env.rng.randrange(25)) * LINK_PERIOD_PS
+        while get_sim_time("ps") - fall < width:
+            await RisingEdge(dut.link_clk)
+        env.eg_in_packet = [False] * env.num_ports
+        env.in_reset = False
+        dut.link_rst_n.value = 1
+        held = get_sim_time("ps") - fall
+        env.feeding = True
+        try:
+            await env.wait_ready()
+        except WatchdogError as error:
+            env.error(f"lane ahead: {error}")
+
+        # Sort the packets by the link reset row of the lane events
+        # A lane's word is in once lane_words gives None (the whole lane packet) or a count.
+        def accepted(words):
+            return words is None or words > 0
+
+        whole = [packet for packet, words in zip(packets, taken)
+                 if all(lane is None for lane in words)]
+        opened = [packet for packet, words in zip(packets, taken)
+                  if accepted(words[0]) and packet not in whole]
+        resent = [packet for packet in packets if packet not in whole + opened]
+        closed = [packet for packet in cut if packet.src == self.gang]
+        if sorted(idents(closed)) != sorted(idents(opened)):
+            env.error(f"lane ahead: model closes packets {idents(closed)}, the header rule "
+                      f"closes {idents(opened)}")
+        target = (taken[0][0] is None and taken[1][0] is None
+                  and taken[0][1] == 0 and taken[1][1] == 0)
+        behind = skew[1] - skew[0]
+        if target:
+            self.reached[behind] = self.reached.get(behind, 0) + 1
+
+        # Send the next packets through the gang both ways, then compare words and counters
+        for out in self.outputs:
+            env.offer(good_packet(env, self.gang, out))
+        env.offer(good_packet(env, self.ports[self.cases % len(self.ports)], self.gang))
+        await env.drain(limit=4000)
+        loss = await env.read_reg(loss_address) - loss_before
+        if loss != len(opened):
+            env.error(f"lane ahead: IN_LINK_LOSS of gang {self.gang} rose by {loss}, expected "
+                      f"{len(opened)} for packets {idents(opened)}")
+        for packet in opened:
+            if packet.delivered:
+                env.error(f"lane ahead: packet {packet.ident} closed by the reset was delivered "
+                          f"at {sorted(packet.delivered)}")
+
+        self.cases += 1
+        case = (f"lanes skewed {skew}, pin fell {lead:+d} link cycles from the send, held "
+                f"{held / 1000:.2f} ns, lane words of packets {idents(packets)} taken {taken}, "
+                f"closed {idents(opened)}, sent again {idents(resent)}, whole {idents(whole)}"
+                + (", lane 0 had h and h2 and lane 1 neither" if target else ""))
+        env.log.info("lane ahead: %s", case)
+        if len(env.errors) > errors:
+            env.log.error("lane ahead: %s: does not match the model, first %s", case,
+                          env.errors[errors:errors + 3])
+            return False
+        return True
+
+
+@cocotb.test()
+async def test_link_reset_lane_ahead(dut):
+    env = await ganged_env(dut, 3206, ONE_GANG, credit_delay=8, cycle_limit=150000)
+    if not plain_ports(env):
+        env.error(f"lane ahead: {describe(env)} has no port to send to")
+        env.finish()
+        return
+    resets = AheadResets(env)
+    env.log.info("lane ahead: %s, two one-beat packets and a third sent back to back with "
+                 "lanes skewed %s, the link reset pin falling %s link cycles from the send and "
+                 "held at least %d link cycles", describe(env), AHEAD_SKEWS, list(AHEAD_LEADS),
+                 RESET_MIN_CYCLES)
+
+    # Sweep the reset over the send for every skew
+    passing = True
+    for skew in AHEAD_SKEWS:
+        for lead in AHEAD_LEADS:
+            passing = await resets.run(skew, lead)
+            if not passing:
+                break
+        if not passing:
+            break
+    env.set_lane_skew(resets.gang // LANES, [0] * LANES)
+    resets.watch.stop()
+
+    # Require the case for lane 1 two, three and four link cycles behind
+    behind = sorted({skew[1] - skew[0] for skew in AHEAD_SKEWS})
+    missed = [lag for lag in behind if not resets.reached.get(lag)]
+    env.log.info("lane ahead: %d resets, lane 0 had h and h2 and lane 1 neither in %s by "
+                 "link cycles behind", resets.cases, resets.reached)
+    if passing and missed:
+        env.error(f"lane ahead: no reset found lane 0 with both packets and lane 1 with "
+                  f"neither while lane 1 ran {missed} link cycles behind")
+
+    # Check clean packets on every pair
+    if passing:
+        for src in endpoints(env):
+            for out in endpoints(env):
+                env.offer(good_packet(env, src, out))
+        await env.drain(limit=8000)
     env.finish()
