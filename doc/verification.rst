@@ -154,7 +154,9 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
        zeros and byte strobes on every writable field, reserved bits, ignored
        writes to read-only registers, refused unmapped and unaligned
        accesses, the commit, drain and interrupt registers, and every row,
-       column and statistics address of ``sw/mcq_regs.h``
+       column and statistics address of ``sw/mcq_regs.h``. ``GANG`` and
+       ``GANG_STATUS`` are walked as the other registers, and every global
+       commit is made with ``GANG`` at 0, so no group is ganged
      - testbench (``test_registers.py``)
      - ``test_registers``
    * - Column reader: the three worked check values of the code, a
@@ -165,9 +167,56 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
        a stored error flag, a stuck-egress filler, and a core or link reset
        alone inside an egress packet, all under ``m_axis_tready``
        backpressure. The egress words, ECC, packet and residence events and
-       egress credits are checked against the bench's own SECDED model
+       egress credits are checked against the bench's own SECDED model.
+       As a lane of an output gang, the reader sends its share of each
+       packet size as one packet with zero pads, puts the error of any lane
+       on every lane's last word, pads included, and ends a packet cut under
+       the stuck-egress rule with a filler word. Random gang packets with
+       errors on any lane run under random backpressure, and a port ignores
+       the other lanes' poison and its lane number
      - testbench (``dv/unit/test_colread.py``)
      - column reader bench (``make -C dv/unit colread``)
+   * - Crosspoint in a gang: the leader of an input gang in a port column,
+       also cutting through, slices in a gang column, a port row sending to
+       a gang column, a slice refused for lack of free words, head-of-line
+       timeouts and the set clear of a stopped leader in a discard drain
+     - testbench (``dv/unit/test_xpoint.py``)
+     - crosspoint bench, ``xp_gang_input_port_column``,
+       ``xp_gang_input_cut_through``, ``xp_gang_column_slices``,
+       ``xp_port_to_gang``, ``xp_gang_refusal``, ``xp_gang_timeout``,
+       ``xp_gang_stopped_clear``
+   * - Scheduler in a gang: reads of input-gang sets in a port column,
+       their discards in a drain and on timeout, an output gang leader with
+       its lanes drained unevenly and starting a packet only with room for
+       its share on every lane, discards on a disabled output gang with one
+       lane held, and a member column that returns its credits to the leader
+     - testbench (``dv/unit/test_osched.py``)
+     - scheduler bench, ``os_gang_input_rows``, ``os_gang_input_discards``,
+       ``os_gang_output_leader``, ``os_gang_output_disable``,
+       ``os_gang_member_idle``
+   * - Gang switch and gang drain: a pending group switches 32 cycles after
+       its rows, columns and every acknowledge settle, never while one of
+       its rows is in a drain, and a drain of a gang's leader holds,
+       discards and applies all four rows together
+     - testbench (``dv/unit/test_contain.py``)
+     - drain unit bench at 4 and 8 ports (``make -C dv/unit contain
+       contain8``), ``test_gang_switch_window``,
+       ``test_gang_switch_waits_for_drain``, ``test_gang_drain``
+   * - Gang registers: a ``GANG`` commit marks the changing groups pending,
+       a switch takes the target and a later commit replaces it, members of
+       an active gang carry the leader's row and column settings, enables
+       and status, and a drain naming a member row is refused
+     - testbench (``dv/unit/test_cfg.py``)
+     - register block bench at 8 ports (``make -C dv/unit cfg``),
+       ``test_gang_commit``, ``test_gang_follow``, ``test_gang_drain_refused``
+   * - Port ganging at the ports: traffic, lane events, the gang commit,
+       egress lanes, cut-through latency and containment of gangs, as
+       listed under *Gang tests*
+     - testbench (``dv/tests/test_gang_*.py``)
+     - ``test_gang_traffic``, ``test_gang_lanes``, ``test_gang_commit``,
+       ``test_gang_egress``, ``test_gang_latency``, ``test_gang_contain``,
+       ``test_gang_cases``, ``test_gang_review``, ``test_gang_settings``, all
+       at 8 ports, and ``test_gang_set`` at 32 ports
 
 Unless the table says otherwise, the top-level tests named are the 4-port
 runs. The scheduler, crosspoint and statistics benches reach some points
@@ -181,13 +230,17 @@ at 4 ports: the real ``mcq_column`` with its ``mcq_xpoint`` units, its
 ``mcq_osched`` and its ``mcq_colread``. The harness is
 ``dv/formal/mcq_formal_column.sv`` and the tasks are in
 ``dv/formal/column.sby``. The unbounded proofs of the crosspoint and the
-scheduler alone are described under *Unbounded unit proofs* below.
+scheduler alone are described under *Unbounded unit proofs* below, and the
+proofs of port ganging under *Gang proofs*.
 ``dv/formal/run.py`` runs every task listed in its
 table, three at a time by default (``--jobs``), and prints one line per task
 with the property, the size, the engine, the result (proved, bounded to depth
 N, covered, or failed with the reason), the depth and the wall and CPU time.
 It exits non-zero when a task fails, is undecided, times out or cannot run.
-Each task has a budget of 1,200 seconds of wall time (``--timeout``). Logs,
+Each task has a budget of 2,400 seconds of wall time (``--timeout``). The
+longest task (progress class 0) took 739 seconds beside a layout and
+simulations, and a CI run shares the cores with the tests and the mutants.
+Logs,
 counterexamples and cover traces are in ``build/formal``. You can run single
 tasks by name, or by file and name where two files share one, for example
 ``python3 dv/formal/run.py --jobs 2 once_cover xpoint:prove``.
@@ -231,7 +284,9 @@ Harness and size
        drain with discard, head-of-line ticks and a timeout of 0 to 3,
        ``m_axis_tready``
    * - Held off
-     - Row apply (repartition), error injection and credit violations
+     - Row apply (repartition), error injection, credit violations and
+       ganging. Every gang input of the column is tied to its port-mode
+       value
 
 The size reduction is made by defines that the product also builds with. The
 RAM wrapper stores only the first ``MCQ_RAM_KEEP_W`` bits of the first
@@ -431,8 +486,11 @@ Results
 ~~~~~~~
 
 The figures are from ``python3 dv/formal/run.py --jobs 3 --timeout 2400``
-on an 8-core machine that also ran other jobs (load average about 20). The
-12 tasks took 687 s of wall time and 1,935 s of CPU time.
+on an 8-core machine that also ran a layout and two model builds (load
+average about 9), as part of one run of the 28 tasks that ``make formal``
+had then on the port-ganging RTL, which passed in 1,512 s of wall time and 4,304 s of
+CPU time. These 12 tasks took 3,027 s of CPU time, against 1,935 s in the
+last run before port ganging. The cause of the rise was not looked into.
 
 .. list-table::
    :header-rows: 1
@@ -448,74 +506,74 @@ on an 8-core machine that also ran other jobs (load average about 20). The
      - ``abc bmc3``
      - 40
      - Bounded to depth 40
-     - 335
-     - 323
+     - 560
+     - 563
    * - ``progress1``
      - ``abc bmc3``
      - 40
      - Bounded to depth 40
-     - 381
-     - 368
+     - 470
+     - 473
    * - ``gap``
      - ``abc bmc3``
      - 30
      - Bounded to depth 30
-     - 281
-     - 273
+     - 306
+     - 310
    * - ``once``
      - ``abc bmc3``
      - 14
      - Bounded to depth 14
-     - 301
-     - 292
+     - 476
+     - 478
    * - ``cut_through``
      - ``abc bmc3``
      - 15
      - Bounded to depth 15
-     - 240
-     - 232
+     - 316
+     - 324
    * - ``order``
      - ``abc bmc3``
      - 21
      - Bounded to depth 21
-     - 116
-     - 111
+     - 192
+     - 200
    * - ``gap_cover``
      - ``smtbmc yices``
      - 30
      - Covered, the last at step 20
-     - 84
-     - 78
+     - 115
+     - 118
    * - ``order_cover``
      - ``smtbmc yices``
      - 21
      - Covered, the last at step 20
-     - 77
-     - 71
+     - 125
+     - 129
    * - ``progress0_cover``
      - ``smtbmc yices``
      - 40
      - Covered, the last at step 11
-     - 54
-     - 50
+     - 90
+     - 93
    * - ``progress1_cover``
      - ``smtbmc yices``
      - 40
      - Covered, the last at step 11
-     - 51
-     - 46
+     - 92
+     - 89
    * - ``once_cover``
      - ``smtbmc yices``
      - 14
      - Covered, the last at step 11
-     - 47
-     - 44
+     - 87
+     - 84
    * - ``cut_through_cover``
      - ``smtbmc yices``
      - 15
      - Covered, the last at step 11
-     - 52
-     - 48
+     - 83
+     - 78
 
 The steps at which each cover was reached:
 
@@ -680,10 +738,13 @@ window credit used up, a cut-through read of an open packet, a packet cut
 short, a credit violation and an apply after a departure, all within 9
 cycles.
 
-The proof leaves out one-class and four-class mode, larger regions, a change
-of regions at the apply, the data RAM contents (SECDED of data words and the
-stamp are left to simulation), ECC injection with the stop and clear of a
-crosspoint, and the head-of-line timeout request. It does not show that the
+The gang inputs of the crosspoint are tied to port mode, and its free input
+is driven on every last read and every discard, as the scheduler drives it
+for a port row. The proof leaves out ganging, one-class and four-class mode,
+larger regions, a change of regions at the apply, the data RAM contents
+(SECDED of data words and the stamp are left to simulation), ECC injection
+with the stop and clear of a crosspoint, and the head-of-line timeout
+request. It does not show that the
 real scheduler keeps the contract, which the scheduler proofs and the column
 proofs cover, and it does not prove progress. Because the bases are fixed in
 the proof, the SVA twin of ``l_desc_count`` rests in simulation from a change
@@ -741,7 +802,14 @@ of the column that returns only credits of words already read.
        architecture*, with ``m_axis_tready`` high and the link at the core
        rate
 
-Head-of-line timeout requests are held low in every task.
+Head-of-line timeout requests are held low in every task, and the gang
+inputs are tied to port mode. The lemmas ``l_gang_settings``,
+``l_gang_current``, ``l_gang_command`` and ``l_gang_lane_credit`` hold the
+scheduler's registered gang settings, the read and free selects, gang flags
+and pad lanes of its packet in progress and of its command, and its lane
+credits at their port values. The induction needs them because it starts
+from any state. They hold only because the harness ties the gang inputs off,
+so they have no twin.
 
 .. list-table::
    :header-rows: 1
@@ -813,6 +881,335 @@ assumption derived from the stage counts and is not checked against
 ``mcq_colread``, and a head that its crosspoint pushes late is counted only
 from its push. Two lemmas on the scheduler's own state have no twin
 (``l_incomplete``, ``l_current_written``).
+
+Gang proofs
+-----------
+
+``make formal`` proves the rules of port ganging at 4 ports with the one
+group ganged, with the harness ``dv/formal/mcq_formal_gang.sv`` and the
+tasks in ``dv/formal/gang.sby``. The harness drives rows 0 to 3 as input
+gang 0 and is built in one of two ways:
+
+- The input harness places one port column, a real ``mcq_column`` whose
+  ``cfg_col_gang`` is low and whose four rows are ganged. The set of every
+  packet is the column's four crosspoints.
+- The output harness (``MCQ_FORMAL_GANG_OUTPUT``) places four columns as
+  output gang 0, wired as ``mcq_top`` wires them: the leader's command and
+  read metadata go to the members, the members' egress credits to the
+  leader, and the poison and the set clear are exchanged. Lane j of the
+  input gang writes only column j, so the set of every packet is the
+  diagonal (j, j), and the other twelve crosspoints stay empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Setting
+   * - Classes
+     - Two-class mode with regions of 4 words (``MCQ_FORMAL_REGION_WORDS=4``),
+       class 0 at RAM rows 0 to 3 and class 1 at rows 4 to 7, the leader's
+       regions in every row
+   * - Packets
+     - 1 to 6 words (``MCQ_FORMAL_MAX_WORDS=6``), so 1 or 2 beats, with pads
+       in the last beat of every length but 4
+   * - RAMs
+     - 8 rows (``MCQ_RAM_KEEP_ROWS=8``). The input harness writes zero data
+       and keeps 21 bits of a row, the output harness keeps the first
+       SECDED lane (72 bits)
+   * - Clocks and reset
+     - As in the column proofs
+   * - Free inputs
+     - Beats, gaps between packets, headers, the cut-through mode and
+       threshold and the quanta. The input harness also leaves free the
+       error flag of the last beat, the row select, marks, the output enable,
+       head-of-line ticks with a timeout of 0 to 3, and ``m_axis_tready``.
+       The output harness leaves free the ``m_axis_tready`` of each lane
+   * - Held off
+     - Gang switches (the group is ganged from reset), repartition, drains,
+       error injection and credit violations. The output harness also holds
+       off marks, link errors, the output disable and timeouts, so that every
+       packet must leave. It sends class 0 only, because order holds per
+       class and its egress check numbers the packets across the gang
+
+The harness keeps to these rules of its environment:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - The four rows move one beat per cycle in lock step. Each row carries
+       exactly S words of a packet with the leader's header fields and one
+       error flag on its last beat, and a packet's beats come in
+       consecutive cycles
+     - The ingress of an input gang (*Lane errors* in *Memmingen-CICQ
+       interface*), checked in simulation by ``mcq_ingress_gang_check``
+   * - A first beat asks for no more than the class's free words, counted
+       as slices of S words charged minus the slices returned by the set's
+       departures, oldest first
+     - The adapter charges each crosspoint of a set with the slice size
+   * - Only classes 0 and 1 are sent, the threshold is 1 to 6, and the
+       settings stay constant after reset
+     - As in the column proofs
+
+Every property below compares crosspoint j of the set with the leader, lane
+0, in every cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Property
+     - Meaning
+     - SVA twin
+   * - ``a_set_open``
+     - Every crosspoint holds the same open packet (class, tag, words
+       written, length and mark) and the same tag counts
+     - ``mcq_gang_set_check`` ``a_set_open``, with each member's tags taken
+       relative to its count at the switch
+   * - ``a_set_used``
+     - Per class, the words held plus the words read from the head slice
+       are equal. A port column reads an input gang's words one row at a
+       time, so the words held alone differ inside a packet
+     - ``mcq_gang_set_check`` ``a_set_used``. Across an output gang,
+       ``mcq_gang_egress_check`` ``a_set_empty`` (the empty flags of a set
+       between two gangs are equal)
+   * - ``a_set_descriptor``, ``a_member_queue``
+     - Every member queues a descriptor in the cycle the leader's packet
+       ends, equal to the leader's, and the members' queues are of equal
+       length, so they hold the same entries. The leader queues none for a
+       packet that it pushed open
+     - ``mcq_gang_set_check``, same names
+   * - ``a_set_departure``
+     - The four crosspoints depart in the same cycle, in the same class
+     - ``mcq_gang_set_check`` ``a_set_departure`` for an input gang in a
+       port column, and ``mcq_gang_egress_check`` ``a_set_departure`` for
+       every set of an output gang, from an input gang or from a port row
+   * - ``a_lane_sent_once``, ``a_lane_order``, ``a_lane_framing``
+     - Output harness. Packet n carries n mod 32 in every word. Each lane
+       sends the packets in order, each once and never one that has not
+       been sent to the switch. Beat b of a lane is packet word 4b + j or a
+       pad with zero data, and ``m_axis_tlast`` marks beat S
+     - ``mcq_gang_egress_check`` ``a_lane_word_once`` and ``a_lane_order``:
+       each lane sends one word per beat that the leader's scheduler reads
+       and does not drop, in order, with ``m_axis_tlast`` on the beats that
+       end a packet. The twin does not see which packet a word belongs to
+
+Pointers are not compared. Each crosspoint returns its pointers to the
+region base when it is idle, and in a port column the leader can be idle
+one cycle before the members, so a set's slices can sit at different
+addresses of their regions.
+
+``mcq_gang_set_check`` is bound into ``mcq_colread`` and reaches the
+column's crosspoints by upward names, because the simulator builds every
+column as a block of its own, and a checker bound to ``mcq_column`` would
+also land on the block's stub. It sees the four crosspoints of an input
+gang in a port column, and nothing of the other columns. It runs in builds
+of up to 8 ports. ``mcq_gang_egress_check`` is bound to ``mcq_top`` and sees
+only the ports of the columns: the departures, the registered empty flags,
+the leader's read metadata and the egress streams. The words held and the
+descriptors of a set across an output gang are therefore checked by the
+proof alone. The egress ledger starts at a reset of the whole block and
+stops at a reset of one domain, because that ends packets with filler words
+of its own.
+
+The cover tasks reach these statements:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Cover
+     - Reached when
+     - Step
+   * - ``c_set_departs``
+     - A set departs while its class still holds words
+     - 9
+   * - ``c_set_wrap``
+     - The leader and lane 3 write past the region end while the class
+       holds words and has freed some
+     - 10
+   * - ``c_pad_leaves``
+     - Output harness. A pad leaves lane 3
+     - 20
+   * - ``c_second_packet_leaves``
+     - Output harness. Every lane has sent two whole packets
+     - 21
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Proof
+     - Depth
+     - Reason
+   * - ``input``
+     - 15
+     - The set wraps its region at step 10, so the proof checks every
+       write, read and departure up to four steps after the wrap. Depth 16
+       took 359 s, over the budget of 5 minutes per task
+   * - ``output``
+     - 24
+     - The first words leave at step 20, and every lane has sent two
+       packets at step 21, so depth 24 checks the egress of the first
+       packets of a trace and every write and departure of the set up to
+       step 23
+
+The figures below are from ``python3 dv/formal/run.py --jobs 1``, one task
+at a time, on the same 8-core machine while other jobs ran on it. The two
+induction tasks, described under *Induction* below, were measured in a
+later run of the same kind. The six tasks take about 11 minutes of one
+core, about 4 minutes of ``make formal`` at three tasks at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 8 30 12 12
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Wall (s)
+     - CPU (s)
+   * - ``input``
+     - ``abc bmc3``
+     - 15
+     - Bounded to depth 15
+     - 122
+     - 112
+   * - ``input_cover``
+     - ``smtbmc yices``
+     - 15
+     - Covered, the last at step 10
+     - 55
+     - 47
+   * - ``output``
+     - ``abc bmc3``
+     - 24
+     - Bounded to depth 24
+     - 161
+     - 171
+   * - ``output_cover``
+     - ``smtbmc yices``
+     - 24
+     - Covered, the last at step 21
+     - 203
+     - 193
+   * - ``output_sets``
+     - ``smtbmc yices``
+     - 1
+     - Proved by k-induction
+     - 107
+     - 102
+   * - ``input_departure``
+     - ``smtbmc yices``
+     - 1
+     - Proved by k-induction
+     - 40
+     - 36
+
+The output proof sees two packets leave each lane, so lanes that drift
+apart by more than a packet under uneven ``m_axis_tready`` are left to
+simulation (``test_gang_egress``). Gang switches, drains and output disables
+of a gang, stuck egress, packets of 3 beats, two classes at an output gang
+and port rows sending to an output gang are not in the proofs, and the
+order of an input gang's packets at the egress of a port column is not
+proved.
+
+Induction
+~~~~~~~~~
+
+Two more tasks prove part of the gang properties without a bound, by
+k-induction with ``smtbmc`` and yices at depth 1:
+
+- ``output_sets`` proves every set property of the output harness:
+  ``a_set_open``, ``a_set_used``, ``a_set_descriptor``, ``a_member_queue``
+  and ``a_set_departure``.
+- ``input_departure`` proves ``a_set_departure`` of the input harness.
+
+Both read the harness with ``MCQ_FORMAL_GANG_LEMMAS``, which adds the lemmas
+below, and remove the assertions that the induction does not close with
+``chformal -remove``. The lemmas are assertions, so each task proves them
+together with its properties. With the lemmas the properties are inductive
+in one step: every state in which they all hold, reset included, leads to
+one in which they hold again. The bounded tasks and their covers are built
+without the define and are unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Lemma
+     - Meaning
+   * - ``l_gang_settings``
+     - The leader column's scheduler holds the gang settings that the
+       harness ties (every row ganged, the four rows as one set in a port
+       column, the leader of an output gang). In the first cycle after reset
+       it still holds its reset values, with no packet started or picked
+   * - ``l_cur_sel``
+     - The packet in progress belongs to row 0 and is a gang packet. Its
+       read select names one row of the set, and its free select names the
+       whole set
+   * - ``l_cmd_sel``
+     - The same for the registered command: at most one row read, the whole
+       set or nothing freed, and the gang flag set whenever a row is named
+   * - ``l_member_command``, ``l_member_counts``
+     - Output harness. Every member holds the leader's registered command,
+       departure, read valid and slice free count, and the same used words
+       and head reads per class
+
+Only row 0 is written and only its crosspoint leads a set, so the leader's
+scheduler never names rows 1 to 3. The lemmas rest on that and on the tied
+gang settings, so they have no SVA twin. Without the reset case of
+``l_gang_settings`` the step fails in the first cycle after a reset, when
+the settings still hold their reset values.
+
+The other gang properties stay bounded. Each failed induction step starts
+from a state that no trace from reset reaches:
+
+- Input harness, ``a_set_open``, ``a_set_used``, ``a_set_descriptor`` and
+  ``a_member_queue``. The step of depth 1 fails on counts out of range, such
+  as head reads past the beats of a packet and a slice free count that
+  wraps, each a local fact of the crosspoint. The failure that no local
+  lemma removes was found by a step of depth 4. It starts with the adapter's
+  charge of class 0 at 254 words, which no 4-word region allows, and the
+  crosspoints of the set holding different counts (the leader 3 words with
+  one free, the member in row 1 5 words). A 2-beat packet starts, the leader
+  refuses it as a credit violation and the member takes it. A port column
+  reads the rows of a set one at a time, so their words held differ inside a
+  packet, and only the adapter's credit keeps every row clear of a
+  violation. An invariant that the charge equals the words held plus the
+  words still to come needs the size of each departing packet to equal the
+  adapter's oldest charge of its class. That is the exactly-once ledger of
+  the column through the descriptor RAM, the push stages, the scheduler
+  window, the next register, the packet in progress and the command
+  registers, which the column proofs check only to depth 14. The descriptor
+  and queue properties rest on the same agreement on first beats.
+- Output harness, ``a_lane_sent_once``, ``a_lane_order`` and
+  ``a_lane_framing``. Lane 3 sends a word while its count of packets sent
+  equals the number of packets sent into the switch, so its egress FIFO
+  holds a word of no packet. Closing them needs the packet numbers followed
+  through the data RAM, the column reader and the egress FIFO of every lane.
+
+``abc pdr`` was also run on each harness with the lemmas and every
+assertion, for 10 minutes each. It closed none of the properties above and
+had reached frame 12 on the input harness and frame 15 on the output
+harness.
+
+Registered drain outputs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The row hold, discard and apply outputs of ``mcq_contain`` were moved into
+registers loaded from the next-state terms, to meet the core clock at 32
+ports. The new unit was checked once against the unit before the change,
+at 4 ports, with a SymbiYosys miter that drives both from the same free
+inputs and assumes only that the gang state changes in the cycle after a
+switch pulse of the group or in the cycle after reset, as ``mcq_cfg``
+drives it. ``abc pdr`` proved every output equal in every cycle after
+reset, and ``smtbmc`` found no difference to depth 30. The miter compares
+against a copy of the earlier source, so it is not kept in ``make formal``.
 
 Corner cases and seeds
 ----------------------
@@ -934,6 +1331,191 @@ switch's 24-link-cycle share of the credit loop. L is the timeout discard
 limit of the specification (Head-of-line timeout), 192 core cycles plus 16
 for every other discard of the column in that time. The test also checks
 that the output moved a word in at least 99% of the link cycles.
+
+Gang tests
+~~~~~~~~~~
+
+The gang tests run at 8 ports in ``make test``, the smallest build with a
+gang beside four ports or with two gangs side by side. At 32 ports the
+tests use two layouts: four gangs beside sixteen ports, which gangs every
+other group (``GANG`` = 0x55), and eight gangs (0xFF). The 8-port build
+keeps the groups it has of these masks, which gives one gang beside four
+ports and two gangs. Every other group is ganged rather than the lower half,
+so that each quarter of the switch has a gang beside ports, with port
+indices below and above every gang.
+
+``test_gang_set`` runs the traffic set and multicast at 32 ports in
+``make test``, as one test per layout with two packets per input and case
+(``MCQ_SET_PACKETS``). ``make measure`` runs ``test_gang_traffic`` and
+``test_gang_latency`` at 32 ports. Past 8 ports the latency test sends the
+pairs that share no input or output at once, and times each pair once under
+each of the five lane skews.
+
+A test gangs its groups by writing ``GANG`` and ``GLOBAL_COMMIT`` with the
+traffic of the changing groups held, and ``test_gang_commit`` makes the
+switch under load instead. The delivered packets are checked against the
+reference model, and the counters against the statistics model once the
+traffic has drained. You run one module with, for example,
+``make -C dv top TOP_TESTS=test_gang_lanes:8``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 36 44
+
+   * - Module
+     - Tests
+     - What it checks
+   * - ``test_gang_traffic``
+     - ``test_gangs_and_ports``, ``test_gangs_only``, ``test_multicast``,
+       ``test_gang_permutation_max``, ``test_gang_permutation_random``,
+       ``test_gang_fan_in_out``, ``test_gang_mixed_uniform``
+     - The traffic set over gangs and ports, multicast masks that name
+       gangs by their leaders, and the throughput of every output against
+       the ideal output-queued switch, in beats at a gang and in words at a
+       port. The permutation rotates the gangs by one. The fan-in and
+       fan-out pairs each gang with four ports of its own, which send into
+       it while it sends to them. The mixed load is four-class uniform
+       unicast at 95%, in which a gang is drawn as often as four ports
+   * - ``test_gang_set``
+     - ``test_set_gangs_and_ports``, ``test_set_gangs_only``
+     - The traffic set (minimum, maximum and random sizes, every input to
+       the last gang, to the last port and to every output) and then
+       multicast over gangs and ports, each case drained before the next,
+       with the counters compared once at the end
+   * - ``test_gang_lanes``
+     - ``test_lane_events``, ``test_lane_events_cut_through``,
+       ``test_link_reset_skewed``, ``test_link_resets_full_lane``,
+       ``test_link_reset_short_pulse``, ``test_link_reset_lane_ahead``
+     - Each lane event at the ingress of a gang on each lane in turn, and
+       headers whose length disagrees with the lanes, each followed by
+       packets checked word for word. Errored packets that cut through, so
+       their filler words are seen at the outputs. Link resets with the
+       lanes skewed. One lane fills its 16-word FIFO with a long share while
+       the other lanes are held back, and 3 to 6 link resets follow in a
+       row, 1, 4 or 30 link cycles apart, each held 4 to 6 link cycles past
+       the ports' quiet. At the two shorter spacings the lane's ``tready``
+       stays low from the fill to the release of the other lanes, so every
+       reset after the third meets a full FIFO. Each lane is the full one
+       in turn, and every run ends with clean packets through the gang and
+       a comparison of the counters. ``tready`` must be low on every port
+       in the first link cycle after each release. The last test holds the
+       reset only 0 to 1 link cycles past the quiet, with a packet offered
+       on every input during it. In the last test, lane 0 has taken its
+       words of two one-beat packets while lane 1, 2 to 4 link cycles
+       behind, has taken neither when a link reset of at least the minimum
+       width starts, and each packet must be closed or dropped as the
+       lane-event table gives
+   * - ``test_gang_commit``
+     - ``test_gang_commit_under_load``, ``test_gang_commit_no_stranded``
+     - The commit and split of one group while the other ports run at full
+       load, with probe packets naming the group around the switch. The
+       second test sends its probes only where the outcome is fixed, lets
+       none of their charge be returned by the testbench, and then sends
+       traffic across every crosspoint of the group's rows and columns, so
+       a probe left in a crosspoint shows as credit that never comes home
+   * - ``test_gang_egress``
+     - ``test_lanes_random_ready``, ``test_lanes_uneven_ready``,
+       ``test_ports_into_gang_random_ready``, ``test_one_lane_held``
+     - The egress lanes of a gang on independent ``m_axis_tready``, and
+       each lane held in turn while the others run, then released
+   * - ``test_gang_latency``
+     - ``test_gang_to_gang``, ``test_gang_to_port``
+     - The unloaded cut-through latency from input gangs, with the lanes
+       skewed, against the target of *Targets of gangs* in *Memmingen-CICQ
+       interface*. At 32 ports the gang-to-gang test times all 64 pairs of
+       eight gangs. The gang-to-port test gangs six layouts in turn (0x55,
+       0xAA, 0x33, 0xCC, 0x0F and 0xF0), so that any two groups differ in a
+       bit of the group index and each group is ganged once beside the
+       other's ports, and times the 224 gang-to-port pairs and the
+       gang-to-gang pairs of those layouts
+   * - ``test_gang_contain``
+     - ``test_gang_registers``, ``test_gang_timeout``, ``test_gang_drain``,
+       ``test_gang_output_disable``, ``test_gang_stuck_egress``,
+       ``test_gang_input_disable``, ``test_gang_member_ecc``,
+       ``test_gang_lane_credit_loss``, ``test_gang_core_reset``,
+       ``test_gang_link_reset``, ``test_gang_drain_near_commit``,
+       ``test_gang_drain_around_switch``, ``test_gang_drain_at_switch``
+     - Containment of gangs: the head-of-line timeout, the drain, the
+       output and input disables, stuck egress, ECC injection into member
+       crosspoints, sideband loss on one lane, the resets and the gang
+       registers. A drain go, a go with discard or a resume naming one row
+       of a group meets a gang or a split of the group. The command is
+       written from 4 core cycles before to 4 after the commit while the
+       group's rows still hold packets, on each core cycle from 6 before
+       to 3 after the first read of ``GANG_STATUS`` that shows the switch,
+       and right after that read. Every row and command meets the second
+       and third core cycle before that read. Each change is checked for the refusal,
+       ``DRAIN_STATUS``, ``DRAIN_DONE``, ``ROW_EPOCH``, ``GANG_STATUS`` and
+       a group that waits for the resume, and traffic through the group
+       is compared with the model after it
+   * - ``test_gang_cases``
+     - ``test_port_to_cut_through_gang``, ``test_switch_window_abort``,
+       ``test_link_reset_each_lane``, ``test_link_reset_during_discard``,
+       ``test_link_reset_full_lane``, ``test_link_reset_near_switch``,
+       ``test_member_descriptor_stop``, ``test_gang_register_walk``,
+       ``test_commit_probes_every_cycle``, ``test_link_reset_behind_discard``,
+       ``test_input_disable_last_beat``, ``test_short_reset_lane_ahead``,
+       ``test_short_reset_resend``
+     - Directed cases. Errored packets from ports to an output gang whose
+       leader cuts through are dropped, because the gang stores them whole,
+       while the port in the same mask sends them errored. A member row
+       sends while its group is pending, each packet landing in the switch
+       window of the one before, and the group switches only after the row
+       stops. A link reset is swept over two gang packets with each lane in
+       turn 4 link cycles behind or ahead of the others, and over every
+       core cycle around a gang switch and a split. A link reset also meets
+       one lane that sends 40 words past its share, with each lane long in
+       turn. With the lanes skewed by 4 link cycles, the reset lands from
+       one word before the end of the long share to 5 words after it and
+       is held 8 to 40 link cycles. With the other lanes held back until
+       the long lane has 12 words in, it lands 0 to 8 link cycles after the
+       other lanes' shares and is held at most 2 link cycles, so the other
+       lanes wait idle at their reset markers while the long lane still
+       discards. The packet counts in ``IN_LINK_LOSS`` when the reset left
+       a lane short of its share after the header was accepted, and in
+       ``IN_LENGTH`` otherwise, and clean packets follow on every lane. The
+       same reset, held 1 to 3 link cycles, also meets a long lane whose
+       16-word FIFO is full, on each lane with its start delayed 0 to 4
+       link cycles. A descriptor double-bit error in a member crosspoint is counted nowhere
+       and stops nothing, so its row drains without discard. ``GANG`` and ``GANG_STATUS`` are
+       walked at two groups, a ``GLOBAL_COMMIT`` whose go byte is not
+       written commits nothing, and a link reset alone keeps the gangs. The
+       gang commit and split of ``test_gang_commit`` run again with a probe
+       offered on every link cycle. A member lane in turn sends 40 words past
+       its share while the other lanes take the next packet, and the reset
+       lands at each word of that packet on lane 0 or once the other lanes
+       have it whole. The input is disabled while a packet waits for the last
+       word of a lane 4 link cycles late, with another lane short of its last
+       word by a gap or an early ``tlast``. The write is swept over the core
+       cycles after the late lane's second last word, and the packet counts
+       once, in ``IN_DISABLED`` when its header saw the new enable, in
+       ``IN_LINK_LOSS`` when the disable or the gap closed it, or in
+       ``IN_LENGTH`` when the early ``tlast`` did. The gang then recovers by
+       a drain, an adapter reset and the enable. Two cases run a link reset
+       of 2 link cycles, one after the word of a one-beat packet on a
+       lane 4 link cycles ahead of the others, and one as a packet with a
+       lane event is offered, so that it is sent again whole
+   * - ``test_gang_review``
+     - ``test_leader_descriptor_stop``,
+       ``test_gang_credit_loss_each_lane``
+     - A descriptor double-bit error in the leader crosspoint of a set,
+       for a gang to a gang, a port to a gang and a gang to a port. The
+       packets queued ahead of it leave, the set then moves nothing, the
+       four crosspoints hold the same uncounted packets, the rest of the
+       row and column keeps running, and a drain with discard clears the
+       set, after which it fills to full credit again. Sideband loss of one
+       word in 20 on each lane of a gang in turn, in one-, two- and
+       four-class rows, with every loss healed within two words per group
+       of the row
+   * - ``test_gang_settings``
+     - ``test_gang_member_settings``, ``test_gang_member_commit``,
+       ``test_gang_pad_ecc``
+     - Member rows and columns with settings unlike the leader's follow the
+       leader while ganged and get their own back after a split, checked by
+       region fills, errored probes, the sideband mode and register reads.
+       Row and column commits naming a member of an active gang, valid and
+       refused, leave the gang unchanged. Injected errors in the pad words
+       of port columns count nothing and raise no interrupt
 
 Full statistics read
 ~~~~~~~~~~~~~~~~~~~~
@@ -1109,3 +1691,36 @@ words. A run took 56 to 77 s with two at once on the loaded machine. At 32
 ports (``make -C dv top TOP_TESTS=test_soak``) it passed on seed 1 with
 9,382 packets sent and 10,851 copies delivered in 292 s, after 262 s to
 build the model. The 32-port run was not repeated on other seeds.
+
+Mutants
+-------
+
+A mutant is a deliberate test bug: one RTL line changed by one operator from
+the fixed list in ``dv/mutants/mutate.py`` (a comparison, a logic or
+arithmetic operator, a one-bit constant, an inverted condition, a number
+plus one, or a dropped term). ``mutate.py draw`` picks the lines with
+``shuf`` on a fixed random source, half inside ``always`` blocks (control)
+and half elsewhere, and appends the rows to ``dv/mutants/mutants.tsv`` with
+the draw line in its header. The table is committed before any run, and
+later draws only add rows. A row leaves the table only when its line is
+gone or it does not build.
+
+With ``--since`` the draw takes only the lines added or changed since a
+commit, as ``git diff`` reports them. The rows given with ``--total`` are
+split among the units in proportion to their changed code lines (blank and
+comment lines left out) by largest remainder, and a unit with half a row or
+more gets at least one. The odd row of each unit goes to control and to
+other logic in turn, so the draw as a whole stays half control.
+
+``make mutants`` applies each row to a copy of the tree under
+``build/mutants/<id>/`` and runs the test named in the row, a unit bench
+with a test filter or one top-level module with ``-k``. A row is killed
+when its test fails and the same test passes on the unmutated copy. A row
+with a config in ``dv/mutants/eqy/`` is first checked with eqy against the
+unmutated copy, and it counts as equivalent when the proof passes. At most
+two survivors are waived, each with its reason in
+``dv/mutants/waivers.tsv``. The unit benches of the mutants are compiled at
+``-O1``, which does not change what the model computes. Every unit bench
+compiles each file that Verilator writes on its own (``--output-groups 0``)
+on two make jobs, and a mutant's build copies from the unmutated build the
+objects of every file that the mutant leaves the same.

@@ -44,16 +44,42 @@ testbench takes every register address, stride and field.
 
 Every feature of the requirements is in the RTL, wired into `mcq_top` and
 run by top-level tests against the reference model at 32 ports, 4 ports or
-both, and no known data corruption or hang is open. The 32-port design meets
-both clocks at both corners in `make synth`, and the synthesized 4-port
-netlist passes `make gate` on the current RTL. `make formal` proves the
-invariants at 4 ports and 2 classes, bounded on one column and unbounded on
-the crosspoint and the scheduler alone. The block is not released: its
-layout (`make pnr`) has finished for five of its eight leaf units, and after
-two attempts the column reader, the ingress and the statistics unit have not
-finished detailed route. The known
-issues at the end list each check that is weaker than asked for and each
-target that is missed or measured only in part, with its reason.
+both, and no known data corruption or hang is open for ports that are not
+ganged. Port ganging, the first item of the later work, is in the RTL and
+its top-level tests run at 8 ports and, for the traffic set, multicast,
+throughput and latency, at 32 ports. Its proofs at 4 ports are bounded,
+and two of them also unbounded. At 32 ports the design with ganging meets
+both clocks at both corners in `make synth`, and every leaf unit of the
+gang RTL passes `make pnr` (see *Place and route*).
+
+`make formal` proves the invariants at 4 ports and 2 classes, bounded on
+one column with every gang port tied off and unbounded on the crosspoint
+and the scheduler alone, and the gang invariants at 4 ports with the
+group ganged, bounded and, for the sets of an output gang, by induction.
+The known issues at the end list each check that is weaker than asked for
+and each target that is missed or measured only in part, with its reason.
+
+Some figures below were taken on earlier commits of the gang RTL that are
+not in this history. Such a figure names commit 54b12b0, the commit that
+completes the gang RTL, where the files that the figure depends on were the
+same as in 54b12b0 when it was taken, and says otherwise where they were not.
+
+## Release 1.0
+
+Release 1.0 is tag `v1.0` on commit 7313171, the last commit before port
+ganging. It holds every unit and feature of the requirements at 32 ports
+and none of the later work. On its RTL:
+
+| Check | Result | Make |
+|---|---|---|
+| Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks, with at least a tenth of the period as setup slack | `make synth` |
+| Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners (second table of *Place and route*) | `make pnr` |
+| Synthesized 4-port netlist in Icarus Verilog from an unknown state | every control output known after reset, `test_smoke` and the counters as the model expects | `make gate` |
+| CI on a clean clone | passed in 25 minutes 47 seconds when the commit was made | `.ci/run` |
+
+The release ships with the known issues at the end of this page that do
+not concern port ganging, each with its reason there. None of them is a
+known data corruption or hang.
 
 ## Features
 
@@ -76,9 +102,10 @@ target that is missed or measured only in part, with its reason.
 | Register header `sw/mcq_regs.h` | Compiled alone in `make lint`, read by the testbench, and its register map walked by `test_registers` at 4 ports |
 | Core and link resets, each alone and together, in mid-traffic | Built and tested |
 | ASAP7 register-file macros behind the RAM wrapper | Built, simulated in the unit tests and one top-level test, and synthesized |
+| Port ganging: four aligned ports as one 400 Gb/s port, with lanes, pads, lane errors, per-lane egress credit, the two-step gang commit, gang drains and statistics at the leader | Built and tested at 8 ports (one gang and four ports, and two gangs) in nine top-level modules and the unit benches, at 4 ports in `test_gang_smoke`, and at 32 ports (four gangs and sixteen ports, and eight gangs) in the traffic set, multicast, throughput and latency tests. Bounded proofs at 4 ports, two of them also by induction. Meets both clocks in `make synth` at 32 ports. Every leaf unit laid out at 4 ports in `make pnr` |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
-4 for the small build).
+4 for the small build, 8 for most gang tests).
 
 ## Running
 
@@ -107,18 +134,26 @@ targets and the cores.
 | `make lint` | The register header `sw/mcq_regs.h` compiled as C99 with `-Wall -Wextra -Werror`, then Verilator `-Wall` and slang `-Wextra -Werror` on the 32-port and 4-port builds, again with the bound checkers, and slang on the 32-port build with the RAM macros |
 | `make test` | Unit tests of `mcq_xpoint` (also on the RAM macros), `mcq_osched`, `mcq_stats`, `mcq_contain`, `mcq_colread` and the RAM wrapper, then the top-level tests (`dv/Makefile` lists them), with assertions on and random initial state, on every core |
 | `make elab` | Yosys elaboration of the 4-port design whole and the 32-port design split at the column, failing on any latch, loop, undriven or multiply driven net |
-| `make coverage` | The tests of `make test`, the unit benches and 4-port modules instrumented, merged line, branch and cover-point coverage, failing under 90% or on an unhit cover point |
-| `make formal` | The SymbiYosys proofs of one column at 4 ports and the unbounded proofs of the crosspoint and the scheduler alone, three at a time |
+| `make coverage` | The tests of `make test`, the unit benches and the 4-port and 8-port modules instrumented, merged line, branch and cover-point coverage, failing under 90% or on an unhit cover point |
+| `make formal` | The SymbiYosys proofs of one column at 4 ports, the gang proofs at 4 ports and the unbounded proofs of the crosspoint and the scheduler alone, three at a time |
 | `make mutants` | The mutant table applied to copies of the RTL, each run against the test that kills it |
 | `make measure` | The top-level tests behind the measured results, at 32 ports on full windows (outside CI) |
 | `make seeds` | The random top-level modules at 4 ports on seeds 2 to 11 (outside CI) |
 | `make synth` | Synthesis of every unit at 32 ports on ASAP7 and OpenSTA at the slow and fast corners (outside CI) |
 | `make pnr` | Place and route of every leaf unit at 4 ports on ASAP7, with the routed timing at both corners (outside CI) |
-| `make gate` | The synthesized 4-port netlist in Icarus Verilog: the reset check from an unknown state and the smoke test (outside CI) |
+| `make gate` | The synthesized 4-port netlist in Icarus Verilog: the reset check from an unknown state, the smoke test and the gang smoke test with the four ports ganged (outside CI) |
 | `make model` | The two Murphi models of the credit protocol and the column pipeline (outside CI) |
 
 `make -C dv top TOP_TESTS="test_smoke:4"` runs one module at 4 ports, and
-`test_smoke:4m` runs it on the RAM macros. `make test` runs the 32-port
+`test_smoke:4m` runs it on the RAM macros. The gang modules
+(`test_gang_traffic`, `test_gang_lanes`, `test_gang_commit`,
+`test_gang_egress`, `test_gang_latency`, `test_gang_contain`,
+`test_gang_cases`, `test_gang_review` and `test_gang_settings`) run at 8
+ports in `make test`, for example `TOP_TESTS="test_gang_lanes:8"`, and
+`test_gang_smoke` runs at 4 ports with the one group ganged.
+`test_gang_set` runs the gang traffic set and multicast at 32 ports in
+`make test`, and `make measure` runs `test_gang_traffic` and
+`test_gang_latency` at 32 ports. `make test` runs the 32-port
 throughput, latency, drain and credit-loss tests on short windows and the
 class tests at 4 ports, to keep CI short. `make measure` runs them at 32
 ports on windows of 20,000 link cycles (4,000 for the drain under load),
@@ -127,18 +162,20 @@ probes, and the containment tests whole. `dv/Makefile` sets every window, and
 you can override any of them on the command line (`WINDOW=20000`, for
 example).
 
-`bash .ci/run` on a clean clone with an empty HOME passed in 26 minutes 17
-seconds on this 8-core machine on 2026-12-21, on commit 8314ad0 (the later
-commits change documents only), with no layout running, against the aim of
-30 minutes.
+`bash .ci/run` on a clean clone with an empty HOME passed in 28 minutes 16
+seconds on this 8-core machine on 2026-12-22, on an earlier copy of this
+tree with the RTL of commit 54b12b0 and two fewer gang test functions, with
+a layout and a model build of `make measure` beside it. The last run before
+port ganging, on commit 8314ad0, passed in 26 minutes 17 seconds.
+*Known issues* says where the time goes.
 
-| Target | Cores | Time |
-|---|---|---|
-| `make lint` | 1 | 10:49 |
-| `make elab` | 1 | 7:23 |
-| `make coverage` (125 top-level tests and 11 unit benches) | 6 | 26:01 |
-| `make formal` (24 tasks) | 3 | 15:22 |
-| `make mutants` | 3 | 11:52 |
+| Target | Cores | RTL of 54b12b0 | Before port ganging |
+|---|---|---|---|
+| `make lint` | 1 | 12:24 | 10:49 |
+| `make elab` | 1 | 8:41 | 7:23 |
+| `make coverage` | 6 | 28:06 (191 top-level tests passed and 3 expected failures, and 13 unit benches) | 26:01 (125 tests, 11 benches) |
+| `make formal` | 3 | 13:12 (30 tasks, 2,222 s of CPU) | 15:22 (24 tasks) |
+| `make mutants` (40 rows) | 3 | 9:48 | 11:52 (30 rows) |
 
 ## Measured results
 
@@ -149,13 +186,33 @@ warm-up, 6,000 link cycles of credit loss, all 1,024 input-output pairs for
 the latency, 1,000 class 0 probes, a window of 4,000 link cycles after 1,000
 of warm-up for the drain under load, and the containment tests whole (the
 held output for 10,000 link cycles, 128 one-word packets from every input).
-Every `make measure` row comes from one `make measure` run on the RTL of
-commit 3d1288c, in which all 33 tests of the eight modules passed. The run
+Every `make measure` row but the gang rows comes from one `make measure`
+run on the RTL of commit 3d1288c, in which all 33 tests of the eight
+modules passed. The run
 took 2 hours with `JOBS=2 PARALLEL=2` on a machine shared with a layout and
 a synthesis. The build of the model took 8 minutes of it, and
 `test_classes`, the longest module, took 61 minutes. The last row is from
 the scheduler bench of `make test` (`make -C dv/unit osched`, seed 7) on
-the same RTL.
+the same RTL. `make measure` was not run again on the port-ganging RTL,
+where the modules of `make test` check the ports on short windows only.
+
+The gang rows are from an earlier commit of the gang RTL that is not in
+this history and whose RTL differs from that of 54b12b0, at 32 ports with
+seed 1, from `test_gang_traffic` and `test_gang_latency` run alone with the
+windows of `make measure`. The four throughput tests ran in two runs side
+by side, split by the test filter of `dv/env/run.py` (`-k`), on a machine
+shared with a layout and other simulations. The latency module took 23
+minutes (1,391 s), and the throughput tests 25 to 38 minutes each. Both
+modules were run again with the same windows on the RTL of 54b12b0, in six
+runs side by side split by `-k`, and every test passed, which includes the
+checks of each test against its target and the traffic set and multicast
+of `test_gang_traffic` run whole at 32 ports with 10 packets per input
+(342 s). The logs of that run were lost with its machine, so its figures
+are not given, and the table keeps those of the earlier run.
+At 32 ports the latency test times each pair once under each of its five
+lane skews, whatever `LATENCY_ROUNDS` asks beyond five, so the run at the
+`make test` setting that gave these rows is the same as the `make measure`
+run.
 
 | Figure | Target | Measured | Test | Make |
 |---|---|---|---|---|
@@ -181,18 +238,28 @@ the same RTL.
 | Input link lost inside a unicast and a multicast packet at 100% load | packet closed by a filler word, counts returned | both closed and sent nowhere, 5,091 other packets delivered, counts returned | `test_link_loss_under_load` | `make measure` |
 | Output disabled at 95% load | nothing new after the boundary, counts returned | 10 packets discarded in its column, every counter of every port read and equal to the model | `test_output_disable_live` | `make measure` |
 | Timed-out class 1 heads while class 0 saturates the output | discarded within T x 1,024 + L core cycles | 24 heads, each count back 58 to 961 core cycles before T x 1,024 after its last word in, output busy in every link cycle | `test_hol_timeout_saturated` | `make measure` |
+| Gang cut-through latency, unloaded, from the last word of the first beat in to the first word out, every pair of eight gangs, 32 to 320 bytes, lanes skewed by up to 4 link cycles or not, threshold 1 | at most 30 core cycles | worst 26.5, mean 26.2 core cycles (64 pairs, 320 packets) | `test_gang_to_gang` | `make measure` |
+| The same from every gang to every port outside its group, over six layouts of four gangs and sixteen ports | at most 30 core cycles | worst 26.5, mean 26.3 core cycles (224 pairs, 1,120 packets), and worst 26.5 for the 56 gang-to-gang pairs of those layouts | `test_gang_to_port` | `make measure` |
+| Permutation between the eight gangs, each to the next, 10-word packets, one class | at least 99% of the ideal output-queued switch at every gang output, in beats | 100.0% at every gang output (20,000 of 20,000 beats, 83.3% of the word slots) | `test_gang_permutation_max` | `make measure` |
+| The same, random sizes | at least 99% of the ideal switch at every gang output, in beats | 100.0% at every gang output (20,000 of 20,000 beats, 78.8% to 79.2% of the word slots) | `test_gang_permutation_random` | `make measure` |
+| Four gangs, each fed by four ports at full load and sending to those four ports at full load, random sizes, one class | at least 99% of the ideal switch at every output | 100.0% at every gang (20,000 of 20,000 beats), worst port 99.90% (15,481 of 15,497 words) | `test_gang_fan_in_out` | `make measure` |
+| Four gangs and sixteen ports, uniform random unicast at 95% load, four classes, 96-link-cycle round trip, a gang drawn as often as four ports | at least 99% of the ideal switch at every output | 100.0% at every gang (20,000 of 20,000 beats), worst port 99.92% (16,515 of 16,529 words) | `test_gang_mixed_uniform` | `make measure` |
 | The same in the scheduler alone, class 0 reading at link rate | within L (192 core cycles, plus 16 per other discard) | single requests in 4 to 9 core cycles, 88 at once in 667 (limit 1,584) | `os_timeout_limit` | `make test` |
 
 ## Verification
 
 `doc/verification.rst` gives the test plan, the cover points, the proofs,
-the corner cases and the seeds.
+the corner cases and the seeds. The coverage and proof figures below are
+from a clean-clone `.ci/run` of an earlier copy of this tree with the RTL
+of commit 54b12b0 and two fewer gang test functions.
+The column proofs tie every gang port off, and the gang proofs of the last
+four rows of the table cover ganging at 4 ports.
 
 | Check | Target | Result | Make |
 |---|---|---|---|
-| Line coverage of the RTL, unit benches and 4-port top-level tests merged | at least 90% | 99.9% (1,612 of 1,614) | `make coverage` |
-| Branch coverage, the same | at least 90% | 99.6% (537 of 539) | `make coverage` |
-| Cover points of the test plan | every point hit | 61 of 61 (59 in the RTL, 2 sideband events in the testbench) | `make coverage` |
+| Line coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged | at least 90% | 99.9% (2,089 of 2,092) | `make coverage` |
+| Branch coverage, the same | at least 90% | 99.6% (813 of 816) | `make coverage` |
+| Cover points of the test plan | every point hit | 87 of 87 (85 in the RTL, 2 sideband events in the testbench). `c_gang_store_forward` is hit in the scheduler bench only, and `c_seen_fill` was hit in that run only by an expected failure. `test_link_reset_lane_ahead`, added since, hits it 40 times when run alone | `make coverage` |
 | Order of packets per input, output and class, 4 ports | proved | bounded to depth 21 | `make formal` |
 | Exactly once: each packet frees its words and advances its count once, 4 ports | proved | bounded to depth 14 | `make formal` |
 | Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 15 | `make formal` |
@@ -202,23 +269,27 @@ the corner cases and the seeds.
 | Crosspoint alone, 2 classes of 4 words: exactly once, read behind write, in-order frees and pushes, with the scheduler side free within its contract | proved | proved by k-induction in four assertion groups | `make formal` |
 | Scheduler alone, 4 ports, 2 classes: commands in push order per row and class, no packet served twice | proved | proved by k-induction | `make formal` |
 | Scheduler alone: a complete class 0 head, and a class 1 head with class 0 idle, starts within the stated bound less the 3 crosspoint cycles (30 core cycles) | proved | induction step passed with a base case bounded to depth 22 | `make formal` |
-| Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs of `test_uniform`, `test_classes`, `test_drain` and `test_contain` pass on the current RTL | `make seeds` |
+| Crosspoints of an input gang's set in a port column, 4 ports: same open packet, words held, descriptors and departures | proved | bounded to depth 15, and the departures in one cycle proved by k-induction | `make formal` |
+| Crosspoints of a set between an input gang and an output gang, 4 ports: the same, with departures in the same cycle in all four columns | proved | proved by k-induction | `make formal` |
+| Packets of an input gang through an output gang, 4 ports, class 0, no link errors: each lane sends every packet once, in order, word 4b + j in beat b, pads with zero data | proved | bounded to depth 24 | `make formal` |
+| Reach of the gang proofs: a set departs, a set wraps its region, a pad leaves, two packets leave every lane | reached within the proof's depth | reached by step 21 at the latest | `make formal` |
+| Random top-level modules at 4 ports on seeds 2 to 11 | pass | 40 of 40 module runs of `test_uniform`, `test_classes`, `test_drain` and `test_contain` passed on the RTL before port ganging, and were not rerun since | `make seeds` |
 
-Coverage by unit (`make coverage` in the last `.ci/run`, lines and branches
-after the exclusions in `dv/coverage/exclusions.txt`):
+Coverage by unit (`make coverage` in that `.ci/run`, lines
+and branches after the exclusions in `dv/coverage/exclusions.txt`):
 
-| Unit | Lines | Branches |
-|---|---|---|
-| cfg | 157 of 157 | 62 of 62 |
-| colread | 133 of 135 | 37 of 37 |
-| common | 63 of 63 | 25 of 25 |
-| contain | 68 of 68 | 20 of 20 |
-| credit | 104 of 104 | 40 of 40 |
-| ingress | 151 of 151 | 26 of 26 |
-| osched | 414 of 414 | 151 of 153 |
-| stats | 236 of 236 | 83 of 83 |
-| top | 38 of 38 | 6 of 6 |
-| xpoint | 248 of 248 | 87 of 87 |
+| Unit | Lines | Branches | Lines not hit |
+|---|---|---|---|
+| cfg | 199 of 199 | 96 of 96 | |
+| colread | 153 of 155 | 49 of 49 | `mcq_colread.v` 492, 493 |
+| common | 63 of 63 | 25 of 25 | |
+| contain | 118 of 118 | 43 of 43 | |
+| credit | 104 of 104 | 40 of 40 | |
+| ingress | 369 of 370 | 131 of 132 | `mcq_ingress_gang.v` 286, 287 (the branch of 286 and the line 287 it guards) |
+| osched | 489 of 489 | 171 of 173 | `mcq_osched.v` 174, `mcq_osched_tracker.v` 63 (branches) |
+| stats | 236 of 236 | 83 of 83 | |
+| top | 71 of 71 | 52 of 52 | |
+| xpoint | 287 of 287 | 123 of 123 | |
 
 Every column proof runs the real `mcq_column` (crosspoints, scheduler and
 column reader) at 4 ports and 2 classes with the data RAM cut down by
@@ -230,32 +301,92 @@ with the other side free within the specification's contract
 (`doc/verification.rst`, *Unbounded unit proofs*). Each property and each
 lemma on a unit's own state is also a concurrent assertion in a bound
 checker (`mcq_xpoint_ledger_check`, `mcq_xpoint_queue_check`,
-`mcq_xpoint_progress_check`, `mcq_egress_gap_check` and the scheduler
-checkers) that runs in every Verilator build. The exactly-once
-proof found a fault that simulation had not: a cut-through packet of a
-drained row or a disabled output, cut short by link loss in the cycle its
+`mcq_xpoint_progress_check`, `mcq_egress_gap_check`, the scheduler
+checkers and the gang checkers `mcq_gang_set_check` and
+`mcq_gang_egress_check`) that runs in every Verilator build. The gang
+checkers see less than the gang proofs (*Gang proofs* in *Memmingen-CICQ
+verification*). The exactly-once proof found a fault that simulation had
+not: a cut-through packet of a drained row or a disabled output, cut short by link loss in the cycle its
 discard started, freed words of the next packet. It is fixed (review row
 35).
 
 ## Mutants
 
-`make mutants` applies the 30 rows of `dv/mutants/mutants.tsv`, deliberate
+`make mutants` applies the 40 rows of `dv/mutants/mutants.tsv`, deliberate
 test bugs, each to a copy of the RTL and runs the one test function that
 kills it, on the unit bench where there is one and on the 4-port model
-otherwise (m26 runs at 8 ports, the smallest size with a second credit group
-in a one-class row). The unmutated tree runs the same tests, so a test that
-fails anyway is not a kill. Rows m15, m17, m18, m21 and m12 left the table
-because their lines are gone, and m31 to m35 were drawn in the statistics and
-drain units. 15 rows are in control logic and 15 elsewhere. In the last
-run of all 30 rows together, in `.ci/run` on a clean clone of the current
-RTL (11 minutes 52 seconds on three cores), 25 rows are killed, 3 are proved
-equivalent by eqy at 4 ports (m24 on the
-row-bus fields qualified by their valid bit, m33 and m34 in `mcq_stats`,
-comparing every output and register, configs in `dv/mutants/eqy/`), and 2
-are waived with their reasons in `dv/mutants/waivers.tsv`: m23, a
-credit-return width that could only matter if the link clock were faster
-than the core clock, and m14, a fourth step of the class search that the
-pointer's reachable values make redundant and that eqy could not prove.
+otherwise. m26 runs at 8 ports, the smallest size with a second credit group
+in a one-class row, and so do the gang rows, because 8 ports is the smallest
+build with a gang beside four ports. The unmutated tree runs the same tests,
+so a test that fails anyway is not a kill. Rows m15, m17, m18, m21, m12, m04
+and m07 left the table because their lines are gone (m04 and m07 were
+crosspoint lines rewritten for port ganging), m31 to m35 were drawn in the
+statistics and drain units, and m36 and m37 in the crosspoint. The recorded
+lines of m22 and m24 follow their ingress lines, which moved, and the m24
+proof ties the gang ports to port mode.
+
+Rows m38 to m47 were drawn on the lines that port ganging added or changed
+since commit 7313171, with `python3 dv/mutants/mutate.py draw --since 7313171
+--total 10 --seed 5 --units common ingress xpoint osched colread credit cfg
+top contain stats`. The ten rows are split by the units' changed code lines.
+
+| Unit | Changed code lines | Rows |
+|---|---|---|
+| Ingress | 776 | 4 |
+| Top (column, port, top) | 431 | 2 |
+| Scheduler | 305 | 2 |
+| Crosspoint | 166 | 1 |
+| Drain | 136 | 1 |
+| Register block | 97 | 0 |
+| Column reader | 51 | 0 |
+
+Five of the ten are in control logic, so 20 of the 40 rows are. Each new row
+was run alone or beside one other with `mutate.py run`, on the loaded
+8-core machine, after the unmutated 8-port model was built.
+
+| Row | Line | Result | Test or proof | Time |
+|---|---|---|---|---|
+| m38 | `mcq_ingress_gang.v` filler flag | Killed | `test_lane_events_cut_through` at 8 ports | about 80 s |
+| m39 | `mcq_ingress_gang.v` beat count reset | Equivalent | `eqy/m39.eqy` | 76 s |
+| m40 | `mcq_ingress_core.v` block vector take | Killed | `a_block_at_boundary` in `test_gang_commit` at 8 ports | 252 s with the model build |
+| m41 | `mcq_ingress_gang.v` gap marker | Killed | `test_link_reset_during_discard` at 8 ports | 27 s |
+| m42 | `mcq_column.v` member lane row | Equivalent | `eqy/m42.eqy` | 374 s (117 s in CI as one partition) |
+| m43 | `mcq_top.v` gang credit return | Killed | `test_lanes_random_ready` at 8 ports | 93 s |
+| m44 | `mcq_osched_cmd.v` side discard last | Equivalent | `eqy/m44.eqy` | 15 s |
+| m45 | `mcq_osched.v` last lane of a beat | Killed | `os_gang_output_leader` | 131 s |
+| m46 | `mcq_xpoint.v` read valid reset | Killed | `xp_gang_column_slices` | 47 s |
+| m47 | `mcq_contain.v` pad row of a group | Killed | `test_gang_switch_window` (4 ports) | 11 s |
+
+The m39 proof carries the beat count from reset with PDR, the m42 proof
+reads the crosspoints, the scheduler and the egress FIFO as black boxes
+because the mutated row only reaches an input that the column reader leaves
+unread, and the m44 proof leaves out the discard's last flag, which every
+crosspoint leaves unread. The m42 proof takes the column as one partition.
+Split at every matched net, it gave about 4,400 partitions, one Yosys process
+each, and ran past the 900 s proof limit in one CI run on a loaded machine.
+As one partition it took 111 s (`python3 dv/mutants/mutate.py prove m42` on
+a machine with a load of 13), and the same config fails on a copy whose
+column drives one bit of its row-empty output low.
+
+The unit benches of the mutants are compiled at `-O1`, with every file
+that Verilator writes compiled on its own. At Verilator's default `-Os` the
+scheduler bench took 401 s of CPU to compile after port ganging, against
+214 s before, and its largest file alone took 6 minutes.
+
+In the same `.ci/run` (9 minutes 48 seconds on three cores), all 40 rows ran together: 32 were
+killed, 6 were proved equivalent by eqy (m24 on the row-bus fields
+qualified by their valid bit, m33 and m34 in `mcq_stats`, comparing every
+output and register, and m39, m42 and m44 as above, configs in
+`dv/mutants/eqy/`), none survived, and 2 are waived with their reasons in
+`dv/mutants/waivers.tsv`: m23, a credit-return width that could only matter
+if the link clock were faster than the core clock, and m14, a fourth step of
+the class search that the pointer's reachable values make redundant and
+that eqy could not prove. The unmutated unit models are built first, and a
+mutant's build takes the objects of every generated file that it leaves
+the same from them. The lines of m25 (`mcq_cfg.v`) and m47
+(`mcq_contain.v`) were moved to their new place in the table after the
+drain outputs were registered and the gang state was copied, and both were
+killed in that run (38 s and 9 s).
 
 ## Synthesis and timing
 
@@ -267,9 +398,19 @@ a minimum and a maximum delay on every port of every unit (`syn/sta.tcl`
 stops on a port without them). Each unit is synthesized once and timed
 alone with the units it contains. The top is timed with timing models of
 the column and the port. `doc/architecture.rst` (Synthesis and timing) gives
-the method and the constraints. The last whole run, on the current RTL,
-took 70 minutes with three jobs on an 8-core machine that was also
-running the layout.
+the method and the constraints. The delays of the gang ports between the
+ports and between the columns of a group, and their reason, are in
+`syn/constraint.sdc`.
+
+The tables below are from a whole run on the port-ganging RTL of commit
+54b12b0, which took 1 hour 26 minutes with three jobs on an 8-core machine
+that was also running three layouts and a CI run. Every unit and the top
+meet both clocks at both corners. The top's core setup slack (44 ps) and the
+column's (212 ps) are positive but below a tenth of the period. On the RTL of
+release 1.0 (commit 7313171), before port ganging, every unit and the top
+met both clocks at both corners with at least a tenth of the period as setup
+slack, the top's worst path being 269 ps from a drain state register of
+`mcq_contain` into the columns.
 
 The tables list the cells, flops and macros of each unit without the units
 it contains, and the worst slack of each unit with the units it contains.
@@ -278,45 +419,57 @@ Crossing is the worst slack of the paths between the two clocks, which are
 bounded at one core period. The timing is taken before placement, with ideal
 clocks, no wire load and no reset paths.
 
-Leaf units (`make synth`):
+Leaf units (`make synth`, commit 54b12b0):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mcq_xpoint | 1024 | 6516 | 583 | 6 | 2454 | 777 | - | - | 27 | - |
-| mcq_osched | 32 | 132181 | 19957 | 0 | 17210 | 385 | - | - | 48 | - |
-| mcq_colread | 32 | 28043 | 8183 | 0 | 4903 | 1513 | 1651 | 1602 | 37 | 49 |
-| mcq_ingress | 32 | 22535 | 6325 | 0 | 3869 | 977 | 1624 | 1053 | 37 | 49 |
+| mcq_xpoint | 1024 | 6490 | 596 | 6 | 2451 | 760 | - | - | 23 | - |
+| mcq_osched | 32 | 139667 | 21493 | 0 | 18325 | 285 | - | - | 48 | - |
+| mcq_colread | 32 | 28322 | 8209 | 0 | 4952 | 1231 | 1730 | 1578 | 37 | 49 |
+| mcq_ingress | 32 | 25555 | 6717 | 0 | 4235 | 940 | 1616 | 1138 | 37 | 49 |
 | mcq_credit | 32 | 11121 | 2024 | 0 | 1633 | 1402 | 1721 | 1445 | 37 | 49 |
-| mcq_cfg | 1 | 34237 | 6852 | 0 | 5097 | 968 | - | - | 37 | - |
-| mcq_contain | 1 | 3825 | 683 | 0 | 541 | 1389 | - | - | 46 | - |
+| mcq_cfg | 1 | 37856 | 6892 | 0 | 5413 | 880 | - | - | 37 | - |
+| mcq_contain | 1 | 5008 | 1020 | 0 | 754 | 1049 | - | - | 47 | - |
 | mcq_stats | 1 | 327624 | 46802 | 0 | 44370 | 1107 | - | - | 47 | - |
 
-Units that contain others (`make synth`):
+Units that contain others (`make synth`, commit 54b12b0):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
-| mcq_column | 32 | 424 | 185 | 0 | 88 | 290 | 1651 | 1602 | 27 | 49 |
-| mcq_port | 32 | 0 | 0 | 0 | 0 | 977 | 1624 | 1053 | 37 | 49 |
-| mcq_top | 1 | 249 | 11 | 0 | 28 | 269 | 1572 | 2057 | 37 | 37 |
+| mcq_column | 32 | 812 | 185 | 0 | 124 | 212 | 1730 | 1578 | 23 | 49 |
+| mcq_port | 32 | 0 | 0 | 0 | 0 | 940 | 1616 | 1138 | 37 | 49 |
+| mcq_top | 1 | 516 | 267 | 0 | 120 | 44 | 1591 | 2057 | 37 | 37 |
 
-Every unit meets both clocks at both corners with at least a tenth of the
-period as setup slack (222 ps core, 256 ps link). The top's worst path runs
-from a drain state register of `mcq_contain` into the columns (269 ps). It
-missed the core clock twice before: by 6,818 ps when one register of
-`mcq_cfg` drove the timeout limit into every crosspoint of the switch, and
-by 4,404 ps when the head-of-line tick of `mcq_contain` and the injection
-settings of `mcq_stats` did the same. Each column now registers all of them
-once before its crosspoints. The column's worst path runs from its copy of
-the timeout limit through a crosspoint's age compare to the side-discard
-pick (290 ps). The scheduler's worst path runs from the quanta input through
-the refill compare of the class pick (385 ps). It missed the core clock by
-66 ps before its window-head discard pick was registered one cycle ahead.
-The scheduler's descriptor windows (8 entries per crosspoint and class, 128
-windows per column) hold 18,432 of its 19,957 flops.
+The first run on the gang RTL, on an earlier commit, missed the core clock at
+the top by 1,808 ps with 48,545 failing endpoints. The gang-active bits of
+`mcq_cfg` each drove 170 loads unbuffered (1,360 ps at the slow corner), and
+in `mcq_contain` they selected between a member row's own drain state and
+its leader's in one gate that drove the row discard input of all 32 columns
+(2,814 ps against 1,006 ps required). Two changes closed it. `mcq_contain`
+now drives its row hold, discard and apply outputs from registers loaded
+with the next-state terms, which keeps their cycle (*Memmingen-CICQ
+architecture*, Port ganging), and `mcq_top` holds a copy of the gang state
+for each port and its column, loaded from the state's next value in
+`mcq_cfg` and kept apart from the other copies in synthesis. A run with the
+copies merged back into one register by synthesis still missed by 459 ps
+with 1,056 failing endpoints. The top's worst path now runs from the
+leader's row settings that `mcq_cfg` keeps for a member row into the
+columns (44 ps), and its crossing paths have 2,057 ps. The column's worst
+path (212 ps) runs from its copy of the timeout limit through the
+scheduler's class pick, and the scheduler's own worst path is 285 ps (385
+ps before port ganging).
 
-Summed over the instances, the whole design has 13,256,047 cells, 1,824,908
-flops and 6,144 macros in 3.45 mm2 (3,449,443 um2) of cell and macro area
-(`make synth`).
+The top missed the core clock twice before port ganging: by 6,818 ps when
+one register of `mcq_cfg` drove the timeout limit into every crosspoint of
+the switch, and by 4,404 ps when the head-of-line tick of `mcq_contain` and
+the injection settings of `mcq_stats` did the same. Each column now
+registers all of them once before its crosspoints. The scheduler's
+descriptor windows (8 entries per crosspoint and class, 128 windows per
+column) hold 19,712 of its 21,493 flops.
+
+Summed over the instances, the whole design has 13,592,028 cells, 1,901,381
+flops and 6,144 macros in 3.50 mm2 (3,497,476 um2) of cell and macro area
+(`make synth`, commit 54b12b0).
 
 ## Place and route
 
@@ -342,25 +495,73 @@ macro and the back of the next, and detailed route then left about 2,000
 violations. The cell counts in the table are after placement and timing
 repair, so they include buffers.
 
-| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Make |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| mcq_xpoint | 9499 | 6 | 2745 | 44% | 735 | 40 | 1056 | 19 | 0 | 0 | `make pnr` |
-| mcq_osched | 19286 | 0 | 2594 | 51% | 322 | 52 | 1094 | 49 | 0 | 0 | `make pnr` |
-| mcq_credit | 3097 | 0 | 486 | 53% | 1283 | 31 | 1587 | 34 | 0 | 0 | `make pnr` |
-| mcq_cfg | 5041 | 0 | 742 | 53% | 800 | 41 | 1082 | 34 | 0 | 0 | `make pnr` |
-| mcq_contain | 479 | 0 | 70 | 54% | 1493 | 40 | 1642 | 47 | 0 | 0 | `make pnr` |
-| mcq_colread | not finished | | | | | | | | | | `make pnr` |
-| mcq_ingress | not finished | | | | | | | | | | `make pnr` |
-| mcq_stats | not finished | | | | | | | | | | `make pnr` |
+The first table is the layout of the port-ganging RTL of commit 54b12b0.
+The column reader was laid out on a copy of that RTL, whose `rtl/` and
+`syn/` folders were the same as in 54b12b0. The crosspoint, the
+scheduler, the ingress, the register block and the drain unit were laid out
+on earlier commits of the gang RTL that are not in this history, in each of
+which the unit's own folder, `rtl/common`, `syn/config.mk`,
+`syn/constraint.sdc` (whose logic is unchanged since 7313171, only its
+comments) and the flow scripts were the same as in 54b12b0, and for the
+ingress, the scheduler, the crosspoint and the register block also
+`rtl/include/mcq_defs.vh`. The credit unit and the statistics unit keep
+their rows of release 1.0 (commit 7313171), because `git diff 7313171
+54b12b0` is empty for their own folders, `rtl/common` and the flow files.
+The include file has only gained the new gang and marker macros, which
+neither unit uses.
 
-Every net of the five finished units is routed with no router violation and
-positive slack at both corners. The crosspoint and the drain unit were laid
-out again on the current RTL and gave the figures above to the picosecond.
-The scheduler, the credit unit and the register block were laid out on RTL
-whose logic has not changed since (only a comment in `mcq_cfg` has), and
-their second runs were stopped to give memory to the three larger units.
-The column reader, the ingress and the statistics unit have not finished the
-flow (see known issues), so `make pnr` fails today.
+| Unit | Commit | Cells | Macros | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Wall time, peak memory | Make |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mcq_xpoint | 54b12b0 | 9206 | 6 | 2724 | 44% | 518 | 44 | 1021 | 33 | 0 | 0 | 1 h 13 min, 4.1 GB (3 threads) | `make pnr` |
+| mcq_osched | 54b12b0 | 20793 | 0 | 2818 | 51% | 281 | 49 | 1055 | 50 | 0 | 0 | 1 h 38 min, 7.0 GB (4 threads) | `make pnr` |
+| mcq_colread | 54b12b0 | 27898 | 0 | 4301 | 40% | 996 | 58 | 1171 | 27 | 0 | 0 | 1 h 6 min, 10.2 GB (4 threads) | `make pnr` |
+| mcq_ingress | 54b12b0 | 24811 | 0 | 4328 | 43% | 598 | 55 | 1178 | 23 | 0 | 0 | 1 h 43 min, 10.0 GB (4 threads) | `make pnr` |
+| mcq_credit | 7313171 | 3097 | 0 | 486 | 53% | 1283 | 31 | 1587 | 34 | 0 | 0 | 34 min, 3.5 GB (2 threads) | `make pnr` |
+| mcq_cfg | 54b12b0 | 5415 | 0 | 777 | 53% | 830 | 30 | 1098 | 34 | 0 | 0 | 41 min, 2.4 GB (2 threads) | `make pnr` |
+| mcq_contain | 54b12b0 | 677 | 0 | 100 | 59% | 1108 | 27 | 1223 | 45 | 0 | 0 | 10 min, 1.2 GB (2 threads) | `make pnr` |
+| mcq_stats | 7313171 | 38672 | 0 | 5418 | 53% | 896 | 91 | 1342 | 43 | 0 | 0 | 2 h 33 min, 11.9 GB (6 threads) | `make pnr` |
+
+`syn/pnr_summary.py` passed on each of the new rows in its own run. The
+ingress needed six passes of detailed route (7,814, 1,096, 630, 8, 3 and 0
+violations), the scheduler seven (4,800, 507, 328, 14, 1, 1 and 0), the
+crosspoint four (1,241, 85, 30 and 0), the register block
+five (1,412, 144, 102, 2 and 0) and the drain unit four (118, 21, 13 and
+0), and the column reader five (6,798, 643, 321, 7 and 0). The drain unit gave the same figures on an earlier copy that differed
+in the spacing of one line of `mcq_contain.v`. The layouts ran
+two or three at a time beside the 32-port synthesis, simulations and, for
+the later ones, a CI run, so their wall times are longer than alone. The
+column reader ran beside two CI runs.
+
+The rows below were laid out on the RTL of commit 7313171, the last before
+port ganging, the scheduler in a run of its own. They released the block as
+1.0.
+
+| Unit | Cells | Macros | Area (um2) | Utilization | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Unrouted | Wall time, peak memory | Make |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mcq_xpoint | 9499 | 6 | 2745 | 44% | 735 | 40 | 1056 | 19 | 0 | 0 | 50 min, 4.0 GB (2 threads) | `make pnr` |
+| mcq_ingress | 22859 | 0 | 4031 | 43% | 617 | 56 | 1179 | 25 | 0 | 0 | 2 h 26 min, 9.4 GB (4 threads) | `make pnr` |
+| mcq_credit | 3097 | 0 | 486 | 53% | 1283 | 31 | 1587 | 34 | 0 | 0 | 34 min, 3.5 GB (2 threads) | `make pnr` |
+| mcq_cfg | 5041 | 0 | 742 | 53% | 800 | 41 | 1082 | 34 | 0 | 0 | 34 min, 2.3 GB (2 threads) | `make pnr` |
+| mcq_contain | 479 | 0 | 70 | 54% | 1493 | 40 | 1642 | 47 | 0 | 0 | 6 min, 1.2 GB (2 threads) | `make pnr` |
+| mcq_colread | 28726 | 0 | 4390 | 40% | 1148 | 60 | 1418 | 27 | 0 | 0 | 33 min to global route, then 1 h 14 min of detailed route, 10.5 GB (4 threads) | `make pnr` |
+| mcq_stats | 38672 | 0 | 5418 | 53% | 896 | 91 | 1342 | 43 | 0 | 0 | 2 h 33 min, 11.9 GB (6 threads) | `make pnr` |
+| mcq_osched | 19286 | 0 | 2594 | 51% | 322 | 52 | 1094 | 49 | 0 | 0 | 1 h 18 min, 6.6 GB (4 threads) | `make pnr` |
+
+Every net of every unit is routed with no router violation and positive
+slack at both corners, which released the block as 1.0. The crosspoint, the
+credit unit, the register block and the drain unit gave the figures of
+their earlier runs to the picosecond. The ingress, the column reader and
+the statistics unit each needed five passes of detailed route (6,181, 636,
+367, 6 and 0 violations for the ingress, 6,586, 800, 420, 4 and 0 for the
+column reader, and 5,462, 675, 332, 4 and 0 for the statistics unit). The
+column reader's detailed route was stopped once in its second pass to free
+memory and then run again from its global route database, and the
+statistics unit ran with no other layout beside it. The times are wall
+times on a machine shared with simulations, and the memory is the flow's
+peak. `syn/pnr_summary.py` passed on the seven units laid out on commit
+7313171, and on the scheduler when it was laid out again alone on that
+commit, which gave the figures of its earlier run to the picosecond and
+needed five passes of detailed route (4,638, 546, 313, 4 and 0 violations).
 
 ## Gate-level check
 
@@ -372,14 +573,41 @@ link cycles and checks that `s_axis_tready`, `m_axis_tvalid`,
 `m_axis_tlast`, `m_credit_tvalid`, `s_apb_pready`, `s_apb_pslverr` and `irq`
 are known in every one of the 200 link cycles after the release.
 `test_smoke` then sends its packets and checks them and the statistics
-against the reference model. Both passed on the current RTL: every
-control output was known after reset, and 16 of 16 packets and 132 counters
-agreed with the model. The synthesis of the 11 units at 4 ports took 10
-minutes and the simulation about 5 minutes. The cell models run with zero
-delay, because Icarus does not take their specify blocks, so the check is
-functional and not a timing simulation. `test_smoke` sets no head-of-line
-timeout and injects no error, so those paths are run in gates only through
-their reset.
+against the reference model. `test_gang_smoke` (`dv/tests/test_gang_smoke.py`)
+gangs the one group of the 4-port build through `GANG` and `GLOBAL_COMMIT`
+with the ports disabled, polls `GANG_STATUS` until the gang is active, and
+enables it again. It then sends 36 packets from the gang to itself in four
+classes, four of each size (32 bytes, 320 bytes and random) under each of
+three lane skews (lanes 1 to 3 held 2, 4 and 1 link cycles, then lanes 0
+and 2 held 4 and 3 link cycles, then 0 to 4 link cycles drawn per lane and
+packet), with 10% of egress cycles held off. Every packet is compared word
+for word after reassembly from the four lanes, and the statistics once at
+the end.
+
+All three tests passed in `make -j4 gate` on the RTL of commit 54b12b0,
+with the registered drain outputs and the copies of the gang state, and
+earlier on a copy of the gang RTL from before synthesis was kept from
+merging the copies. Every control output was known after reset, 16 of
+16 smoke packets and 36 of 36 gang packets agreed with the model, and each
+test found 132 counters as the model expects. The same gang test passes on
+the RTL at 4 ports (`python3 dv/env/run.py test_gang_smoke:4`).
+
+The times below are wall times of that run on the RTL of commit 54b12b0,
+with nothing else running.
+
+| Part | Wall time |
+|---|---|
+| Synthesis of the 11 units at 4 ports, four jobs | 1 min 58 s |
+| Icarus compile | 46 s |
+| `test_gate_reset` | 43 s |
+| `test_smoke` | 2 min 34 s |
+| `test_gang_smoke` | 5 min 4 s |
+
+The cell models run with zero delay, because Icarus does not take their
+specify blocks, so the check is functional and not a timing simulation.
+Neither smoke test sets a head-of-line timeout or injects an error, and the
+gang test makes no gang switch under traffic and no link event, so those
+paths are run in gates only through their reset.
 
 ## Credit-protocol models
 
@@ -404,27 +632,129 @@ Each line is a feature not finished, a target not met or not measured, a
 test that fails, or a weakness found by a test, a review, a model, a proof
 or by reading.
 
-- `make pnr` has laid out five of the eight leaf units, and after two
-  attempts the column reader, the ingress and the statistics unit have not
-  finished the flow, so the block is not released. In the second attempt,
-  on the current RTL, the column reader ran at 35% utilization and the
-  ingress at 40%. Global route left no congestion overflow and no setup or
-  hold violation in all three, with +851 ps of setup slack in `mcq_stats`.
-  Detailed route then needed about 11 GB for `mcq_stats` and 8.5 GB for
-  `mcq_ingress`, which with the other layouts and the CI run was more than
-  the 23 GB of this machine, so the runs were stopped, one of them by the
-  out-of-memory killer. The best figures are these:
-  - `mcq_stats`: pass 0 of detailed route left 5,462 violations, and pass 1
-    was at 4,426 when it was stopped at 60%;
-  - `mcq_ingress`: pass 0 left 4,786 violations, and pass 1 was at 4,524
-    when it was stopped at 40%;
-  - `mcq_colread`: detailed route was not started after global route.
-  Each needs its own run on a machine with about 16 GB free, one unit at a
-  time, of one to two hours. Whether detailed route converges at these
-  utilizations is not known.
-- `.ci/run` was timed on 8 cores only. On a machine with two cores every
-  target gets one or two cores, and the run was not timed there.
-- `make gate` runs outside CI, at zero delay, on seed 1 and with the two
+- Port ganging is tested at 8 ports in nine top-level modules, at 4 ports
+  in one and at 32 ports in three (`test_gang_set` in `make test`, and
+  `test_gang_traffic` and `test_gang_latency` in `make measure`). The gang
+  proofs run at 4 ports with the group ganged from reset. Only the sets of
+  an output gang and the departures of an input gang's set are proved by
+  induction. The rest is bounded, because closing it needs the column's
+  exactly-once ledger and the egress numbering through the data path
+  (*Gang proofs* in *Memmingen-CICQ verification*). The proofs leave out
+  gang switches, drains, output disables, timeouts and packets of 3 beats.
+  The gang commit, the lane events, the egress lanes and the containment of
+  gangs are tested at 8 ports only.
+- In `make synth` at 32 ports the top meets the core clock with 44 ps of
+  setup slack and the column with 212 ps, both below a tenth of the period
+  (222 ps). The top's worst path runs from the leader's row settings that
+  `mcq_cfg` keeps for a member row into the columns.
+- Gang checks that are weaker than the port's: the crosspoint progress bound
+  (`mcq_xpoint_progress_check`) is not checked in the columns of an output
+  gang, because a column sees only its own lane's `tready`. The words held
+  by the crosspoints of a set across an output gang are not compared in
+  simulation, because a checker bound to `mcq_top` cannot reach into the
+  columns, which the simulator builds as hierarchical blocks. Only their
+  departures and empty flags are compared there. The crosspoint queue checker
+  rests in a crosspoint once it has run in slice mode, until the next reset.
+- One gang cover point carries an exclusion in `dv/coverage/exclusions.txt`,
+  because no top-level test reaches it: a port sending to an output gang
+  whose leader column is in cut-through mode (`c_gang_store_forward`),
+  tried in `test_gang_cases` at thresholds of one and two beats. The
+  scheduler bench hits it, and the behaviour is still checked against the
+  model in that test. The cover point of a gang lane that has seen its
+  reset marker while the packet is filled (`c_seen_fill`) is hit by
+  `test_link_reset_lane_ahead`, whose resets are held for the minimum width.
+- A link reset that lands within a few core cycles of a gang switch can let
+  one lane of the group take its first reset marker in port mode and
+  another in gang mode, found by reading the ingress. In the RTL the four
+  write-pointer synchronizers of a group are alike, so the marker reaches
+  all four lanes in the same core cycle and the case cannot be shown in
+  simulation. In silicon two synchronizers can resolve the same pointer
+  change one core cycle apart. The lanes then stay out of step, a later link
+  reset does not realign them, and the outcome can be a gang packet written
+  with a word of an older lane packet and no error flag, or a row that never
+  goes idle, which holds every later gang switch. Only a core reset
+  recovers. The fix, not made, is to hold a gang switch off for a few core
+  cycles after a synchronized copy of the link reset. `test_link_reset_near_switch`
+  asserts the link reset on every core cycle from 12 before to 6 after the
+  cycle in which `GANG_STATUS` first shows a gang or a split, and the
+  traffic through the group agrees with the model after each.
+- Three tests with link reset pulses shorter than the eight cycles of the
+  slower clock that *Resets* in *Memmingen-CICQ interface* asks for fail,
+  and stay in as expected failures. The synchronized reset starts about
+  three link cycles after `link_rst_n` falls, so a pulse that ends first
+  leaves `s_axis_tready` high in the link cycle after its release, and a
+  word moved then is cut by the reset that follows. No RTL change removes
+  this, because the synchronized reset can only start once the pin has been
+  sampled. `test_link_reset_short_pulse` holds the reset 0 to 1 link cycles
+  past the ports' quiet with a packet offered on every input, and a gang
+  packet whose beat moves after the release never reaches its output. With
+  a word waiting on a full gang lane, lane 0 also takes the header of a
+  packet that the reset then closes, which counts in `IN_LINK_LOSS` instead
+  of `IN_LENGTH` and adds a protocol error. `test_short_reset_lane_ahead`
+  asserts the reset for 2 link cycles after lane 0, running 4 link cycles
+  ahead, took its word of a one-beat packet, and the next packet reaches no
+  output. `test_short_reset_resend` asserts it for 2 link cycles as a gang
+  packet with an early `tlast` on lane 1 is offered, and after the resend
+  the lanes are out of step. Held one or three link cycles longer, both
+  cases passed. `test_link_resets_full_lane` holds each of its resets 4 to
+  6 link cycles past the ports' quiet and passes.
+- Three gang tests take part of their expected outcome from the design
+  rather than from the model. `test_gang_commit_under_load` and
+  `test_commit_probes_every_cycle` decide the outcome of a probe header from
+  the times at which `GANG_STATUS` showed the change pending and switched,
+  and accept either outcome for a probe within 32 link cycles of that span,
+  a freedom that the specification gives only before the `GLOBAL_COMMIT`
+  write. They return the charge of an undelivered probe in the testbench,
+  so a probe stranded in a member crosspoint is caught only if later
+  traffic crosses that crosspoint, and they run one group at 8 ports.
+  `test_input_disable_last_beat` accepts any of three outcomes for a packet
+  and takes the one the counters show, and the drain-at-switch tests of
+  `test_gang_contain` infer the state a command met from `s_apb_pslverr`
+  and `DRAIN_STATUS`. The specification does not fix the cycle at which a
+  header or command meets the new gang state, so a test cannot yet
+  compute it.
+- A probe header written in the span around a gang switch in which the
+  specification lets it go either way, and a split racing such a header,
+  are checked only by `test_gang_commit_under_load`, which returns the
+  charge of such a probe itself. `test_gang_commit_no_stranded` checks that
+  no charge is stranded, but only for probes whose outcome is fixed.
+- When a test ends a gang, the testbench (`_dissolve_gang` in
+  `dv/env/fabric_env.py`) restores every lane's row and column settings to
+  those from before the gang. For a leader or member row committed while
+  ganged this is not what the specification gives, so no test commits a
+  row setting to a gang and then splits it. A row commit made to a member
+  while ganged stays pending in the RTL until that row's next drain after
+  the split, and the specification does not yet say when such a commit
+  applies.
+- At 32 ports `make test` runs the gang traffic set with two packets per
+  input and case, so full load there is a short burst. Sustained full load
+  into and out of gangs runs at 8 ports in `make test` and at 32 ports
+  under `make measure`.
+- `.ci/run` is close to its aim of 30 minutes on 8 cores (28 minutes 16
+  seconds on the RTL of 54b12b0 with a layout beside it), and `make
+  coverage` sets the time. Its 32-port model takes about 8.5 minutes to
+  build, and the six longest 32-port modules (`test_drain`, `test_latency`,
+  `test_uniform`, `test_traffic_set`, `test_permutation` and `test_credit`)
+  then take about 20 minutes each. The gang modules add an 8-port
+  instrumented build and about 28 minutes of test time on slots that the
+  32-port modules leave free, and `test_gang_set` adds 3 minutes at 32
+  ports. No test was moved to `make measure`. The run was timed on 8 cores
+  only. On a machine with two cores every target gets one or two cores,
+  and the run was not timed there. One run of the gang tree on another
+  machine failed in `make coverage` when it could not create a log folder,
+  and took 29 minutes to get there. It was not reproduced here, and the
+  likeliest cause is a full disk, because the mutant run then kept about 9
+  GB of models. `.ci/run` now prints the free disk at each target's end,
+  the mutant run deletes each mutant's models once it is judged, and a
+  module that cannot write its folder fails with the reason.
+- One branch of `mcq_ingress_gang.v` and the line it guards (286 and 287)
+  are not hit in `make coverage`: the pop of a link-loss marker by an idle
+  lane that holds no packet. Reading the ingress finds it unreachable. A
+  link-loss marker is written only by a gap inside a lane packet, so it
+  follows a word that is not the lane packet's last, and every state a lane
+  enters on popping such a word pops the marker itself. A group cannot
+  switch while a lane is inside a packet. The branch stays as a guard.
+- `make gate` runs outside CI, at zero delay, on seed 1 and with the three
   tests of `dv/env/gate.py` only.
 - The macro Liberty view of `fakeregfile_128x64` exists at the typical
   corner only (0.7 V, 25 C) and is used at both corners. The macro model
@@ -480,7 +810,7 @@ or by reading.
   8 timed-out heads in a column. The scheduler bench measures 88 at once.
 - At 32 ports `make test` runs `test_contain` only in part and on short
   windows. Under `make measure` its ten older tests passed whole at 32
-  ports on the current RTL, `test_both_resets` with one release order. The
+  ports on the RTL of commit 3d1288c, `test_both_resets` with one release order. The
   two newer tests (`test_multicast_disabled_output` and
   `test_hol_timeout_commit_zero`) and the second release order have run at
   4 ports only. The full read of every statistics counter of every port runs in
