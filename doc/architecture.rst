@@ -886,10 +886,21 @@ state pending, and ``mcq_cfg`` raises its bit of ``cfg_gang_block``. Each
 ingress takes the vector at its next packet boundary and acknowledges it on
 ``m_gang_ack``. ``mcq_contain`` switches group g once every row acknowledges,
 the group's four rows meet the row-empty term of a drain and every crosspoint
-of its four columns is empty, all for 32 consecutive core cycles, and no row
-of the group is in a drain. The window covers the words of a packet whose
-header was checked just before its row took the block, which can still be on
-the row bus when the columns first look empty. ``ctl_gang_switch`` then pulses
+of its four columns is empty, and the core copy of the link reset is low,
+all for 32 consecutive core cycles, and no row of the group is in a drain.
+The window covers the words of a packet whose header was checked just before
+its row took the block, which can still be on the row bus when the columns
+first look empty. ``mcq_reset`` takes the core copy of the link reset
+(``core_link_rst``) from the pin through its own two-flop synchronizer, not
+from the link-side reset register, so it rises at least two link cycles
+before the first reset marker can reach a lane's FIFO output. Each lane's
+FIFO pointer synchronizer can resolve the marker's write a core cycle apart
+from the others', and without the term a switch between two lanes' markers
+would leave one lane to take its marker in port mode and another in gang
+mode, out of step until a core reset. With it, every marker of a reset
+meets the four lanes in one mode: a switch before the copy rises comes
+before any marker, and the 32 cycles after the copy falls cover the markers
+that the reset's last link cycles write. ``ctl_gang_switch`` then pulses
 for the group. ``mcq_cfg`` flips the state bit, clears the pending bit and
 pulses ``cfg_row_apply`` for the four rows, so their crosspoints re-base onto
 the leader's regions or, on a split, their own. ``cfg_gang_active`` carries

@@ -11,7 +11,7 @@ fix is now in the specification and the RTL. Row 35 was found by the
 exactly-once proof and row 36 by reading the timeout rule against the egress
 credit, and both fixes are in the specification and the RTL. Rows 41 to 47
 concern port ganging. Rows 46 and 47 were found by top-level tests written
-against the specification.
+against the specification, and row 48 by reading the ingress.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +538,25 @@ by a reader given only the requirements and the architecture plan.
      - ``test_link_reset_short_pulse``, ``test_short_reset_lane_ahead`` and
        ``test_short_reset_resend``, expected failures below the minimum
        width, and ``test_link_resets_full_lane`` above it
+   * - 48
+     - A link reset lands within a few core cycles of a gang switch. Two
+       lanes' FIFO pointer synchronizers resolve the write of the reset
+       marker one core cycle apart, and the switch falls between them, so
+       one lane takes its marker in port mode and another in gang mode. The
+       lanes stay out of step, and a gang packet can take a word of an
+       older lane packet with no error flag, or the row never goes idle.
+     - Silent corruption or hang after a reset, recovered only by a core
+       reset
+     - A group switches only after 32 consecutive core cycles in which a
+       core copy of the link reset, synchronized from the pin, is low, so
+       every marker of a reset meets the four lanes in one mode
+       (*Gang commit* in *Memmingen-CICQ interface*). In simulation the
+       four synchronizers are alike and the case cannot be shown at the top
+       level.
+     - ``test_switch_held_by_link_reset`` (the switch held while the reset
+       is held and for 32 core cycles after), ``test_link_reset_near_switch``
+       (traffic after a reset on every cycle around a switch), the
+       ``mcq_contain`` bench and ``a_switch_link_reset``
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound

@@ -1392,10 +1392,15 @@ effect in two steps while every other port keeps running:
 1. Each ingress applies the pending groups to its header checks at its next
    packet boundary, and from then on drops a header naming a port or gang of
    those groups under rule 2.
-2. The group switches once every ingress has applied the change and the
-   group's four rows and four columns have been empty for 32 consecutive core
-   cycles, by the row-empty condition of *Row drain* and with every
-   crosspoint of the four columns empty. In the cycle of the switch the
+2. The group switches once every ingress has applied the change and, for
+   32 consecutive core cycles, the group's four rows and four columns have
+   been empty, by the row-empty condition of *Row drain* and with every
+   crosspoint of the four columns empty, and the link reset has been
+   released. The switch sees ``link_rst_n`` through a two-flop synchronizer
+   in the core clock, so a group does not switch from 3 core cycles after
+   ``link_rst_n`` falls until at least 32 core cycles after it rises. The
+   reset markers of a link reset therefore meet the four lanes of a group
+   all in the old state or all in the new one. In the cycle of the switch the
    group's state bit flips and its pending bit clears. The crosspoints of the
    four rows restart their class regions at the leader's bases when the gang
    forms and at their own when it splits, and from the next core cycle every

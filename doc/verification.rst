@@ -195,13 +195,16 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
        ``os_gang_output_leader``, ``os_gang_output_disable``,
        ``os_gang_member_idle``
    * - Gang switch and gang drain: a pending group switches 32 cycles after
-       its rows, columns and every acknowledge settle, never while one of
-       its rows is in a drain, and a drain of a gang's leader holds,
+       its rows, columns and every acknowledge settle and the core copy of
+       the link reset is low, never while one of its rows is in a drain or
+       the link reset is seen, and a drain of a gang's leader holds,
        discards and applies all four rows together
      - testbench (``dv/unit/test_contain.py``)
      - drain unit bench at 4 and 8 ports (``make -C dv/unit contain
        contain8``), ``test_gang_switch_window``,
-       ``test_gang_switch_waits_for_drain``, ``test_gang_drain``
+       ``test_gang_switch_waits_for_drain``, ``test_gang_drain``,
+       ``test_gang_switch_link_reset_window``,
+       ``test_gang_switch_link_reset_held``, ``a_switch_link_reset``
    * - Gang registers: a ``GANG`` commit marks the changing groups pending,
        a switch takes the target and a later commit replaces it, members of
        an active gang carry the leader's row and column settings, enables

@@ -29,6 +29,7 @@ class ContainBench(Bench):
         dut.cfg_gang_block.value = 0
         dut.s_gang_ack.value = (1 << self.ports) - 1
         dut.s_egress_idle.value = (1 << self.ports) - 1
+        dut.s_link_rst.value = 0
         for _ in range(8):
             await self.step()
         dut.rst.value = 0
@@ -154,6 +155,7 @@ class GangBench(ContainBench):
         self.pending = set()
         self.draining = set()
         self.command = None
+        self.link_reset = False
         self.since = [None] * self.groups
         self.late = [False] * self.groups
         self.switches = []
@@ -169,7 +171,7 @@ class GangBench(ContainBench):
     def group_ok(self, group):
         """The switch rule of one group on the terms driven in this cycle."""
         rows = set(group_rows(group))
-        if group not in self.pending or self.ack_low:
+        if group not in self.pending or self.ack_low or self.link_reset:
             return False
         if rows & (self.ingress_busy | self.dep_busy | self.draining):
             return False
@@ -190,6 +192,7 @@ class GangBench(ContainBench):
         dut.s_gang_ack.value = everything & ~sum(1 << row for row in self.ack_low)
         dut.cfg_gang_active.value = sum(1 << group for group in self.active)
         dut.cfg_gang_block.value = sum(1 << group for group in self.pending)
+        dut.s_link_rst.value = int(self.link_reset)
         row, discard, resume = self.command or (0, False, False)
         dut.s_drain_go.value = int(self.command is not None)
         dut.s_drain_row.value = row
@@ -482,4 +485,118 @@ async def test_gang_drain(dut):
         await bench.run(2)
         if any(bench.rows_bits("ctl_row_hold", rows)):
             bench.error(f"gang {leader}: rows still held after the resume")
+    bench.finish()
+
+
+# Gang switch around a link reset
+
+def pend_groups(bench, groups):
+    """Make the groups pending; return the cycle in which the unit first sees them."""
+    bench.pending.update(groups)
+    return bench.cycle
+
+
+async def link_reset(bench, cycles):
+    """Hold the link reset input high; return the first cycle in which it is low again."""
+    bench.link_reset = True
+    await bench.run(cycles)
+    bench.link_reset = False
+    return bench.cycle
+
+
+def switch_cycle(entry):
+    """The cycle in which a recorded switch was high, as the bench drove it."""
+    return entry[1] - 1
+
+
+def expect_after_fall(bench, groups, count, fell, rose):
+    """Check each group's first switch since count against the link reset it waited for."""
+    for group in groups:
+        entries = [entry for entry in bench.switches[count:] if entry[0] == group]
+        if not entries:
+            bench.error(f"group {group}: no switch after the link reset fell at cycle {fell}")
+            continue
+        cycle = switch_cycle(entries[0])
+        if rose <= cycle < fell:
+            bench.error(f"group {group}: switch at cycle {cycle} with the link reset high from "
+                        f"{rose} to {fell - 1}")
+        elif cycle - fell < WINDOW:
+            bench.error(f"group {group}: switch at cycle {cycle}, {cycle - fell} cycles after "
+                        f"the link reset fell at {fell}, expected at least {WINDOW}")
+        elif cycle - fell > WINDOW + LAG:
+            bench.error(f"group {group}: switch at cycle {cycle}, {cycle - fell} cycles after "
+                        f"the link reset fell at {fell}, expected at most {WINDOW + LAG}")
+        else:
+            bench.log.info("link reset: group %d switched %d cycles after the reset fell",
+                           group, cycle - fell)
+
+
+@cocotb.test()
+async def test_gang_switch_link_reset_window(dut):
+    """A link reset in a switch window restarts it, so the switch comes 32 cycles after it falls."""
+    bench = GangBench(dut, cocotb.RANDOM_SEED, 40000)
+    await bench.start()
+    await bench.reset()
+
+    # Raise the reset at every offset of the window, up to the cycle of the switch itself
+    offsets = list(range(WINDOW + 1))
+    bench.rng.shuffle(offsets)
+    for offset in offsets:
+        group = bench.rng.randrange(bench.groups)
+        count = len(bench.switches)
+        start = pend_groups(bench, [group])
+        await bench.run(offset)
+        if any(entry[0] == group for entry in bench.switches[count:]):
+            bench.error(f"group {group}: switch {offset} cycles into its window, expected at "
+                        f"least {WINDOW}")
+        rose = bench.cycle
+        fell = await link_reset(bench, bench.rng.randint(1, 6))
+        await bench.wait_switch(group, count)
+        bench.log.info("link reset: group %d pending at cycle %d, reset from %d to %d", group,
+                       start, rose, fell - 1)
+        expect_after_fall(bench, [group], count, fell, rose)
+        await bench.run(4)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_switch_link_reset_held(dut):
+    """A link reset held across the point of the switch defers it to 32 cycles after it falls."""
+    bench = GangBench(dut, cocotb.RANDOM_SEED, 40000)
+    await bench.start()
+    await bench.reset()
+
+    for trial in range(12):
+        # Pend one group or every group, raising the reset inside the window or before it
+        if bench.rng.random() < 0.5:
+            groups = [bench.rng.randrange(bench.groups)]
+        else:
+            groups = list(range(bench.groups))
+        count = len(bench.switches)
+        early = trial % 3 == 0
+        if early:
+            rose = bench.cycle
+            bench.link_reset = True
+            await bench.run(bench.rng.randint(1, 8))
+            start = pend_groups(bench, groups)
+        else:
+            start = pend_groups(bench, groups)
+            await bench.run(bench.rng.randrange(WINDOW - 8, WINDOW))
+            rose = bench.cycle
+            bench.link_reset = True
+
+        # Hold the reset past the cycle in which the switch would have come
+        would = start + WINDOW
+        held = would + LAG + bench.rng.randint(1, 3 * WINDOW) - bench.cycle
+        fell = await link_reset(bench, held)
+        if any(entry[0] in groups for entry in bench.switches[count:]):
+            bench.error(f"groups {groups}: switch while the link reset was high from {rose} "
+                        f"to {fell - 1}")
+        bench.log.info("link reset: trial %d, groups %s pending at cycle %d, switch due at %d "
+                       "without the reset, reset from %d to %d", trial, groups, start, would,
+                       rose, fell - 1)
+        for group in groups:
+            await bench.wait_switch(group, count)
+        expect_after_fall(bench, groups, count, fell, rose)
+        await bench.run(4)
     bench.finish()

@@ -21,6 +21,7 @@ module mcq_contain_check #(
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
     input wire [                NUM_PORTS-1:0] s_gang_ack,
+    input wire                                 s_link_rst,
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch
 );
 
@@ -63,6 +64,17 @@ module mcq_contain_check #(
   a_tick_spacing :
   assert property (@(posedge clk) disable iff (rst || !armed)
       ctl_hol_tick && tick_seen_reg |-> tick_gap_reg == `MCQ_TIMEOUT_TICK - 1);
+
+  // Count the cycles since the link reset was last seen
+  logic [RUN_W-1:0] link_run_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || s_link_rst) begin
+      link_run_reg <= '0;
+    end else if (link_run_reg != '1) begin
+      link_run_reg <= link_run_reg + 1'b1;
+    end
+  end
 
   genvar row;
   genvar column;
@@ -206,6 +218,14 @@ module mcq_contain_check #(
           ctl_gang_switch[gang] |-> in_drain_reg[FIRST+:LANES] == '0 &&
           !(s_drain_go && (s_drain_row & ~LANE_MASK) == FIRST_INDEX));
 
+      // Keep every switch clear of the link reset
+      // The unit takes the reset as it stands, so a switch needs it low in
+      // its own cycle and the 32 cycles before. No switch comes while the
+      // reset is high, in the cycle it falls or in the 31 cycles after.
+      a_switch_link_reset :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          ctl_gang_switch[gang] |-> !s_link_rst && link_run_reg >= GANG_RUN);
+
       // Hold the group's rows through the window
       a_switch_held :
       assert property (@(posedge clk) disable iff (rst || !armed)
@@ -248,5 +268,6 @@ bind mcq_contain mcq_contain_check #(
     .cfg_gang_active(cfg_gang_active),
     .cfg_gang_block (cfg_gang_block),
     .s_gang_ack     (s_gang_ack),
+    .s_link_rst     (s_link_rst),
     .ctl_gang_switch(ctl_gang_switch)
 );

@@ -15,6 +15,7 @@ module mcq_contain_cover #(
     input wire [                NUM_PORTS-1:0] evt_drain_done,
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
+    input wire                                 s_link_rst,
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch
 );
 
@@ -34,11 +35,13 @@ module mcq_contain_cover #(
   logic [NUM_PORTS-1:0] discard_reg;
   logic [NUM_PORTS-1:0] hold_reg;
   logic                 command_reg;
+  logic                 link_rst_reg;
 
   always_ff @(posedge clk) begin
-    discard_reg <= ctl_row_discard;
-    hold_reg    <= ctl_row_hold;
-    command_reg <= s_drain_go || s_drain_resume;
+    discard_reg  <= ctl_row_discard;
+    hold_reg     <= ctl_row_hold;
+    command_reg  <= s_drain_go || s_drain_resume;
+    link_rst_reg <= s_link_rst;
   end
 
   // Drain ends with and without discard
@@ -72,11 +75,27 @@ module mcq_contain_cover #(
       cover property (@(posedge clk) disable iff (rst || !armed)
           evt_drain_done[FIRST] && cfg_gang_active[gang]);
 
-      // A switch window broken off by a late word, with no command behind it
+      // A switch window broken off by a late word, with no command or link reset behind it
       c_gang_window_abort :
       cover property (@(posedge clk) disable iff (rst || !armed)
           cfg_gang_block[gang] && !cfg_gang_active[gang] && hold_reg[FIRST] &&
-          !ctl_row_hold[FIRST] && !command_reg);
+          !ctl_row_hold[FIRST] && !command_reg && !link_rst_reg);
+
+      // Remember a window broken off by the link reset until the change ends
+      logic restarted_reg;
+
+      always_ff @(posedge clk) begin
+        if (rst || !cfg_gang_block[gang]) begin
+          restarted_reg <= 1'b0;
+        end else if (hold_reg[FIRST] && !ctl_row_hold[FIRST] && link_rst_reg) begin
+          restarted_reg <= 1'b1;
+        end
+      end
+
+      // A switch after a window that the link reset restarted
+      c_gang_link_reset_restart :
+      cover property (@(posedge clk) disable iff (rst || !armed)
+          ctl_gang_switch[gang] && restarted_reg);
     end
   endgenerate
 
@@ -95,5 +114,6 @@ bind mcq_contain mcq_contain_cover #(
     .evt_drain_done (evt_drain_done),
     .cfg_gang_active(cfg_gang_active),
     .cfg_gang_block (cfg_gang_block),
+    .s_link_rst     (s_link_rst),
     .ctl_gang_switch(ctl_gang_switch)
 );

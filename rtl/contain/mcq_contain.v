@@ -18,6 +18,8 @@ module mcq_contain #(
     input  wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
     input  wire [                NUM_PORTS-1:0] s_gang_ack,
     input  wire [                NUM_PORTS-1:0] s_egress_idle,
+    // Link reset pin, synchronized to clk
+    input  wire                                 s_link_rst,
     output wire [                NUM_PORTS-1:0] ctl_row_hold,
     output wire [                NUM_PORTS-1:0] ctl_row_discard,
     output wire [                NUM_PORTS-1:0] ctl_row_apply,
@@ -316,10 +318,14 @@ module mcq_contain #(
       // packet that started on one of them just before shows up in the row
       // terms within the window. A drain command to any row of the group
       // stops the window in the cycle it arrives, so no drain can start on
-      // the edge of a switch.
+      // the edge of a switch. The core copy of the link reset pin stops the
+      // window too, because the reset markers of a link reset must meet all
+      // four lanes in the same mode. The copy rises before the first marker
+      // can reach the core, and a marker still in flight when it falls
+      // reaches the core well inside the window that follows.
       wire ready = cfg_gang_block[gang] && ack_all_reg && &row_empty[FIRST+:LANES] &&
           &column_empty[FIRST+:LANES] && &egress_idle_reg[FIRST+:LANES] &&
-          &drain_idle[FIRST+:LANES] && !(|row_go[FIRST+:LANES]);
+          &drain_idle[FIRST+:LANES] && !(|row_go[FIRST+:LANES]) && !s_link_rst;
 
       reg confirm_reg;
       reg [GANG_COUNT_W-1:0] count_reg;

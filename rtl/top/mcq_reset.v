@@ -7,12 +7,14 @@ module mcq_reset (
     input  wire link_rst_n,
     output wire core_rst,
     output wire link_core_rst,
-    output wire link_rst
+    output wire link_rst,
+    output wire core_link_rst
 );
 
   wire core_run_core;
   wire core_run_link;
   wire link_run_link;
+  wire link_run_core;
   wire link_core_rst_core;
 
   reg  core_rst_reg;
@@ -50,6 +52,21 @@ module mcq_reset (
       .q  (link_run_link)
   );
 
+  // Sample the link reset pin in the core clock
+  // The gang switch control holds a switch off while this copy is high. It is
+  // taken from the pin rather than from the link-side reset register, so it
+  // rises several core cycles before the first reset marker can reach the
+  // core, which needs at least two more link cycles and the FIFO pointer
+  // synchronizer.
+  mcq_sync2 #(
+      .WIDTH(1)
+  ) u_link_in_core_sync (
+      .clk(core_clk),
+      .rst(1'b0),
+      .d  (link_rst_n),
+      .q  (link_run_core)
+  );
+
   // Register the link-side resets
   always @(posedge link_clk) begin
     link_core_rst_reg <= !core_run_link;
@@ -78,5 +95,6 @@ module mcq_reset (
   assign core_rst      = core_rst_reg;
   assign link_core_rst = link_core_rst_reg;
   assign link_rst      = link_rst_reg;
+  assign core_link_rst = !link_run_core;
 
 endmodule

@@ -45,6 +45,7 @@ module mcq_top (
   wire core_rst;
   wire link_core_rst;
   wire link_rst;
+  wire core_link_rst;
 
   mcq_reset u_reset (
       .core_clk     (core_clk),
@@ -53,7 +54,8 @@ module mcq_top (
       .link_rst_n   (link_rst_n),
       .core_rst     (core_rst),
       .link_core_rst(link_core_rst),
-      .link_rst     (link_rst)
+      .link_rst     (link_rst),
+      .core_link_rst(core_link_rst)
   );
 
   // Configuration
@@ -303,6 +305,7 @@ module mcq_top (
       .s_drain_row    (ctl_drain_row),
       .s_drain_discard(ctl_drain_discard),
       .s_drain_resume (ctl_drain_resume),
+      .s_link_rst     (core_link_rst),
       .s_ingress_idle (ingress_idle),
       .s_dep_idle     (dep_idle),
       .s_column_empty (column_empty),
