@@ -1458,7 +1458,7 @@ traffic has drained. You run one module with, for example,
        ``test_member_descriptor_stop``, ``test_gang_register_walk``,
        ``test_commit_probes_every_cycle``, ``test_link_reset_behind_discard``,
        ``test_input_disable_last_beat``, ``test_short_reset_lane_ahead``,
-       ``test_short_reset_resend``
+       ``test_short_reset_resend``, ``test_switch_held_by_link_reset``
      - Directed cases. Errored packets from ports to an output gang whose
        leader cuts through are dropped, because the gang stores them whole,
        while the port in the same mask sends them errored. A member row
@@ -1497,7 +1497,16 @@ traffic has drained. You run one module with, for example,
        a drain, an adapter reset and the enable. Two cases run a link reset
        of 2 link cycles, one after the word of a one-beat packet on a
        lane 4 link cycles ahead of the others, and one as a packet with a
-       lane event is offered, so that it is sent again whole
+       lane event is offered, so that it is sent again whole. The last test
+       gangs and splits a quiet group by the change procedure with
+       ``link_rst_n`` falling 2 to 28 core cycles after the commit and held
+       400 core cycles, then gangs and splits it under 12 pulses of 8 link
+       cycles with gaps of 4 to 28 core cycles, while ``GANG_STATUS`` is read
+       every 3 core cycles. The group must stay pending from 3 core cycles
+       after the fall, and no read may show the switch before 32 core cycles
+       after the last rise. A read bounds the switch to within 3 core cycles,
+       so a switch up to 3 core cycles early can pass. Traffic through the
+       group and between every pair of ports follows each change
    * - ``test_gang_review``
      - ``test_leader_descriptor_stop``,
        ``test_gang_credit_loss_each_lane``

@@ -3,8 +3,9 @@
 from collections import Counter
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from apb_access import APB_LIMIT
 from contain import ENABLE_RACE, everyone
 from drain import drain_row
 from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS, FabricEnv, WatchdogError, knob
@@ -588,6 +589,341 @@ async def test_link_reset_near_switch(dut):
                  "%d failed %s", -before, after, len(failed), failed)
     if not failed:
         await env.drain(limit=8000)
+    env.finish()
+
+
+# Gang switch held by a link reset
+
+# Core cycles after the commit edge at which the link reset falls. The group can
+# switch no earlier than 32 core cycles after the commit, once the ingresses have
+# applied it and the group has stayed empty, so a fall up to 29 core cycles after
+# takes hold before it could switch. The latest fall keeps one cycle in hand.
+HELD_FALLS = (2, 12, 22, 25, 26, 27, 28)
+HELD_FALL_LATEST = HELD_FALLS[-1]
+
+# The switch sees link_rst_n through two flops in the core clock. Counting core
+# edges from the last one before the pin moves, no switch may happen on edges
+# fall + 3 to rise + 31, and rise + 32 is the first on which one may.
+HOLD_FROM_FALL = 3
+HOLD_TO_RISE = 32
+
+# Gaps from a pulse's rise to the next fall, in core cycles. A fall up to 29
+# core cycles after the rise holds the group from rise + 32 on, so no edge is
+# left for a switch between two pulses, and one cycle is kept in hand.
+PULSE_GAP_SHORTEST = 4
+PULSE_GAP_LONGEST = HOLD_TO_RISE - HOLD_FROM_FALL - 1
+
+# Minimum reset width of Resets, eight cycles of the slower clock (the link clock)
+PULSE_WIDTH_PS = 8 * LINK_PERIOD_PS
+
+# Picoseconds that a pin change keeps away from a core edge, so its core cycle is exact
+EDGE_MARGIN_PS = 50
+
+# Core cycles after the last release within which the group must show its switch
+SWITCH_LIMIT = 2000
+
+# Widest spacing of two GANG_STATUS reads, in core cycles. A read with no wait
+# state takes 3 core cycles, and the switch is bounded only to the span between
+# the last read that shows it pending and the first that shows it done.
+POLL_LIMIT = 4
+
+
+async def apb_at(env, core, address, value=None):
+    """One APB access, a write when value is given, with the core edges that bound it.
+
+    Returns (first, last, read data). The register block sees the setup phase on
+    edge first, and the master takes the data on the falling edge after edge last.
+    Read data shows the state after one of the edges from first - 1 to last, and a
+    write takes effect on edge last + 1.
+    """
+    dut = env.dut
+    bus = env.apb.bus
+    write = value is not None
+    async with env.apb_lock:
+        while not env.apb.idle:
+            await RisingEdge(dut.core_clk)
+        await RisingEdge(dut.core_clk)
+        bus.paddr.value = address
+        bus.pwrite.value = int(write)
+        bus.pwdata.value = value if write else 0
+        bus.pstrb.value = 0xF if write else 0
+        bus.pprot.value = 0
+        bus.penable.value = 0
+        bus.psel.value = 1
+        await FallingEdge(dut.core_clk)
+        first = core.count + 1
+        await RisingEdge(dut.core_clk)
+        bus.penable.value = 1
+        waits = 0
+        while True:
+            await FallingEdge(dut.core_clk)
+            if int(bus.pready.value) or waits > APB_LIMIT:
+                break
+            waits += 1
+        last = core.count
+        data = int(bus.prdata.value)
+        error = int(bus.pslverr.value)
+        await RisingEdge(dut.core_clk)
+        bus.psel.value = 0
+        bus.penable.value = 0
+        bus.pwrite.value = 0
+        bus.pstrb.value = 0
+    if waits > APB_LIMIT or error:
+        env.error(f"APB access to {address:#05x} ended with {waits} wait states and PSLVERR "
+                  f"{error}")
+    elif write:
+        env.stats.register_write(address, value, env.cycle)
+    return first, last, data
+
+
+class HeldSwitch:
+    """A gang change of the group with link resets over it and GANG_STATUS read throughout."""
+
+    def __init__(self, env, core, target, what):
+        self.env = env
+        self.core = core
+        self.target = target
+        self.what = what
+        self.committed = None
+        self.windows = []
+        self.reads = []
+        self.resetting = True
+
+    def when(self, count):
+        return f"core cycle {count - self.committed}"
+
+    async def commit(self):
+        """Write GANG and GLOBAL_COMMIT, and keep the edge on which the commit takes effect."""
+        env = self.env
+        groups = (env.gang_target & ~(1 << GROUP)) | (self.target << GROUP)
+        env.log.info("%s: commit %#x at link cycle %d", self.what, groups, env.cycle)
+        await env.write_reg(REG_GANG, groups)
+        _, last, _ = await apb_at(env, self.core, regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        self.committed = last + 1
+        env.gang_target = groups
+        env.model.pending = {GROUP}
+
+    async def at_edge(self, count):
+        """Wait for a core edge at or after the count, and stay on that edge."""
+        await RisingEdge(self.env.dut.core_clk)
+        while self.core.count < count:
+            await RisingEdge(self.env.dut.core_clk)
+
+    def phase(self, width=None):
+        """A time after a core edge for a pin change, with the end of the width off an edge too."""
+        while True:
+            phase = self.env.rng.randrange(EDGE_MARGIN_PS, CORE_PERIOD_PS - EDGE_MARGIN_PS)
+            if width is None:
+                return phase
+            end = (phase + width) % CORE_PERIOD_PS
+            if EDGE_MARGIN_PS <= end <= CORE_PERIOD_PS - EDGE_MARGIN_PS:
+                return phase
+
+    async def fall(self, count, phase):
+        env = self.env
+        await self.at_edge(count)
+        await Timer(phase, unit="ps")
+        if any(env.inflight) or env.delayed:
+            env.error(f"{self.what}: a packet is on a link when the link reset falls")
+        env.dut.link_rst_n.value = 0
+        env.in_reset = True
+        self.windows.append([self.core.count, None])
+
+    def rise(self):
+        env = self.env
+        env.eg_in_packet = [False] * env.num_ports
+        env.in_reset = False
+        env.dut.link_rst_n.value = 1
+        self.windows[-1][1] = self.core.count
+
+    async def hold(self, after, cycles):
+        """Hold the link reset low for the given core cycles from a core cycle after the commit."""
+        await self.fall(self.committed + after, self.phase())
+        await self.at_edge(self.windows[-1][0] + cycles)
+        await Timer(self.phase(), unit="ps")
+        self.rise()
+        self.resetting = False
+        await self.env.wait_ready()
+
+    async def pulses(self, after, count):
+        """Pulses of the minimum width from a core cycle after the commit, gaps under 32 cycles."""
+        env = self.env
+        start = self.committed + after
+        for _ in range(count):
+            await self.fall(start, self.phase(PULSE_WIDTH_PS))
+            await Timer(PULSE_WIDTH_PS, unit="ps")
+            self.rise()
+            start = self.windows[-1][1] + env.rng.randrange(PULSE_GAP_SHORTEST,
+                                                            PULSE_GAP_LONGEST + 1)
+        self.resetting = False
+        await env.wait_ready()
+
+    async def poll(self):
+        """Read GANG_STATUS back to back until the group shows its new state."""
+        while True:
+            read = await apb_at(self.env, self.core, REG_GANG_STATUS)
+            self.reads.append(read)
+            status = read[2]
+            active = status & STATUS_ACTIVE_MASK
+            pending = (status >> STATUS_PENDING_SHIFT) & STATUS_ACTIVE_MASK
+            if ((active >> GROUP) & 1) == self.target and not (pending >> GROUP) & 1:
+                return
+            if not self.resetting and self.core.count - self.windows[-1][1] > SWITCH_LIMIT:
+                return
+
+    def check(self):
+        """Check the switch against the hold of every link reset, in core cycles."""
+        env = self.env
+        what = self.what
+        old = 1 - self.target
+        first_fall = self.windows[0][0]
+        last_rise = self.windows[-1][1]
+
+        # Check that the pulses leave no core edge for a switch between them
+        for (_, rise), (fall, _) in zip(self.windows, self.windows[1:]):
+            if fall + HOLD_FROM_FALL > rise + HOLD_TO_RISE:
+                env.error(f"{what}: link reset falls {fall - rise} core cycles after the rise "
+                          f"before it, which leaves the group edges to switch on")
+
+        # Find the last read that shows the change pending and the first that shows it done
+        pending_from = None
+        switched_by = None
+        widest = 0
+        previous = None
+        for first, last, status in self.reads:
+            if previous is not None:
+                widest = max(widest, last - previous)
+            previous = last
+            state = ((status >> GROUP) & 1, (status >> (STATUS_PENDING_SHIFT + GROUP)) & 1)
+            if state == (old, 1):
+                pending_from = first
+            elif state == (self.target, 0):
+                switched_by = last
+                break
+            else:
+                env.error(f"{what}: GANG_STATUS read at {self.when(last)} shows group {GROUP} "
+                          f"in state {state[0]} with pending {state[1]}, expected state {old} "
+                          f"pending or state {self.target} done")
+        if widest > POLL_LIMIT:
+            env.error(f"{what}: GANG_STATUS reads up to {widest} core cycles apart, more than "
+                      f"{POLL_LIMIT}, so the hold is not watched throughout")
+        if None not in (pending_from, switched_by) and switched_by - pending_from > POLL_LIMIT:
+            env.error(f"{what}: the reads bound the switch only to core cycles "
+                      f"{pending_from - self.committed} to {switched_by - self.committed}, "
+                      f"more than {POLL_LIMIT} apart")
+        window = (f"link_rst_n fell at {self.when(first_fall)} after the commit and rose for "
+                  f"the last time at {self.when(last_rise)} after {len(self.windows)} low "
+                  f"period(s), so no switch from {self.when(first_fall + HOLD_FROM_FALL)} to "
+                  f"{self.when(last_rise + HOLD_TO_RISE - 1)}")
+        if switched_by is None:
+            env.error(f"{what}: group {GROUP} not switched {SWITCH_LIMIT} core cycles after the "
+                      f"last release, {window}")
+            return None
+
+        # Fail a switch whose reads put it inside the hold
+        # The switch lies on an edge from pending_from to switched_by, and each bound is
+        # compared with switched_by. A switch up to that span early, 3 core cycles with
+        # reads of no wait state and never more than POLL_LIMIT, can therefore pass.
+        if pending_from is None or pending_from < first_fall + HOLD_FROM_FALL:
+            if switched_by < last_rise + HOLD_TO_RISE:
+                env.error(f"{what}: group {GROUP} switched by {self.when(switched_by)}, with no "
+                          f"read showing it pending after the reset took hold, so the hold "
+                          f"cannot be checked ({window})")
+        elif switched_by <= last_rise:
+            env.error(f"{what}: group {GROUP} switched while the link reset was held, between "
+                      f"{self.when(pending_from)} and {self.when(switched_by)}, {window}")
+        elif switched_by < last_rise + HOLD_TO_RISE:
+            env.error(f"{what}: group {GROUP} switched by {switched_by - last_rise} core "
+                      f"cycles after link_rst_n rose (still pending {pending_from - last_rise} "
+                      f"after), expected no switch before {HOLD_TO_RISE}, {window}")
+        start = pending_from if pending_from is not None else self.committed
+        env.log.info("%s: %d reads of GANG_STATUS at most %d core cycles apart, group %d "
+                     "switched between %s and %s, %d to %d core cycles after the last rise, "
+                     "%s", what, len(self.reads), widest, GROUP, self.when(start),
+                     self.when(switched_by), start - last_rise, switched_by - last_rise, window)
+        return switched_by - last_rise
+
+
+async def change_held(env, core, target, what, drive):
+    """Gang or split the group by the change procedure, with link resets over the switch."""
+    rows = commit_tests.group_rows(GROUP)
+    bits = commit_tests.group_bits(GROUP)
+
+    # Stop all traffic of the group, wait for its counts and disable its ports
+    if not env.quiet():
+        env.error(f"{what}: traffic still runs at the gang commit")
+    env.model.held_mask = bits
+    env.held_rows = set(rows)
+    await commit_tests.wait_group_quiet(env, rows)
+    await env.write_enables(env.model.in_enable & ~bits, env.model.out_enable & ~bits)
+
+    # Commit, then read GANG_STATUS throughout the link resets
+    held = HeldSwitch(env, core, target, what)
+    await held.commit()
+    poller = cocotb.start_soon(held.poll())
+    await drive(held)
+    await poller
+    after = held.check()
+
+    # Follow the switch and enable the group in its new state
+    await env.wait_gangs()
+    enabled = 1 << (LANES * GROUP) if target else bits
+    await env.write_enables(env.model.in_enable | enabled, env.model.out_enable | enabled)
+    env.model.held_mask = 0
+    env.held_rows = set()
+    for adapter in env.adapters + list(env.gang_adapters.values()):
+        adapter.blocked = False
+    return after
+
+
+async def traffic_after(env, what):
+    """Send through the group in its new state and between every pair of endpoints."""
+    send_through_group(env)
+    send_pairs(env, endpoints(env), endpoints(env))
+    await env.drain(limit=8000)
+    env.log.info("%s: traffic through %s checked", what, describe(env))
+
+
+@cocotb.test()
+async def test_switch_held_by_link_reset(dut):
+    env = FabricEnv(dut, seed=3714, credit_delay=8, cycle_limit=200000)
+    await env.start()
+    if env.num_ports < 2 * LANES:
+        env.error(f"held switch: {env.num_ports} ports leave no port outside group {GROUP}")
+        env.finish()
+        return
+    core = CoreCycles(dut)
+    held_cycles = knob("MCQ_HELD_CYCLES", 400)
+    pulses = knob("MCQ_HELD_PULSES", 12)
+    env.log.info("held switch: group %d ganged and split with link_rst_n falling %s core "
+                 "cycles after the commit and held %d core cycles, then ganged and split under "
+                 "%d pulses of %d link cycles with gaps of %d to %d core cycles", GROUP, HELD_FALLS,
+                 held_cycles, pulses, PULSE_WIDTH_PS // LINK_PERIOD_PS, PULSE_GAP_SHORTEST,
+                 PULSE_GAP_LONGEST)
+
+    # Send traffic through the group as ports first
+    send_pairs(env, endpoints(env), endpoints(env))
+    await env.drain(limit=8000, statistics=False)
+
+    # Gang and split the group under a long link reset, falling at each offset in turn
+    seen = {}
+    for after in HELD_FALLS:
+        for target, what in ((1, "held gang"), (0, "held split")):
+            seen[(what, after)] = await change_held(
+                env, core, target, f"{what}, fall at {after}",
+                lambda held, after=after: held.hold(after, held_cycles))
+            await traffic_after(env, f"{what}, fall at {after}")
+
+    # Gang it under pulses of the minimum width from the earliest fall, and split it from the latest
+    for target, what, after in ((1, "pulsed gang", HELD_FALLS[0]),
+                                (0, "pulsed split", HELD_FALL_LATEST)):
+        seen[(what, after)] = await change_held(
+            env, core, target, f"{what}, first fall at {after}",
+            lambda held, after=after: held.pulses(after, pulses))
+        await traffic_after(env, f"{what}, first fall at {after}")
+    core.stop()
+    env.log.info("held switch: switch seen this many core cycles after the last release %s",
+                 {f"{what} falling at {after}": cycles for (what, after), cycles in seen.items()})
     env.finish()
 
 
