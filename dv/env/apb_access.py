@@ -11,11 +11,18 @@ def strobe_mask(strobes):
     return sum(0xFF << (8 * byte) for byte in range(4) if (strobes >> byte) & 1)
 
 
-async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_LIMIT):
-    """Drive one transfer, a write when value is given, and return read data, PSLVERR and waits.
+async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_LIMIT,
+                       core=None):
+    """Drive one transfer, a write when value is given.
 
-    The transfer is given up after limit wait states. A write that the switch
-    accepts is passed on to the statistics model.
+    Returns read data, PSLVERR, wait states and the core edges first and last
+    that bound the transfer, counted by core (a core-edge counter) when it is
+    given and None otherwise. The register block sees the setup phase on edge
+    first, and the master takes the data on the falling edge after edge last,
+    so read data shows the state after one of the edges from first - 1 to last,
+    and a write takes effect on edge last + 1. The transfer is given up after
+    limit wait states. A write that the switch accepts is passed on to the
+    statistics model.
     """
     dut = env.dut
     bus = env.apb.bus
@@ -32,6 +39,10 @@ async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_
         bus.pprot.value = prot
         bus.penable.value = 0
         bus.psel.value = 1
+        first = last = None
+        if core is not None:
+            await FallingEdge(dut.core_clk)
+            first = core.count + 1
         await RisingEdge(dut.core_clk)
         bus.penable.value = 1
         waits = 0
@@ -42,6 +53,8 @@ async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_
             waits += 1
             if waits > limit:
                 break
+        if core is not None:
+            last = core.count
         data = int(bus.prdata.value)
         error = int(bus.pslverr.value)
         await RisingEdge(dut.core_clk)
@@ -51,4 +64,4 @@ async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_
         bus.pstrb.value = 0
     if write and not error:
         env.stats.register_write(address, value & strobe_mask(strobes), env.cycle)
-    return data, error, waits
+    return data, error, waits, first, last

@@ -3,9 +3,9 @@
 from collections import Counter
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import RisingEdge, Timer
 
-from apb_access import APB_LIMIT
+from apb_access import APB_LIMIT, apb_transfer
 from contain import ENABLE_RACE, everyone
 from drain import drain_row
 from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS, FabricEnv, WatchdogError, knob
@@ -631,48 +631,13 @@ POLL_LIMIT = 4
 async def apb_at(env, core, address, value=None):
     """One APB access, a write when value is given, with the core edges that bound it.
 
-    Returns (first, last, read data). The register block sees the setup phase on
-    edge first, and the master takes the data on the falling edge after edge last.
-    Read data shows the state after one of the edges from first - 1 to last, and a
-    write takes effect on edge last + 1.
+    Returns (first, last, read data), with first and last as apb_transfer gives
+    them, and fails the test on PSLVERR or a transfer given up.
     """
-    dut = env.dut
-    bus = env.apb.bus
-    write = value is not None
-    async with env.apb_lock:
-        while not env.apb.idle:
-            await RisingEdge(dut.core_clk)
-        await RisingEdge(dut.core_clk)
-        bus.paddr.value = address
-        bus.pwrite.value = int(write)
-        bus.pwdata.value = value if write else 0
-        bus.pstrb.value = 0xF if write else 0
-        bus.pprot.value = 0
-        bus.penable.value = 0
-        bus.psel.value = 1
-        await FallingEdge(dut.core_clk)
-        first = core.count + 1
-        await RisingEdge(dut.core_clk)
-        bus.penable.value = 1
-        waits = 0
-        while True:
-            await FallingEdge(dut.core_clk)
-            if int(bus.pready.value) or waits > APB_LIMIT:
-                break
-            waits += 1
-        last = core.count
-        data = int(bus.prdata.value)
-        error = int(bus.pslverr.value)
-        await RisingEdge(dut.core_clk)
-        bus.psel.value = 0
-        bus.penable.value = 0
-        bus.pwrite.value = 0
-        bus.pstrb.value = 0
+    data, error, waits, first, last = await apb_transfer(env, address, value, core=core)
     if waits > APB_LIMIT or error:
         env.error(f"APB access to {address:#05x} ended with {waits} wait states and PSLVERR "
                   f"{error}")
-    elif write:
-        env.stats.register_write(address, value, env.cycle)
     return first, last, data
 
 

@@ -51,7 +51,7 @@ def charges_home(env, rows, columns):
 
 async def transfer(env, address, value=None, strobes=0xF):
     """One APB transfer with the given strobes, returning read data and PSLVERR."""
-    data, error, waits = await apb_transfer(env, address, value, strobes)
+    data, error, waits, _, _ = await apb_transfer(env, address, value, strobes)
     if waits > APB_LIMIT:
         env.error(f"access to {address:#06x} not ready within {APB_LIMIT} core cycles")
     return data, error
