@@ -679,7 +679,8 @@ Clocking and resets
 
 The core and link clocks are asynchronous. Every crossing goes through the
 async FIFO or the two-flop synchronizer wrappers. ``mcq_reset`` makes three
-synchronous resets from the two reset inputs:
+synchronous resets from the two reset inputs, and a core copy of the link
+reset:
 
 .. list-table::
    :header-rows: 1
@@ -702,6 +703,10 @@ synchronous resets from the two reset inputs:
    * - ``link_rst``
      - Link
      - Link-side framing and handshakes only, never FIFO pointers
+   * - ``core_link_rst``
+     - Core
+     - Nothing. It is ``link_rst_n`` through its own two-flop synchronizer
+       in the core clock, and holds a gang switch off (*Switching a group*)
 
 Every ingress and credit port holds ``tready`` or ``tvalid`` low while
 ``link_rst`` or ``link_core_rst`` is asserted. An egress port does the same

@@ -9,7 +9,7 @@ reading of the plan and the requirements, and all six cases held. Rows 26 to
 34 came from a review of the containment and statistics additions, and each
 fix is now in the specification and the RTL. Row 35 was found by the
 exactly-once proof and row 36 by reading the timeout rule against the egress
-credit, and both fixes are in the specification and the RTL. Rows 41 to 47
+credit, and both fixes are in the specification and the RTL. Rows 41 to 48
 concern port ganging. Rows 46 and 47 were found by top-level tests written
 against the specification, and row 48 by reading the ingress.
 
@@ -553,10 +553,14 @@ by a reader given only the requirements and the architecture plan.
        (*Gang commit* in *Memmingen-CICQ interface*). In simulation the
        four synchronizers are alike and the case cannot be shown at the top
        level.
-     - ``test_switch_held_by_link_reset`` (the switch held while the reset
-       is held and for 32 core cycles after), ``test_link_reset_near_switch``
-       (traffic after a reset on every cycle around a switch), the
-       ``mcq_contain`` bench and ``a_switch_link_reset``
+     - ``test_switch_held_by_link_reset`` (no switch while the reset is
+       held), the ``mcq_contain`` bench and ``a_switch_link_reset`` (no
+       switch while the reset is seen and for 32 core cycles after, cycle by
+       cycle), ``test_link_reset_near_switch`` (traffic after a reset on
+       every cycle around a switch). At the ports the reset markers keep a
+       group busy for about 9 core cycles after the release, so the switch
+       comes more than 32 core cycles after it with or without the hold,
+       and only the bench and the assertion check the hold's end
 
 The review also recomputed these and found them holding: the unloaded
 cut-through latency (about 27 core cycles with clock phase), the class 0 bound

@@ -1649,7 +1649,8 @@ Link reset
 
 A link reset is applied to the link layer outside the switch at the same
 time, so every port restarts at a packet boundary. It resets the port-side
-framing and handshakes only. Words already in an ingress FIFO are kept and
+framing and handshakes only, and holds off the switch of a pending gang
+change (*Gang commit*). Words already in an ingress FIFO are kept and
 written, and an ingress packet left open is closed as for link loss once its
 FIFO has drained to it. The first word accepted after the reset starts a
 packet. An egress port whose first word of a packet had moved discards the

@@ -122,6 +122,20 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
        drain goes back to waiting
      - ``mcq_contain_cover``
      - ``test_drain_basic``
+   * - ``c_gang_join``, ``c_gang_split``, ``c_gang_drain_done``: a group
+       that gangs, one that splits, and a drain of a gang's leader that ends
+     - ``mcq_contain_cover``
+     - drain unit bench, ``test_gang_contain``, ``test_gang_commit``
+       (``c_gang_join`` also every gang module that forms a gang)
+   * - ``c_gang_window_abort``: a switch window broken off by a late word,
+       with no command or link reset behind it
+     - ``mcq_contain_cover``
+     - drain unit bench, ``test_gang_contain``, ``test_gang_cases``
+   * - ``c_gang_link_reset_restart``: a switch after a window that the link
+       reset broke off
+     - ``mcq_contain_cover``
+     - drain unit bench (``test_gang_switch_link_reset_window`` and
+       ``test_gang_switch_link_reset_held``)
    * - ``c_commit_refused_row``, ``c_commit_refused_index``,
        ``c_commit_refused_column``: a row commit that fails its checks, a
        command to a port at ``NUM_PORTS`` or above, a column commit with a
@@ -1505,8 +1519,12 @@ traffic has drained. You run one module with, for example,
        every 3 core cycles. The group must stay pending from 3 core cycles
        after the fall, and no read may show the switch before 32 core cycles
        after the last rise. A read bounds the switch to within 3 core cycles,
-       so a switch up to 3 core cycles early can pass. Traffic through the
-       group and between every pair of ports follows each change
+       so a switch up to 3 core cycles early can pass. The reset markers keep
+       the group busy for about 9 core cycles after the rise, so the switch
+       comes more than 32 core cycles after it with or without the hold, and
+       only the falls of 25 to 28 core cycles after the commit would fail
+       without it. Traffic through the group and between every pair of
+       ports follows each change
    * - ``test_gang_review``
      - ``test_leader_descriptor_stop``,
        ``test_gang_credit_loss_each_lane``

@@ -162,20 +162,20 @@ probes, and the containment tests whole. `dv/Makefile` sets every window, and
 you can override any of them on the command line (`WINDOW=20000`, for
 example).
 
-`bash .ci/run` on a clean clone with an empty HOME passed in 28 minutes 16
-seconds on this 8-core machine on 2026-12-22, on an earlier copy of this
-tree with the RTL of commit 54b12b0 and two fewer gang test functions, with
-a layout and a model build of `make measure` beside it. The last run before
-port ganging, on commit 8314ad0, passed in 26 minutes 17 seconds.
-*Known issues* says where the time goes.
+`bash .ci/run` on a clean clone with an empty HOME passed in 19 minutes 53
+seconds on this 8-core machine on 2026-12-22, on commit 6b64e87, with
+nothing else running. An earlier run on a copy with the RTL of commit
+54b12b0 passed in 28 minutes 16 seconds with a layout and a model build of
+`make measure` beside it, and the last run before port ganging, on commit
+8314ad0, in 26 minutes 17 seconds. *Known issues* says where the time goes.
 
-| Target | Cores | RTL of 54b12b0 | Before port ganging |
-|---|---|---|---|
-| `make lint` | 1 | 12:24 | 10:49 |
-| `make elab` | 1 | 8:41 | 7:23 |
-| `make coverage` | 6 | 28:06 (191 top-level tests passed and 3 expected failures, and 13 unit benches) | 26:01 (125 tests, 11 benches) |
-| `make formal` | 3 | 13:12 (30 tasks, 2,222 s of CPU) | 15:22 (24 tasks) |
-| `make mutants` (40 rows) | 3 | 9:48 | 11:52 (30 rows) |
+| Target | Cores | Commit 6b64e87, alone | RTL of 54b12b0, beside a layout | Before port ganging |
+|---|---|---|---|---|
+| `make lint` | 1 | 8:02 | 12:24 | 10:49 |
+| `make elab` | 1 | 5:19 | 8:41 | 7:23 |
+| `make coverage` | 6 | 19:41 (196 top-level tests passed and 3 expected failures, and 13 unit benches) | 28:06 (191 tests and 3 expected failures, 13 benches) | 26:01 (125 tests, 11 benches) |
+| `make formal` | 3 | 12:16 (30 tasks, 1,984 s of CPU) | 13:12 (30 tasks, 2,222 s of CPU) | 15:22 (24 tasks) |
+| `make mutants` (40 rows) | 3 | 9:29 | 9:48 | 11:52 (30 rows) |
 
 ## Measured results
 
@@ -196,19 +196,20 @@ the scheduler bench of `make test` (`make -C dv/unit osched`, seed 7) on
 the same RTL. `make measure` was not run again on the port-ganging RTL,
 where the modules of `make test` check the ports on short windows only.
 
-The gang rows are from an earlier commit of the gang RTL that is not in
-this history and whose RTL differs from that of 54b12b0, at 32 ports with
-seed 1, from `test_gang_traffic` and `test_gang_latency` run alone with the
-windows of `make measure`. The four throughput tests ran in two runs side
-by side, split by the test filter of `dv/env/run.py` (`-k`), on a machine
-shared with a layout and other simulations. The latency module took 23
-minutes (1,391 s), and the throughput tests 25 to 38 minutes each. Both
-modules were run again with the same windows on the RTL of 54b12b0, in six
-runs side by side split by `-k`, and every test passed, which includes the
-checks of each test against its target and the traffic set and multicast
-of `test_gang_traffic` run whole at 32 ports with 10 packets per input
-(342 s). The logs of that run were lost with its machine, so its figures
-are not given, and the table keeps those of the earlier run.
+The gang rows are from commit 6b64e87, at 32 ports with seed 1, from
+`test_gang_traffic` and `test_gang_latency` run with the windows and
+settings of `make measure` through `dv/env/run.py`, in six runs side by
+side split by its test filter (`-k`) after one build of the model. Every
+test passed, which includes the checks of each test against its target and
+the traffic set and multicast of `test_gang_traffic` at 32 ports with 10
+packets per input. The whole run took 13 minutes, the longest test
+(`test_gang_fan_in_out`) 11 minutes, on 8 cores shared with two 4-port and
+8-port builds. The figures are the same as those of an earlier run on an
+earlier commit of the gang RTL. The commit after 6b64e87 adds only the
+link-reset term of the gang switch (`mcq_reset`, `mcq_contain` and their
+wiring in `mcq_top`), which can only delay a group's switch while a link
+reset is seen and for 32 core cycles after it. These tests were not run
+again on that commit, so their figures name 6b64e87 only.
 At 32 ports the latency test times each pair once under each of its five
 lane skews, whatever `LATENCY_ROUNDS` asks beyond five, so the run at the
 `make test` setting that gave these rows is the same as the `make measure`
@@ -250,8 +251,9 @@ run.
 
 `doc/verification.rst` gives the test plan, the cover points, the proofs,
 the corner cases and the seeds. The coverage and proof figures below are
-from a clean-clone `.ci/run` of an earlier copy of this tree with the RTL
-of commit 54b12b0 and two fewer gang test functions.
+from the clean-clone `.ci/run` of commit 6b64e87. The later commits add
+one cover point (`c_gang_link_reset_restart`), hit by the drain unit
+bench, and one top-level test.
 The column proofs tie every gang port off, and the gang proofs of the last
 four rows of the table cover ganging at 4 ports.
 
@@ -259,7 +261,7 @@ four rows of the table cover ganging at 4 ports.
 |---|---|---|---|
 | Line coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged | at least 90% | 99.9% (2,089 of 2,092) | `make coverage` |
 | Branch coverage, the same | at least 90% | 99.6% (813 of 816) | `make coverage` |
-| Cover points of the test plan | every point hit | 87 of 87 (85 in the RTL, 2 sideband events in the testbench). `c_gang_store_forward` is hit in the scheduler bench only, and `c_seen_fill` was hit in that run only by an expected failure. `test_link_reset_lane_ahead`, added since, hits it 40 times when run alone | `make coverage` |
+| Cover points of the test plan | every point hit | 87 of 87 (85 in the RTL, 2 sideband events in the testbench). `c_gang_store_forward` is hit in the scheduler bench only, because it cannot be reached at the ports, and `c_seen_fill` 43 times in `test_gang_lanes` and `test_gang_cases` | `make coverage` |
 | Order of packets per input, output and class, 4 ports | proved | bounded to depth 21 | `make formal` |
 | Exactly once: each packet frees its words and advances its count once, 4 ports | proved | bounded to depth 14 | `make formal` |
 | Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 15 | `make formal` |
@@ -402,10 +404,13 @@ the method and the constraints. The delays of the gang ports between the
 ports and between the columns of a group, and their reason, are in
 `syn/constraint.sdc`.
 
-The tables below are from a whole run on the port-ganging RTL of commit
-54b12b0, which took 1 hour 26 minutes with three jobs on an 8-core machine
-that was also running three layouts and a CI run. Every unit and the top
-meet both clocks at both corners. The top's core setup slack (44 ps) and the
+The tables below are from a whole run on commit ef4bc51, which took 18
+minutes with three jobs on an 8-core machine that was also running the
+layout of the drain unit, `make gate` and 8-port simulations. Every unit and
+the top meet both clocks at both corners. An earlier run on the RTL of
+commit 54b12b0, before the link-reset term of the gang switch, gave the
+same figures except for the drain unit (5,008 cells, 754 um2, 1,049 ps of
+core setup slack, 47 ps of hold slack) and the top (516 cells, 267 flops). The top's core setup slack (44 ps) and the
 column's (212 ps) are positive but below a tenth of the period. On the RTL of
 release 1.0 (commit 7313171), before port ganging, every unit and the top
 met both clocks at both corners with at least a tenth of the period as setup
@@ -419,7 +424,7 @@ Crossing is the worst slack of the paths between the two clocks, which are
 bounded at one core period. The timing is taken before placement, with ideal
 clocks, no wire load and no reset paths.
 
-Leaf units (`make synth`, commit 54b12b0):
+Leaf units (`make synth`, commit ef4bc51):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -429,16 +434,16 @@ Leaf units (`make synth`, commit 54b12b0):
 | mcq_ingress | 32 | 25555 | 6717 | 0 | 4235 | 940 | 1616 | 1138 | 37 | 49 |
 | mcq_credit | 32 | 11121 | 2024 | 0 | 1633 | 1402 | 1721 | 1445 | 37 | 49 |
 | mcq_cfg | 1 | 37856 | 6892 | 0 | 5413 | 880 | - | - | 37 | - |
-| mcq_contain | 1 | 5008 | 1020 | 0 | 754 | 1049 | - | - | 47 | - |
+| mcq_contain | 1 | 5039 | 1020 | 0 | 760 | 1028 | - | - | 46 | - |
 | mcq_stats | 1 | 327624 | 46802 | 0 | 44370 | 1107 | - | - | 47 | - |
 
-Units that contain others (`make synth`, commit 54b12b0):
+Units that contain others (`make synth`, commit ef4bc51):
 
 | Unit | Instances | Cells | Flops | Macros | Area (um2) | Setup, core (ps) | Setup, link (ps) | Crossing (ps) | Hold, core (ps) | Hold, link (ps) |
 |---|---|---|---|---|---|---|---|---|---|---|
 | mcq_column | 32 | 812 | 185 | 0 | 124 | 212 | 1730 | 1578 | 23 | 49 |
 | mcq_port | 32 | 0 | 0 | 0 | 0 | 940 | 1616 | 1138 | 37 | 49 |
-| mcq_top | 1 | 516 | 267 | 0 | 120 | 44 | 1591 | 2057 | 37 | 37 |
+| mcq_top | 1 | 519 | 269 | 0 | 121 | 44 | 1591 | 2057 | 37 | 37 |
 
 The first run on the gang RTL, on an earlier commit, missed the core clock at
 the top by 1,808 ps with 48,545 failing endpoints. The gang-active bits of
@@ -467,9 +472,9 @@ registers all of them once before its crosspoints. The scheduler's
 descriptor windows (8 entries per crosspoint and class, 128 windows per
 column) hold 19,712 of its 21,493 flops.
 
-Summed over the instances, the whole design has 13,592,028 cells, 1,901,381
-flops and 6,144 macros in 3.50 mm2 (3,497,476 um2) of cell and macro area
-(`make synth`, commit 54b12b0).
+Summed over the instances, the whole design has 13,592,062 cells, 1,901,383
+flops and 6,144 macros in 3.50 mm2 (3,497,483 um2) of cell and macro area
+(`make synth`, commit ef4bc51).
 
 ## Place and route
 
@@ -495,10 +500,14 @@ macro and the back of the next, and detailed route then left about 2,000
 violations. The cell counts in the table are after placement and timing
 repair, so they include buffers.
 
-The first table is the layout of the port-ganging RTL of commit 54b12b0.
-The column reader was laid out on a copy of that RTL, whose `rtl/` and
-`syn/` folders were the same as in 54b12b0. The crosspoint, the
-scheduler, the ingress, the register block and the drain unit were laid out
+The first table is the layout of the port-ganging RTL of commit 54b12b0,
+with the drain unit laid out again on commit ef4bc51, which adds the
+link-reset term of its gang switch. `git diff 54b12b0 ef4bc51` touches no
+other laid-out unit's folder, `rtl/common`, `rtl/include` or the flow
+files; it changes only `rtl/contain`, `rtl/top` (which is not laid out) and
+the checkers. The column reader was laid out on a copy of the RTL of
+54b12b0, whose `rtl/` and `syn/` folders were the same as in 54b12b0. The
+crosspoint, the scheduler, the ingress and the register block were laid out
 on earlier commits of the gang RTL that are not in this history, in each of
 which the unit's own folder, `rtl/common`, `syn/config.mk`,
 `syn/constraint.sdc` (whose logic is unchanged since 7313171, only its
@@ -518,16 +527,16 @@ neither unit uses.
 | mcq_ingress | 54b12b0 | 24811 | 0 | 4328 | 43% | 598 | 55 | 1178 | 23 | 0 | 0 | 1 h 43 min, 10.0 GB (4 threads) | `make pnr` |
 | mcq_credit | 7313171 | 3097 | 0 | 486 | 53% | 1283 | 31 | 1587 | 34 | 0 | 0 | 34 min, 3.5 GB (2 threads) | `make pnr` |
 | mcq_cfg | 54b12b0 | 5415 | 0 | 777 | 53% | 830 | 30 | 1098 | 34 | 0 | 0 | 41 min, 2.4 GB (2 threads) | `make pnr` |
-| mcq_contain | 54b12b0 | 677 | 0 | 100 | 59% | 1108 | 27 | 1223 | 45 | 0 | 0 | 10 min, 1.2 GB (2 threads) | `make pnr` |
+| mcq_contain | ef4bc51 | 667 | 0 | 98 | 57% | 1073 | 27 | 1208 | 45 | 0 | 0 | 4 min, 1.2 GB (2 threads) | `make pnr` |
 | mcq_stats | 7313171 | 38672 | 0 | 5418 | 53% | 896 | 91 | 1342 | 43 | 0 | 0 | 2 h 33 min, 11.9 GB (6 threads) | `make pnr` |
 
 `syn/pnr_summary.py` passed on each of the new rows in its own run. The
 ingress needed six passes of detailed route (7,814, 1,096, 630, 8, 3 and 0
 violations), the scheduler seven (4,800, 507, 328, 14, 1, 1 and 0), the
 crosspoint four (1,241, 85, 30 and 0), the register block
-five (1,412, 144, 102, 2 and 0) and the drain unit four (118, 21, 13 and
-0), and the column reader five (6,798, 643, 321, 7 and 0). The drain unit gave the same figures on an earlier copy that differed
-in the spacing of one line of `mcq_contain.v`. The layouts ran
+five (1,412, 144, 102, 2 and 0), the drain unit on ef4bc51 three (131, 2
+and 0), and the column reader five (6,798, 643, 321, 7 and 0). The drain
+unit on ef4bc51 ran beside the 32-port synthesis, and the other layouts ran
 two or three at a time beside the 32-port synthesis, simulations and, for
 the later ones, a CI run, so their wall times are longer than alone. The
 column reader ran beside two CI runs.
@@ -584,16 +593,16 @@ packet), with 10% of egress cycles held off. Every packet is compared word
 for word after reassembly from the four lanes, and the statistics once at
 the end.
 
-All three tests passed in `make -j4 gate` on the RTL of commit 54b12b0,
-with the registered drain outputs and the copies of the gang state, and
-earlier on a copy of the gang RTL from before synthesis was kept from
-merging the copies. Every control output was known after reset, 16 of
+All three tests passed in `make -j4 gate` on commit ef4bc51, earlier on
+the RTL of commit 54b12b0, and before that on a copy of the gang RTL from
+before synthesis was kept from merging the copies. Every control output was known after reset, 16 of
 16 smoke packets and 36 of 36 gang packets agreed with the model, and each
 test found 132 counters as the model expects. The same gang test passes on
 the RTL at 4 ports (`python3 dv/env/run.py test_gang_smoke:4`).
 
-The times below are wall times of that run on the RTL of commit 54b12b0,
-with nothing else running.
+The times below are wall times of the run on the RTL of commit 54b12b0,
+with nothing else running. The run on ef4bc51 took 7 minutes 39 seconds
+beside the 32-port synthesis.
 
 | Part | Wall time |
 |---|---|
@@ -656,28 +665,41 @@ or by reading.
   departures and empty flags are compared there. The crosspoint queue checker
   rests in a crosspoint once it has run in slice mode, until the next reset.
 - One gang cover point carries an exclusion in `dv/coverage/exclusions.txt`,
-  because no top-level test reaches it: a port sending to an output gang
-  whose leader column is in cut-through mode (`c_gang_store_forward`),
-  tried in `test_gang_cases` at thresholds of one and two beats. The
-  scheduler bench hits it, and the behaviour is still checked against the
-  model in that test. The cover point of a gang lane that has seen its
-  reset marker while the packet is filled (`c_seen_fill`) is hit by
-  `test_link_reset_lane_ahead`, whose resets are held for the minimum width.
-- A link reset that lands within a few core cycles of a gang switch can let
-  one lane of the group take its first reset marker in port mode and
-  another in gang mode, found by reading the ingress. In the RTL the four
-  write-pointer synchronizers of a group are alike, so the marker reaches
-  all four lanes in the same core cycle and the case cannot be shown in
-  simulation. In silicon two synchronizers can resolve the same pointer
-  change one core cycle apart. The lanes then stay out of step, a later link
-  reset does not realign them, and the outcome can be a gang packet written
-  with a word of an older lane packet and no error flag, or a row that never
-  goes idle, which holds every later gang switch. Only a core reset
-  recovers. The fix, not made, is to hold a gang switch off for a few core
-  cycles after a synchronized copy of the link reset. `test_link_reset_near_switch`
-  asserts the link reset on every core cycle from 12 before to 6 after the
-  cycle in which `GANG_STATUS` first shows a gang or a split, and the
-  traffic through the group agrees with the model after each.
+  because it cannot be reached at the ports, found by reading the RTL: a
+  port row pushing a packet that is not yet complete to an output gang
+  (`c_gang_store_forward`). The crosspoint of a port row in a gang's column
+  never pushes before the packet is complete, so the scheduler's own
+  store-and-forward masking is a second guard, hit only by the scheduler
+  bench, which drives the pushes itself. `test_port_to_cut_through_gang`
+  sends from ports to an output gang whose leader column cuts through at one
+  and at two beats and checks the packets against the model. The cover point
+  of a gang lane that has seen its reset marker while the packet is filled
+  (`c_seen_fill`) is hit by `test_link_reset_lane_ahead`, whose resets are
+  held for the minimum width.
+- A gang switch is held off while a core copy of the link reset is high
+  and for 32 core cycles after it falls (*Memmingen-CICQ design review*, the
+  link reset that lands near a gang switch), so that every reset marker
+  meets the four lanes of a group in one mode. Without the hold, two lanes'
+  FIFO pointer synchronizers resolving a marker one core cycle apart on
+  either side of a switch would leave the lanes out of step until a core
+  reset. In the RTL the four synchronizers of a group are alike, so that
+  race cannot be shown in simulation, and the tests check the hold itself.
+  The drain unit bench and the assertion `a_switch_link_reset` check it
+  cycle by cycle. At the ports, `test_switch_held_by_link_reset` reads
+  `GANG_STATUS` every 3 core cycles, so it bounds the switch only to within
+  3 core cycles, and it can tell only the start of the hold from a design
+  without it: the reset markers keep the group busy for about 9 core
+  cycles after the release, so the switch comes more than 32 core cycles
+  after it either way. The margin of the hold against the markers (at
+  least about 3 core cycles between the last possible switch and the first
+  marker) comes from reading the reset and ingress RTL, not from a run. A
+  link reset pulse narrower than about two core cycles, below the minimum
+  width of *Resets*, can be missed by the core copy while the link side
+  still writes markers, and then the race is open again.
+  `test_link_reset_near_switch` asserts the link reset on every core cycle
+  from 12 before to 6 after the cycle in which `GANG_STATUS` first shows a
+  gang or a split, and the traffic through the group agrees with the model
+  after each.
 - Three tests with link reset pulses shorter than the eight cycles of the
   slower clock that *Resets* in *Memmingen-CICQ interface* asks for fail,
   and stay in as expected failures. The synchronized reset starts about
@@ -730,21 +752,21 @@ or by reading.
   input and case, so full load there is a short burst. Sustained full load
   into and out of gangs runs at 8 ports in `make test` and at 32 ports
   under `make measure`.
-- `.ci/run` is close to its aim of 30 minutes on 8 cores (28 minutes 16
-  seconds on the RTL of 54b12b0 with a layout beside it), and `make
-  coverage` sets the time. Its 32-port model takes about 8.5 minutes to
-  build, and the six longest 32-port modules (`test_drain`, `test_latency`,
-  `test_uniform`, `test_traffic_set`, `test_permutation` and `test_credit`)
-  then take about 20 minutes each. The gang modules add an 8-port
-  instrumented build and about 28 minutes of test time on slots that the
-  32-port modules leave free, and `test_gang_set` adds 3 minutes at 32
-  ports. No test was moved to `make measure`. The run was timed on 8 cores
-  only. On a machine with two cores every target gets one or two cores,
-  and the run was not timed there. One run of the gang tree on another
-  machine failed in `make coverage` when it could not create a log folder,
-  and took 29 minutes to get there. It was not reproduced here, and the
-  likeliest cause is a full disk, because the mutant run then kept about 9
-  GB of models. `.ci/run` now prints the free disk at each target's end,
+- `.ci/run` took 19 minutes 53 seconds on a clean clone of commit 6b64e87
+  with nothing else running, within its aim of 30 minutes on 8 cores, and 28
+  minutes 16 seconds on the RTL of 54b12b0 with a layout beside it. `make
+  coverage` sets the time. In the run alone, the six longest 32-port modules
+  (`test_drain`, `test_uniform`, `test_latency`, `test_credit`,
+  `test_permutation` and `test_traffic_set`) took 7.5 to 10 minutes each,
+  the eighteen 8-port module runs about 17 minutes of test time together on
+  slots that the 32-port modules leave free, and `test_gang_set` 74 seconds
+  at 32 ports. No test was moved to `make measure`. The run was timed on 8
+  cores only. On a machine with two cores every target gets one or two
+  cores, and the run was not timed there. One run of the gang tree on
+  another machine failed in `make coverage` when it could not create a log
+  folder, and took 29 minutes to get there. It was not reproduced here, and
+  the likeliest cause is a full disk, because the mutant run then kept about
+  9 GB of models. `.ci/run` now prints the free disk at each target's end,
   the mutant run deletes each mutant's models once it is judged, and a
   module that cannot write its folder fails with the reason.
 - One branch of `mcq_ingress_gang.v` and the line it guards (286 and 287)
