@@ -135,7 +135,7 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
        reset broke off
      - ``mcq_contain_cover``
      - drain unit bench (``test_gang_switch_link_reset_window`` and
-       ``test_gang_switch_link_reset_held``)
+       ``test_gang_switch_link_reset_held``), ``test_gang_cases``
    * - ``c_commit_refused_row``, ``c_commit_refused_index``,
        ``c_commit_refused_column``: a row commit that fails its checks, a
        command to a port at ``NUM_PORTS`` or above, a column commit with a

@@ -162,20 +162,22 @@ probes, and the containment tests whole. `dv/Makefile` sets every window, and
 you can override any of them on the command line (`WINDOW=20000`, for
 example).
 
-`bash .ci/run` on a clean clone with an empty HOME passed in 19 minutes 53
-seconds on this 8-core machine on 2026-12-22, on commit 6b64e87, with
-nothing else running. An earlier run on a copy with the RTL of commit
-54b12b0 passed in 28 minutes 16 seconds with a layout and a model build of
-`make measure` beside it, and the last run before port ganging, on commit
-8314ad0, in 26 minutes 17 seconds. *Known issues* says where the time goes.
+`bash .ci/run` on a clean clone with an empty HOME passed in 21 minutes 22
+seconds on this 8-core machine on 2026-12-22, on commit f8e7510, with
+nothing else running, and in 19 minutes 53 seconds on commit 6b64e87, before
+the link-reset hold of the gang switch and its test. An earlier run on a
+copy with the RTL of commit 54b12b0 passed in 28 minutes 16 seconds with a
+layout and a model build of `make measure` beside it, and the last run
+before port ganging, on commit 8314ad0, in 26 minutes 17 seconds. *Known
+issues* says where the time goes.
 
-| Target | Cores | Commit 6b64e87, alone | RTL of 54b12b0, beside a layout | Before port ganging |
+| Target | Cores | Commit f8e7510, alone | Commit 6b64e87, alone | Before port ganging |
 |---|---|---|---|---|
-| `make lint` | 1 | 8:02 | 12:24 | 10:49 |
-| `make elab` | 1 | 5:19 | 8:41 | 7:23 |
-| `make coverage` | 6 | 19:41 (196 top-level tests passed and 3 expected failures, and 13 unit benches) | 28:06 (191 tests and 3 expected failures, 13 benches) | 26:01 (125 tests, 11 benches) |
-| `make formal` | 3 | 12:16 (30 tasks, 1,984 s of CPU) | 13:12 (30 tasks, 2,222 s of CPU) | 15:22 (24 tasks) |
-| `make mutants` (40 rows) | 3 | 9:29 | 9:48 | 11:52 (30 rows) |
+| `make lint` | 1 | 8:12 | 8:02 | 10:49 |
+| `make elab` | 1 | 5:31 | 5:19 | 7:23 |
+| `make coverage` | 6 | 21:12 (194 top-level tests passed and 3 expected failures, and 13 unit benches) | 19:41 (193 tests and 3 expected failures, 13 benches) | 26:01 (125 tests, 11 benches) |
+| `make formal` | 3 | 12:47 (30 tasks, 2,048 s of CPU) | 12:16 (30 tasks, 1,984 s of CPU) | 15:22 (24 tasks) |
+| `make mutants` (40 rows) | 3 | 10:47 | 9:29 | 11:52 (30 rows) |
 
 ## Measured results
 
@@ -196,20 +198,16 @@ the scheduler bench of `make test` (`make -C dv/unit osched`, seed 7) on
 the same RTL. `make measure` was not run again on the port-ganging RTL,
 where the modules of `make test` check the ports on short windows only.
 
-The gang rows are from commit 6b64e87, at 32 ports with seed 1, from
+The gang rows are from commit f8e7510, at 32 ports with seed 1, from
 `test_gang_traffic` and `test_gang_latency` run with the windows and
 settings of `make measure` through `dv/env/run.py`, in six runs side by
-side split by its test filter (`-k`) after one build of the model. Every
-test passed, which includes the checks of each test against its target and
-the traffic set and multicast of `test_gang_traffic` at 32 ports with 10
-packets per input. The whole run took 13 minutes, the longest test
-(`test_gang_fan_in_out`) 11 minutes, on 8 cores shared with two 4-port and
-8-port builds. The figures are the same as those of an earlier run on an
-earlier commit of the gang RTL. The commit after 6b64e87 adds only the
-link-reset term of the gang switch (`mcq_reset`, `mcq_contain` and their
-wiring in `mcq_top`), which can only delay a group's switch while a link
-reset is seen and for 32 core cycles after it. These tests were not run
-again on that commit, so their figures name 6b64e87 only.
+side split by its test filter (`-k`) after one build of the model, with
+nothing else running. Every test passed, which includes the checks of each
+test against its target and the traffic set and multicast of
+`test_gang_traffic` at 32 ports with 10 packets per input. The whole run
+took 13 minutes 24 seconds, the longest test (`test_gang_fan_in_out`) 12
+minutes. A run on commit 6b64e87, before the link-reset hold of the gang
+switch, and one on an earlier commit of the gang RTL gave the same figures.
 At 32 ports the latency test times each pair once under each of its five
 lane skews, whatever `LATENCY_ROUNDS` asks beyond five, so the run at the
 `make test` setting that gave these rows is the same as the `make measure`
@@ -251,9 +249,7 @@ run.
 
 `doc/verification.rst` gives the test plan, the cover points, the proofs,
 the corner cases and the seeds. The coverage and proof figures below are
-from the clean-clone `.ci/run` of commit 6b64e87. The later commits add
-one cover point (`c_gang_link_reset_restart`), hit by the drain unit
-bench, and one top-level test.
+from the clean-clone `.ci/run` of commit f8e7510.
 The column proofs tie every gang port off, and the gang proofs of the last
 four rows of the table cover ganging at 4 ports.
 
@@ -261,7 +257,7 @@ four rows of the table cover ganging at 4 ports.
 |---|---|---|---|
 | Line coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged | at least 90% | 99.9% (2,089 of 2,092) | `make coverage` |
 | Branch coverage, the same | at least 90% | 99.6% (813 of 816) | `make coverage` |
-| Cover points of the test plan | every point hit | 87 of 87 (85 in the RTL, 2 sideband events in the testbench). `c_gang_store_forward` is hit in the scheduler bench only, because it cannot be reached at the ports, and `c_seen_fill` 43 times in `test_gang_lanes` and `test_gang_cases` | `make coverage` |
+| Cover points of the test plan | every point hit | 88 of 88 (86 in the RTL, 2 sideband events in the testbench). `c_gang_store_forward` is hit in the scheduler bench only, because it cannot be reached at the ports, and `c_seen_fill` 43 times in `test_gang_lanes` and `test_gang_cases` | `make coverage` |
 | Order of packets per input, output and class, 4 ports | proved | bounded to depth 21 | `make formal` |
 | Exactly once: each packet frees its words and advances its count once, 4 ports | proved | bounded to depth 14 | `make formal` |
 | Cut-through: no read passes the write pointer, 4 ports | proved | bounded to depth 15 | `make formal` |
@@ -324,7 +320,8 @@ so a test that fails anyway is not a kill. Rows m15, m17, m18, m21, m12, m04
 and m07 left the table because their lines are gone (m04 and m07 were
 crosspoint lines rewritten for port ganging), m31 to m35 were drawn in the
 statistics and drain units, and m36 and m37 in the crosspoint. The recorded
-lines of m22 and m24 follow their ingress lines, which moved, and the m24
+lines of m22 and m24 follow their ingress lines, which moved, those of m35,
+m43 and m47 follow their lines in `mcq_contain` and `mcq_top`, and the m24
 proof ties the gang ports to port mode.
 
 Rows m38 to m47 were drawn on the lines that port ganging added or changed
@@ -752,23 +749,24 @@ or by reading.
   input and case, so full load there is a short burst. Sustained full load
   into and out of gangs runs at 8 ports in `make test` and at 32 ports
   under `make measure`.
-- `.ci/run` took 19 minutes 53 seconds on a clean clone of commit 6b64e87
-  with nothing else running, within its aim of 30 minutes on 8 cores, and 28
-  minutes 16 seconds on the RTL of 54b12b0 with a layout beside it. `make
-  coverage` sets the time. In the run alone, the six longest 32-port modules
-  (`test_drain`, `test_uniform`, `test_latency`, `test_credit`,
-  `test_permutation` and `test_traffic_set`) took 7.5 to 10 minutes each,
-  the eighteen 8-port module runs about 17 minutes of test time together on
-  slots that the 32-port modules leave free, and `test_gang_set` 74 seconds
-  at 32 ports. No test was moved to `make measure`. The run was timed on 8
-  cores only. On a machine with two cores every target gets one or two
-  cores, and the run was not timed there. One run of the gang tree on
-  another machine failed in `make coverage` when it could not create a log
-  folder, and took 29 minutes to get there. It was not reproduced here, and
-  the likeliest cause is a full disk, because the mutant run then kept about
-  9 GB of models. `.ci/run` now prints the free disk at each target's end,
-  the mutant run deletes each mutant's models once it is judged, and a
-  module that cannot write its folder fails with the reason.
+- `.ci/run` took 21 minutes 22 seconds on a clean clone of commit f8e7510
+  with nothing else running, within its aim of 30 minutes on 8 cores (19
+  minutes 53 seconds on 6b64e87, and 28 minutes 16 seconds on the RTL of
+  54b12b0 with a layout beside it). `make coverage` sets the time. In the
+  run of f8e7510, the six longest 32-port modules (`test_drain`,
+  `test_latency`, `test_uniform`, `test_credit`, `test_traffic_set` and
+  `test_permutation`) took 8 to 10.5 minutes each, the eighteen 8-port
+  module runs about 20 minutes of test time together on slots that the
+  32-port modules leave free, and `test_gang_set` 82 seconds at 32 ports. No
+  test was moved to `make measure`. The run was timed on 8 cores only. On a
+  machine with two cores every target gets one or two cores, and the run was
+  not timed there. One run of the gang tree on another machine failed in
+  `make coverage` when it could not create a log folder, and took 29 minutes
+  to get there. It was not reproduced here, and the likeliest cause is a
+  full disk, because the mutant run then kept about 9 GB of models.
+  `.ci/run` now prints the free disk at each target's end, the mutant run
+  deletes each mutant's models once it is judged, and a module that cannot
+  write its folder fails with the reason.
 - One branch of `mcq_ingress_gang.v` and the line it guards (286 and 287)
   are not hit in `make coverage`: the pop of a link-loss marker by an idle
   lane that holds no packet. Reading the ingress finds it unreachable. A
