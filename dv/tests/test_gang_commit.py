@@ -362,14 +362,18 @@ def send_through(env, sources, outputs, count=2):
                                          env.rng.randrange(MIN_BYTES, MAX_BYTES + 1, 4)))
 
 
-@cocotb.test()
-async def test_gang_commit_under_load(dut):
-    env = FabricEnv(dut, seed=3301, credit_delay=8, cycle_limit=200000)
+async def load_around_group(dut, seed, what):
+    """Start the switch and run every port outside the group at full load among themselves.
+
+    Returns the environment, the group's leader, its rows and the other ports, or
+    None once the test has failed because no port is outside the group.
+    """
+    env = FabricEnv(dut, seed=seed, credit_delay=8, cycle_limit=200000)
     await env.start()
     if env.num_ports < 2 * LANES:
-        env.error(f"gang commit: {env.num_ports} ports leave no port outside group {GROUP}")
+        env.error(f"{what}: {env.num_ports} ports leave no port outside group {GROUP}")
         env.finish()
-        return
+        return None
     leader = LANES * GROUP
     rows = group_rows(GROUP)
     others = [port for port in range(env.num_ports) if port not in rows]
@@ -379,8 +383,17 @@ async def test_gang_commit_under_load(dut):
     start = env.cycle
     for src in others:
         env.attach(src, stream(env, env.rng, src, others, "random", load=1.0, start=start))
-    env.log.info("gang commit: ports %s at full load among themselves, group %d is ports %s",
+    env.log.info("%s: ports %s at full load among themselves, group %d is ports %s", what,
                  others, GROUP, rows)
+    return env, leader, rows, others
+
+
+@cocotb.test()
+async def test_gang_commit_under_load(dut):
+    setup = await load_around_group(dut, 3301, "gang commit")
+    if setup is None:
+        return
+    env, leader, rows, others = setup
 
     # Gang the group, probing with its leader and a member
     await change_group(env, 1, [1 << leader, 1 << (leader + 1),
@@ -591,23 +604,10 @@ async def cross_group(env, what):
 
 @cocotb.test()
 async def test_gang_commit_no_stranded(dut):
-    env = FabricEnv(dut, seed=3302, credit_delay=8, cycle_limit=200000)
-    await env.start()
-    if env.num_ports < 2 * LANES:
-        env.error(f"gang commit: {env.num_ports} ports leave no port outside group {GROUP}")
-        env.finish()
+    setup = await load_around_group(dut, 3302, "no stranded probe")
+    if setup is None:
         return
-    leader = LANES * GROUP
-    rows = group_rows(GROUP)
-    others = [port for port in range(env.num_ports) if port not in rows]
-    await expect_status(env, 0, 0, "after reset")
-
-    # Run the other ports at full load for the whole test
-    start = env.cycle
-    for src in others:
-        env.attach(src, stream(env, env.rng, src, others, "random", load=1.0, start=start))
-    env.log.info("no stranded probe: ports %s at full load among themselves, group %d is "
-                 "ports %s", others, GROUP, rows)
+    env, leader, rows, others = setup
 
     # Gang the group, probing its leader and a member, then cross it
     await change_group_counted(env, 1, [1 << leader, 1 << (leader + 1),
