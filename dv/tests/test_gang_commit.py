@@ -245,6 +245,20 @@ async def hold_in_drain(env, leader, members_follow):
     return drain
 
 
+async def probe_pending(env, sources, masks):
+    """Send one header for each mask from the sources in turn, each a protocol drop."""
+    dropped = []
+    for index, mask in enumerate(masks):
+        packet = env.new_packet(sources[index % len(sources)], mask, 0, MIN_BYTES)
+        send_first(env, packet)
+        dropped.append(packet)
+    await wait_accepted(env, dropped)
+    for packet in dropped:
+        if packet.outcome != DROP_PROTOCOL:
+            env.error(f"probe {packet.ident} with mask {packet.mask:#x} predicted "
+                      f"{packet.outcome} while the group is pending")
+
+
 async def change_group(env, target, pending_masks, racing_masks):
     """Gang (target 1) or split (target 0) the group with the others loaded, probing it."""
     leader = LANES * GROUP
@@ -284,16 +298,7 @@ async def change_group(env, target, pending_masks, racing_masks):
         env.error(f"GANG reads {seen:#x} after the commit, expected {target << GROUP:#x}")
 
     # Send probes naming the group while it is pending, each a protocol drop
-    dropped = []
-    for index, mask in enumerate(pending_masks):
-        packet = env.new_packet(others[index % len(others)], mask, 0, MIN_BYTES)
-        send_first(env, packet)
-        dropped.append(packet)
-    await wait_accepted(env, dropped)
-    for packet in dropped:
-        if packet.outcome != DROP_PROTOCOL:
-            env.error(f"probe {packet.ident} with mask {packet.mask:#x} predicted "
-                      f"{packet.outcome} while the group is pending")
+    await probe_pending(env, others, pending_masks)
     await env.cycles(knob("MCQ_GANG_HOLD", 300))
     await expect_status(env, old << GROUP, 1 << GROUP, f"{what}: pending with row {leader} held")
 
@@ -527,16 +532,7 @@ async def change_group_counted(env, target, pending_masks, probe_masks):
     await expect_status(env, old << GROUP, 1 << GROUP, f"{what}: committed")
 
     # Send headers naming the group while it is pending
-    dropped = []
-    for index, mask in enumerate(pending_masks):
-        packet = env.new_packet(others[index % len(others)], mask, 0, MIN_BYTES)
-        send_first(env, packet)
-        dropped.append(packet)
-    await wait_accepted(env, dropped)
-    for packet in dropped:
-        if packet.outcome != DROP_PROTOCOL:
-            env.error(f"probe {packet.ident} with mask {packet.mask:#x} predicted "
-                      f"{packet.outcome} while the group is pending")
+    await probe_pending(env, others, pending_masks)
 
     # Probe the held group, and let every probe in before the release
     # The group cannot switch before the resume, so each of these headers is checked
