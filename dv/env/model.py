@@ -31,9 +31,17 @@ CLASS_BITS = (1 << D["HDR_CLASS_W"]) - 1
 CHECKED_W = D["HDR_CHECKED_W"]
 CRC_LSB = D["HDR_CRC_LSB"]
 CRC_BITS = (1 << D["HDR_CRC_W"]) - 1
+PLANE_LSB = D["HDR_PLANE_LSB"]
+PLANE_BITS = (1 << D["HDR_PLANE_W"]) - 1
+SEQ_LSB = D["HDR_SEQ_LSB"]
+SEQ_BITS = (1 << D["HDR_SEQ_W"]) - 1
+SOURCE_LSB = D["HDR_SOURCE_LSB"]
+SOURCE_BITS = (1 << D["HDR_SOURCE_W"]) - 1
+HEADER_W = D["HDR_W"]
 
-# Packet identity sits in the payload right above the header CRC
-IDENT_LSB = CRC_LSB + D["HDR_CRC_W"]
+# Packet identity sits at the start of the payload, above the 128-bit header,
+# whose bits from the CRC up are sent as zero
+IDENT_LSB = HEADER_W
 IDENT_BITS = (1 << 32) - 1
 PAYLOAD_LSB = IDENT_LSB + 32
 
@@ -46,9 +54,10 @@ def class_count(mode):
     return {D["MODE_ONE"]: 1, D["MODE_TWO"]: 2, D["MODE_FOUR"]: 4}[mode]
 
 
-def header_value(mask, length, cls):
+def header_value(mask, length, cls, plane=0, seq=0):
     checked = ((mask & MASK_BITS) << MASK_LSB) | ((length & LEN_BITS) << LEN_LSB)
     checked |= (cls & CLASS_BITS) << CLASS_LSB
+    checked |= ((plane & PLANE_BITS) << PLANE_LSB) | ((seq & SEQ_BITS) << SEQ_LSB)
     return checked
 
 
@@ -91,11 +100,11 @@ class Packet:
 
 
 def build_packet(rng, ident, src, mask, cls, length, sent_words=None, crc_ok=True,
-                 tuser_word=None, arrival=0):
+                 tuser_word=None, arrival=0, plane=0, seq=0):
     """Build the words an adapter puts on the link, header CRC included."""
     if sent_words is None:
         sent_words = max(1, words_of(length))
-    checked = header_value(mask, length, cls)
+    checked = header_value(mask, length, cls, plane, seq)
     crc = crc16(checked, CHECKED_W)
     if not crc_ok:
         crc ^= 1 << rng.randrange(D["HDR_CRC_W"])

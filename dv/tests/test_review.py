@@ -20,7 +20,7 @@ from traffic import random_length, stream
 # the crosspoint RAMs cannot be reached from the top-level testbench.
 
 HEADER_BITS = (1 << (CRC_LSB + D["HDR_CRC_W"])) - 1
-RSVD_LSB = D["HDR_RSVD_LSB"]
+RSVD_LSB = D["HDR_PLANE_LSB"]
 PROTOCOL = regs.INT_PROTOCOL
 ALL_CAUSES = regs.INT_MASK
 DRAIN_LIMIT = 2000

@@ -57,11 +57,19 @@
 `define MCQ_HDR_LEN_W                   16
 `define MCQ_HDR_CLASS_LSB               48
 `define MCQ_HDR_CLASS_W                 2
-`define MCQ_HDR_RSVD_LSB                50
-`define MCQ_HDR_RSVD_W                  14
+`define MCQ_HDR_PLANE_LSB               50
+`define MCQ_HDR_PLANE_W                 2
+`define MCQ_HDR_SEQ_LSB                 52
+`define MCQ_HDR_SEQ_W                   12
 `define MCQ_HDR_CHECKED_W               64
 `define MCQ_HDR_CRC_LSB                 64
 `define MCQ_HDR_CRC_W                   16
+`define MCQ_HDR_SOURCE_LSB              80
+`define MCQ_HDR_SOURCE_W                5
+`define MCQ_HDR_MARK_BIT                85
+`define MCQ_HDR_RES_LSB                 88
+`define MCQ_HDR_RES_W                   16
+`define MCQ_HDR_W                       128
 
 // CRC-16, polynomial x^16 + x^12 + x^5 + 1, preset all ones, MSB first
 `define MCQ_CRC_W                       16
