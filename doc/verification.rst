@@ -239,6 +239,18 @@ Unless the table says otherwise, the top-level tests named are the 4-port
 runs. The scheduler, crosspoint and statistics benches reach some points
 with random stimulus, and the top-level tests reach them through the ports.
 
+Two gang cover points are hit only by particular tests. ``c_gang_store_forward``,
+a port row pushing a packet that is not yet complete to an output gang, cannot
+be reached at the ports, as reading the RTL shows, and carries an exclusion in
+``dv/coverage/exclusions.txt``. The crosspoint of a port row in a gang's
+column never pushes before the packet is complete, so the scheduler's own
+store-and-forward masking is a second guard, hit only by the scheduler bench,
+which drives the pushes itself. ``test_port_to_cut_through_gang`` sends from
+ports to an output gang whose leader column cuts through at one and at two
+beats and checks the packets against the model. ``c_seen_fill``, a gang lane
+that has seen its reset marker while the packet is filled, is hit by
+``test_link_reset_lane_ahead``, whose resets are held for the minimum width.
+
 Formal proofs
 -------------
 
@@ -440,11 +452,12 @@ Every cover task reaches these statements:
      - Egress gap only. The last word of a packet of two or more words
        leaves with ``m_axis_tready`` high since its first word
 
-The exactly-once and cut-through proofs found one fault. A cut-through packet
-that a row drain or a disabled output discarded in the cycle its early close
-arrived was discarded with the declared words of its push, so the crosspoint
-freed words of the next packet. The scheduler now takes the final words of
-a candidate that closes in the cycle it starts.
+The exactly-once and cut-through proofs found one fault that simulation had
+not (row 35 of *Memmingen-CICQ design review*). A cut-through packet that a
+row drain or a disabled output discarded in the cycle its early close arrived
+was discarded with the declared words of its push, so the crosspoint freed
+words of the next packet. The scheduler now takes the final words of a
+candidate that closes in the cycle it starts.
 
 Depths
 ~~~~~~
@@ -1032,6 +1045,12 @@ proof alone. The egress ledger starts at a reset of the whole block and
 stops at a reset of one domain, because that ends packets with filler words
 of its own.
 
+Two more gang checks are weaker than their port versions. The crosspoint
+progress bound (``mcq_xpoint_progress_check``) is not checked in the columns
+of an output gang, because a column sees only its own lane's ``tready``. The
+crosspoint queue checker rests in a crosspoint once that crosspoint has run in
+slice mode, until the next reset.
+
 The cover tasks reach these statements:
 
 .. list-table::
@@ -1349,6 +1368,26 @@ limit of the specification (Head-of-line timeout), 192 core cycles plus 16
 for every other discard of the column in that time. The test also checks
 that the output moved a word in at least 99% of the link cycles.
 
+At the top level the limit is measured with at most 8 timed-out heads in a
+column. The scheduler bench (``os_timeout_limit``) measures 88 at once.
+
+Limits of three directed tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three directed tests check less than the rule that they cover.
+
+- ``test_hol_timeout_commit_zero`` sees a discard only as a count on the
+  sideband, whose delay is bounded by the switch share of the credit loop. It
+  checks that no count arrives later than that bound after the commit of 0,
+  that no head is discarded at a later tick and that ``OUT_DISC_TIMEOUT``
+  equals the heads discarded. It cannot tell a discard in the second core
+  cycle after the commit from one a few cycles later.
+- ``test_sideband_rate`` checks one word in every link cycle, the sweep order
+  and the gap of every group, but not the round-robin order among changed
+  groups.
+- ``test_drain_end_race`` finds the drain end from reads of ``DRAIN_STATUS``,
+  which can disagree by two core cycles, and takes the earliest.
+
 Gang tests
 ~~~~~~~~~~
 
@@ -1367,6 +1406,12 @@ indices below and above every gang.
 ``test_gang_latency`` at 32 ports. Past 8 ports the latency test sends the
 pairs that share no input or output at once, and times each pair once under
 each of the five lane skews.
+
+With two packets per input and case, full load in ``test_gang_set`` is a short
+burst. Sustained full load into and out of gangs runs at 8 ports in ``make
+test`` and at 32 ports under ``make measure``. The gang commit, the lane
+events, the egress lanes and the containment of gangs are tested at 8 ports
+only.
 
 A test gangs its groups by writing ``GANG`` and ``GLOBAL_COMMIT`` with the
 traffic of the changing groups held, and ``test_gang_commit`` makes the
@@ -1546,6 +1591,109 @@ traffic has drained. You run one module with, for example,
        Row and column commits naming a member of an active gang, valid and
        refused, leave the gang unchanged. Injected errors in the pad words
        of port columns count nothing and raise no interrupt
+
+Link reset at a gang switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A gang switch is held off while a core copy of the link reset is high and for
+32 core cycles after it falls (*Gang commit* in *Memmingen-CICQ interface*,
+row 48 of *Memmingen-CICQ design review*), so that every reset marker meets
+the four lanes of a group in one mode. Without the hold, two lanes' FIFO
+pointer synchronizers that resolve a marker one core cycle apart, on either
+side of a switch, would leave the lanes out of step until a core reset. In the
+RTL the four synchronizers of a group are alike, so that race cannot be shown
+in simulation, and the tests check the hold itself.
+
+The drain unit bench and the assertion ``a_switch_link_reset`` check the hold
+cycle by cycle. At the ports, ``test_switch_held_by_link_reset`` reads
+``GANG_STATUS`` every 3 core cycles, so it bounds the switch only to within 3
+core cycles. It can tell only the start of the hold from a design without it,
+because the reset markers keep the group busy for about 9 core cycles after
+the release, and the switch comes more than 32 core cycles after the release
+either way. ``test_link_reset_near_switch`` asserts the link reset on every
+core cycle from 12 before to 6 after the cycle in which ``GANG_STATUS`` first
+shows a gang or a split, and the traffic through the group must agree with the
+model after each.
+
+The margin of the hold against the markers (at least about 3 core cycles
+between the last possible switch and the first marker) comes from reading the
+reset and ingress RTL, not from a run. A link reset pulse narrower than about
+two core cycles, below the minimum width of *Resets* in *Memmingen-CICQ
+interface*, can be missed by the core copy while the link side still writes
+markers, and the race is then open again.
+
+Short link reset pulses
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Three tests with link reset pulses shorter than the eight cycles of the slower
+clock that *Resets* in *Memmingen-CICQ interface* asks for fail, and they stay
+in the suite as expected failures (``dv/tests/expected_failures.py``). The
+synchronized reset starts about three link cycles after ``link_rst_n`` falls,
+so a pulse that ends first leaves ``s_axis_tready`` high in the link cycle
+after its release, and a word moved then is cut by the reset that follows. No
+RTL change removes this, because the synchronized reset can only start once
+the pin has been sampled (row 47 of *Memmingen-CICQ design review*).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 32 40
+
+   * - Test
+     - Reset
+     - Outcome
+   * - ``test_link_reset_short_pulse``
+     - Held 0 to 1 link cycles past the ports' quiet, with a packet offered on
+       every input
+     - A gang packet whose beat moves after the release never reaches its
+       output. With a word waiting on a full gang lane, lane 0 also takes the
+       header of a packet that the reset then closes, which counts in
+       ``IN_LINK_LOSS`` instead of ``IN_LENGTH`` and adds a protocol error
+   * - ``test_short_reset_lane_ahead``
+     - 2 link cycles, after lane 0, running 4 link cycles ahead, took its word
+       of a one-beat packet
+     - The next packet reaches no output
+   * - ``test_short_reset_resend``
+     - 2 link cycles, as a gang packet with an early ``tlast`` on lane 1 is
+       offered
+     - After the resend the lanes are out of step
+
+Held one or three link cycles longer, the last two cases passed.
+``test_link_resets_full_lane`` holds each of its resets 4 to 6 link cycles
+past the ports' quiet and passes.
+
+Outcomes taken from the design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three gang tests take part of their expected outcome from the design rather
+than from the model. The specification does not fix the cycle at which a
+header or command meets the new gang state, so a test cannot yet compute it.
+
+- ``test_gang_commit_under_load`` and ``test_commit_probes_every_cycle``
+  decide the outcome of a probe header from the times at which ``GANG_STATUS``
+  showed the change pending and switched. They accept either outcome for a
+  probe within 32 link cycles of that span, a freedom that the specification
+  gives only before the ``GLOBAL_COMMIT`` write. They return the charge of an
+  undelivered probe in the testbench, so a probe stranded in a member
+  crosspoint is caught only if later traffic crosses that crosspoint, and they
+  run one group at 8 ports.
+- ``test_input_disable_last_beat`` accepts any of three outcomes for a packet
+  and takes the one that the counters show.
+- The drain-at-switch tests of ``test_gang_contain`` infer the state a command
+  met from ``s_apb_pslverr`` and ``DRAIN_STATUS``.
+
+A probe header written in the span around a gang switch in which the
+specification lets it go either way, and a split racing such a header, are
+checked only by ``test_gang_commit_under_load``, which returns the charge of
+such a probe itself. ``test_gang_commit_no_stranded`` checks that no charge is
+stranded, but only for probes whose outcome is fixed.
+
+When a test ends a gang, the testbench (``_dissolve_gang`` in
+``dv/env/fabric_env.py``) restores every lane's row and column settings to
+those from before the gang. For a leader or member row committed while ganged
+this is not what the specification gives, so no test commits a row setting to
+a gang and then splits it. A row commit made to a member while ganged stays
+pending in the RTL until that row's next drain after the split, and the
+specification does not yet say when such a commit applies.
 
 Full statistics read
 ~~~~~~~~~~~~~~~~~~~~
@@ -1754,3 +1902,82 @@ two survivors are waived, each with its reason in
 compiles each file that Verilator writes on its own (``--output-groups 0``)
 on two make jobs, and a mutant's build copies from the unmutated build the
 objects of every file that the mutant leaves the same.
+
+At Verilator's default ``-Os`` the scheduler bench took 401 s of CPU to
+compile after port ganging, against 214 s before, and its largest file alone
+took 6 minutes.
+
+A row runs on the unit bench where there is one and on the 4-port model
+otherwise. m26 runs at 8 ports, the smallest size with a second credit group
+in a one-class row, and so do the gang rows, because 8 ports is the smallest
+build with a gang beside four ports.
+
+Draws
+~~~~~
+
+The table has 40 rows. Rows m15, m17, m18, m21, m12, m04 and m07 left it
+because their lines are gone (m04 and m07 were crosspoint lines rewritten for
+port ganging). m31 to m35 were drawn in the statistics and drain units, and
+m36 and m37 in the crosspoint. The recorded lines of m22 and m24 follow their
+ingress lines, which moved, and those of m35, m43 and m47 follow their lines
+in ``mcq_contain`` and ``mcq_top``.
+
+Rows m38 to m47 were drawn on the lines that port ganging added or changed
+since commit 7313171, with this command:
+
+.. code-block:: sh
+
+   python3 dv/mutants/mutate.py draw --since 7313171 --total 10 --seed 5 \
+     --units common ingress xpoint osched colread credit cfg top contain stats
+
+The ten rows are split by the units' changed code lines:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Changed code lines
+     - Rows
+   * - Ingress
+     - 776
+     - 4
+   * - Top (column, port, top)
+     - 431
+     - 2
+   * - Scheduler
+     - 305
+     - 2
+   * - Crosspoint
+     - 166
+     - 1
+   * - Drain
+     - 136
+     - 1
+   * - Register block
+     - 97
+     - 0
+   * - Column reader
+     - 51
+     - 0
+
+Five of the ten are in control logic, so 20 of the 40 rows are.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+Six rows have an eqy config in ``dv/mutants/eqy/``: m24, m33, m34, m39, m42
+and m44. The m24 proof compares the row-bus fields qualified by their valid
+bit and ties the gang ports to port mode, and the m33 and m34 proofs compare
+every output and register of ``mcq_stats``. The m39 proof carries the beat
+count from reset with PDR. The m42 proof reads the crosspoints, the scheduler
+and the egress FIFO as black boxes, because the mutated row only reaches an
+input that the column reader leaves unread. The m44 proof leaves out the
+discard's last flag, which every crosspoint leaves unread.
+
+The m42 proof takes the column as one partition. Split at every matched net,
+it gave about 4,400 partitions, one Yosys process each, and ran past the 900 s
+proof limit in one CI run on a loaded machine. As one partition it took 111 s
+(``python3 dv/mutants/mutate.py prove m42`` on a machine with a load of 13),
+and the same config fails on a copy whose column drives one bit of its
+row-empty output low.
