@@ -170,37 +170,79 @@ Packets
 
 A packet is 32 to 320 bytes long in steps of 4 bytes and takes
 ``ceil(length / 32)`` words, 1 to 10. The switch never segments a packet and
-delivers every word unchanged, the header word included.
+delivers every word unchanged, the header word included. The one exception
+is the source field of the header, which the switch writes while source
+stamping is on (see *Source stamping*).
 
 Fabric header
 ~~~~~~~~~~~~~
 
-The first word of every packet carries the fabric header in ``tdata[79:0]``.
-The rest of the word is payload.
+The fabric header takes ``tdata[127:0]`` of the first word of every packet,
+and the payload starts at bit 128. The table gives what you send in each
+field and what the switch delivers in it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 72
+   :widths: 13 11 46 30
 
    * - Bits
      - Field
-     - Meaning
+     - Sent by the adapter
+     - Delivered by the switch
    * - ``[31:0]``
      - mask
      - Destination mask, bit ``c`` names output ``c``, and bit ``4m`` names
        output gang ``m`` while group ``m`` is ganged
+     - Unchanged
    * - ``[47:32]``
      - length
      - Packet length in bytes, header word included
+     - Unchanged
    * - ``[49:48]``
      - class
      - Traffic class, 0 to 3
-   * - ``[63:50]``
-     - reserved
-     - Sent as zero, not checked
+     - Unchanged
+   * - ``[51:50]``
+     - plane
+     - The plane whose credit the adapter charged for the packet, 0 in a
+       fabric of one plane
+     - Unchanged
+   * - ``[63:52]``
+     - sequence
+     - The packet's number in its flow for unicast (see *Sending on several
+       planes*). Zero for multicast
+     - Unchanged
    * - ``[79:64]``
      - crc
      - Header CRC over bits ``[63:0]``
+     - Unchanged
+   * - ``[84:80]``
+     - source
+     - Zero
+     - While source stamping is on, the row that the header word was read
+       from. Otherwise unchanged
+   * - ``[85]``
+     - mark
+     - Zero. Reserved for a later feature
+     - Unchanged
+   * - ``[87:86]``
+     - reserved
+     - Zero
+     - Unchanged
+   * - ``[103:88]``
+     - residence
+     - Zero. Reserved for a later feature
+     - Unchanged
+   * - ``[127:104]``
+     - reserved
+     - Zero
+     - Unchanged
+
+The switch checks the fields of bits ``[79:0]`` (see *Header checks*) and
+none of bits ``[127:80]``. It writes no bit of ``[79:0]`` and never
+recomputes the CRC. The plane and the sequence lie under the CRC, so the
+switch protects them on the way in and the destination adapter can check
+them again on the way out.
 
 The header CRC is CRC-16 with the polynomial x^16 + x^12 + x^5 + 1 (0x1021),
 preset to 0xFFFF, with no reflection and no final inversion. The 64 checked
@@ -211,7 +253,9 @@ significant byte first, so a check of the string ``123456789`` gives 0x29B1.
 For example, a 320-byte packet of class 1 to output 5 has
 ``tdata[63:0] = 0x0001_0140_0000_0020`` and a header CRC of 0xF9F5. A 64-byte
 packet of class 0 to every output has ``tdata[63:0] = 0x0000_0040_FFFF_FFFF``
-and a header CRC of 0xB999.
+and a header CRC of 0xB999. Both have plane 0 and sequence 0. The first
+packet with sequence 37 on plane 2 has
+``tdata[63:0] = 0x0259_0140_0000_0020`` and a header CRC of 0x0F69.
 
 Ingress
 ~~~~~~~
@@ -252,7 +296,8 @@ that applies decides the outcome.
      - Header CRC fails, class not below the row's class count, length 0 or
        over 320, mask empty, a mask bit at or above ``NUM_PORTS`` set, a
        mask bit ``4m + 1`` to ``4m + 3`` of an active output gang ``m``
-       set, or a mask bit of a group with a gang change pending set
+       set, a mask bit of a group with a gang change pending set, or, while
+       the plane check is on, a plane other than ``PLANE_ID[1:0]``
      - The packet cannot be charged. It is dropped unwritten up to its
        ``tlast``, counted as a protocol error (``PROTO_ERRORS``, the input's
        ``IN_PROTO``), and the ``PROTOCOL`` interrupt cause is set. No count
@@ -270,8 +315,16 @@ that applies decides the outcome.
 A packet dropped under rule 2 puts the adapter out of step, because the
 adapter charged every crosspoint in the mask it sent. The header CRC exists
 for this case. A link error that changes the mask or the class would
-otherwise write the packet to crosspoints that the adapter never charged. You
-recover a row from rule 1 or 2 by a row drain and an adapter reset.
+otherwise write the packet to crosspoints that the adapter never charged. A
+header of another plane was charged by its adapter to that plane, so it
+cannot be charged here either. You recover a row from rule 1 or 2 by a row
+drain and an adapter reset.
+
+A packet dropped for its plane is also counted in the input's ``IN_PLANE``,
+but only when its header CRC checks, because the plane of a header that
+fails its CRC cannot be trusted. Such a header is counted in ``IN_PROTO``
+alone. A header with a good CRC, another plane and a second rule 2 fault is
+counted in both. The plane check is on while ``PLANE_ID`` bit 8 is set.
 
 For a packet that passes the checks, the word count ``ceil(length / 32)`` and
 the count of 4-byte units ``ceil(length / 4)`` come from the header. Packets
@@ -339,6 +392,46 @@ The reference model checks these three rules in every test:
 A multicast packet is delivered once at each output of its mask. The order
 between classes, and between inputs at one output, is decided by the
 scheduler and is not fixed beyond the rules in *Scheduling*.
+
+Losses per output copy
+~~~~~~~~~~~~~~~~~~~~~~
+
+A packet that passes the header checks (rule 3 or 4) has one copy for every
+output of its mask, and an output gang counts its copy once, at its leader.
+Each copy ends in exactly one of the outcomes below, and each outcome is
+counted once, at that output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Outcome of a copy
+     - Counted in
+   * - Delivered good (no ``m_axis_tuser``)
+     - ``OUT_PKTS`` of its class and not ``OUT_POISONED``
+   * - Delivered errored (``m_axis_tuser`` on its last word)
+     - ``OUT_PKTS`` of its class and ``OUT_POISONED``
+   * - Discarded
+     - One ``OUT_DISC_`` counter, that of the first reason that applies
+       (see *Statistics*). A packet cut under the stuck-egress rule is a
+       discarded copy, although its first words leave with a filler word
+
+Once the switch is idle, the copies written into a column therefore equal the
+sum of its ``OUT_PKTS`` over the classes plus its ``OUT_DISC_`` counters, and
+the copies lost or damaged at that output equal ``OUT_POISONED`` plus the
+``OUT_DISC_`` counters. A packet dropped unwritten under rule 1 or 2 has no
+copy. It is counted once at its input (``IN_DISABLED``, or ``IN_PROTO`` and
+for a plane mismatch ``IN_PLANE`` too) and at no output.
+
+The balance leaves out three cases, which a test must keep apart:
+
+- a copy that its crosspoint refuses for lack of room is counted in
+  ``CREDIT_VIOL`` and the input's ``IN_CREDIT_VIOL`` and at no output;
+- the packets left in a crosspoint stopped by a descriptor double-bit error
+  are counted nowhere when a drain with discard clears it (see *Data
+  protection*);
+- a packet that a link reset cuts at the egress port is counted as it
+  entered the egress FIFO, and a core reset clears every counter.
 
 Data protection
 ---------------
@@ -644,8 +737,8 @@ effect only after a commit, and reads back the last value written).
      - ``GLOBAL_COMMIT``
      - WO
      - 0
-     - ``[31]`` go: commit the global shadow registers (``HOL_TIMEOUT``
-       and ``GANG``)
+     - ``[31]`` go: commit the global shadow registers (``HOL_TIMEOUT``,
+       ``GANG``, ``PLANE_ID`` and ``STAMP_CTRL``)
    * - 0x020
      - ``INT_STATUS``
      - W1C
@@ -699,8 +792,9 @@ effect only after a commit, and reads back the last value written).
      - ``GLOBAL_PENDING``
      - RO
      - 0
-     - ``[0]``: ``HOL_TIMEOUT`` waits to be applied. Reads 0, because it
-       is applied at once. ``[1]``: a gang change of some group is pending
+     - ``[0]``: ``HOL_TIMEOUT``, ``PLANE_ID`` or ``STAMP_CTRL`` waits to
+       be applied. Reads 0, because they are applied at once. ``[1]``: a
+       gang change of some group is pending
    * - 0x04C
      - ``COMMIT_ERROR``
      - W1C
@@ -730,6 +824,17 @@ effect only after a commit, and reads back the last value written).
      - 0
      - ``[7:0]`` bit ``g``: group ``g`` is ganged now. ``[15:8]`` bit
        ``8 + g``: a gang change of group ``g`` is pending
+   * - 0x060
+     - ``PLANE_ID``
+     - SH
+     - 0
+     - ``[1:0]`` plane of this switch, 0 to 3. ``[8]`` plane check enable.
+       Global commit
+   * - 0x064
+     - ``STAMP_CTRL``
+     - SH
+     - 0
+     - ``[0]`` source stamping enable. Global commit
    * - 0x100 + 8r
      - ``ROW_MODE``
      - SH
@@ -883,8 +988,12 @@ low word is read between the two.
    * - 0xC0
      - ``ECC_DESC_UNCORR``
      - Uncorrectable descriptors in the crosspoints of column ``p``
+   * - 0xC4
+     - ``IN_PLANE``
+     - Packets of input ``p`` dropped under header rule 2 for a plane other
+       than ``PLANE_ID`` with a good header CRC (see *Header checks*)
 
-Offsets 0x18 and 0x1C of each class block and above 0xC0 are unmapped. A
+Offsets 0x18 and 0x1C of each class block and above 0xC4 are unmapped. A
 packet discarded for more than one reason is counted once, under the first
 of ``OUT_DISC_MARKED``, ``OUT_DISC_ERRORED``, ``OUT_DISC_DISABLED``,
 ``OUT_DISC_DRAIN`` and ``OUT_DISC_TIMEOUT`` that applies. A packet whose
@@ -1003,6 +1112,14 @@ because its target is the shadow value at the commit (see *Gang commit*).
    * - ``HOL_TIMEOUT``
      - Global
      - In every column one core cycle after the commit
+   * - ``PLANE_ID``
+     - Global
+     - By each ingress at its next packet boundary, so a packet is judged
+       under one setting (see *Requests that meet*)
+   * - ``STAMP_CTRL``
+     - Global
+     - By each column at the read command of a header word (see *Requests
+       that meet*)
    * - ``GANG``
      - Global
      - In two steps, once the group is empty (see *Gang commit*)
@@ -1463,6 +1580,133 @@ any lane.
        bytes in 4-byte steps, four classes, 96-link-cycle round trip
      - Every output at least 99% of the ideal switch
 
+Fabric planes
+-------------
+
+A fabric can be built from P = 1, 2 or 4 planes, each a Memmingen-CICQ
+switch of the same size. Every adapter has one port on every plane, at the
+same index, and spreads its unicast packets over the planes, so that one
+flow can reach P times the line rate of a port. The switch keeps no state
+across planes. Its own part is the plane check of header rule 2, source
+stamping, and the counters that balance losses per output copy. The
+spraying and the reorder belong to the adapter and are described below for
+whoever builds it. Both settings are off after a core reset, and while they
+are off nothing seen at the ports changes.
+
+You set up each plane as follows:
+
+1. Write the plane's number into ``PLANE_ID[1:0]`` and set bit 8 to turn on
+   the plane check.
+2. Set ``STAMP_CTRL`` bit 0 to turn on source stamping.
+3. Write ``GLOBAL_COMMIT`` with go.
+
+Source stamping must be on in every plane when P is 2 or 4, because the
+destination reorders by the source field. The plane check can stay off, but
+then a packet sent on another plane than the one charged is written like any
+other and puts the credit state of both planes out of step.
+
+Source stamping
+~~~~~~~~~~~~~~~
+
+While source stamping is on, the switch writes the source field
+``tdata[84:80]`` of every header word it delivers with the row that the
+column read the word from, zero-extended to 5 bits. For a packet from input
+port ``r`` this is ``r``, and for a packet from input gang ``g`` it is the
+leader's row ``4g``, whatever the output.
+
+The column decides once per header word, when it issues the word's read
+command, under the setting it holds at that moment. It writes the field
+after ECC correction, so the field is exact even when the stored lane had an
+error, whether corrected or not. For an output gang the header is lane 0's
+first word, and only lane 0 writes the field. Each copy of a multicast
+packet is stamped by its own column. Stamping changes no other bit of the
+header word and no other word of the packet.
+
+Sending on several planes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Your adapter keeps the credit state of *What the adapter does* once for every
+plane, fed by that plane's credit port, and charges a packet only to the
+plane that carries it. Each plane has its own row drains, epochs and
+recovery, as a switch of one plane does.
+
+A unicast packet (a mask that names one output or one output gang) can go on
+any plane that holds credit for it, and its plane field names that plane.
+The adapter model takes the plane with the most free words in the packet's
+crosspoint and class and, among equals, the first plane after the one it
+used last.
+
+A flow is the unicast traffic of one source, one destination and one class.
+You number the packets of every flow with the 12-bit sequence, which starts
+at 0 after a core reset, advances by one for every packet of the flow
+whichever plane carries it, and wraps from 4,095 to 0. A row drain and the
+adapter reset that follows it do not restart the numbering. A crosspoint
+holds at most 128 packets, so at most P x 128 packets of a flow are inside
+the fabric at once, far fewer than the 4,096 sequence values.
+
+A multicast packet is never sprayed, because its header has room for one
+sequence only. A source sends every multicast packet of one class on one
+fixed plane with sequence 0, and the destination delivers them in the order
+of that plane. The adapter model uses plane (source + class) mod P. The
+order between a source's unicast and multicast packets of one class is not
+kept.
+
+Receiving from several planes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The destination adapter restores the order of unicast packets per source
+and class, from the source field and the sequence. Each plane delivers the
+packets of one input, output and class in order, so the reorder only merges
+P ordered streams. A packet that arrives ahead of the next expected sequence
+waits in the reorder buffer, and the destination compares sequences modulo
+4,096.
+
+A packet that a plane discards or drops unwritten never arrives, and the
+switch sends no notice of it. It leaves a hole in its flow, which the
+destination closes with a reorder timeout. Once the destination has waited
+that long for the next expected sequence, it counts the packet lost and goes
+on with the next one it holds. A packet that arrives after its hole was
+closed is behind the expected sequence and is dropped, so no packet is
+delivered twice. The timeout must be longer than the largest difference in
+delay between the planes, or late packets are taken as lost. It must also
+close a hole before 2,048 later packets of the flow have been sent, or the
+comparison modulo 4,096 fails. A flow of one-word packets at P x line rate
+sends P packets per link cycle.
+
+A packet delivered with ``m_axis_tuser`` is errored. If its header CRC
+checks, the destination takes its class and sequence as good, counts the
+packet lost and moves past it at once. If the CRC fails, the packet is
+dropped and leaves a hole that the reorder timeout closes.
+
+Targets of planes
+~~~~~~~~~~~~~~~~~
+
+The targets are met with every plane on its own core clock, at different
+phases and one plane a few percent slower, and each with its own credit
+delay, so that packets arrive out of order. Load and throughput are counted
+as in *Load, line rate and credit round trip*, over the same windows, and
+P x line rate is P times the line rate of a port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 44
+
+   * - Condition
+     - Target
+   * - One flow (one source, one destination, one class, random sizes)
+       offered at P x line rate, P = 2 at 8 ports and P = 4 at 4 ports
+     - At least 99% of P x line rate delivered, in order
+   * - Uniform random unicast at 95% of P x line rate, four classes
+     - Every destination at least 99% of its offered load, in order
+   * - Any run without faults
+     - No reorder timeout, every packet once and in order, and some
+       packets arriving out of order
+   * - One plane's output disabled, or one plane's input link lost, under
+       load, in cut-through and in store-and-forward columns
+     - Every packet delivered once and in order or counted lost, and the
+       losses of each destination balance per output copy against that
+       plane's counters (see *Losses per output copy*)
+
 Requests that meet
 ------------------
 
@@ -1590,6 +1834,21 @@ Requests that meet
        ingress stops dropping headers that name it at its next packet
        boundary. A commit in the cycle of a switch is compared with the
        state after the switch
+   * - ``GLOBAL_COMMIT`` of ``PLANE_ID`` and a header check
+     - A header that reaches the check before the write completes is judged
+       under the old setting, one that reaches it within 8 core cycles after
+       under either, and every later one under the new. Each packet is judged
+       once, under one setting, on every lane of an input gang. A packet
+       whose first word is accepted at its port 8 or more core cycles after
+       the write completes is therefore judged under the new setting
+   * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` and the read of a header word
+     - A header word whose read command is issued before the write
+       completes is stamped under the old setting, one issued within 8 core
+       cycles after under either, and every later one under the new. A
+       header word that leaves its port before the write completes therefore
+       has the old stamping, and a packet whose first word is accepted at
+       its input 8 or more core cycles after has the new one. The copies of
+       a multicast packet in that window can differ
    * - Row or column commit naming a member of an active gang
      - Accepted, and the gang keeps the leader's settings. Whether the
        member runs with the committed settings after a split is free, so
