@@ -73,8 +73,8 @@ Units
      - Job
    * - ``mcq_ingress``
      - N
-     - 16-word link-to-core FIFO, framing and gap detection, header checks,
-       SECDED encode, arrival stamp, row broadcast
+     - 16-word link-to-core FIFO, framing and gap detection, header checks
+       with the plane check, SECDED encode, arrival stamp, row broadcast
    * - ``mcq_xpoint``
      - N x N
      - Data and descriptor RAMs, class regions, packet writes, descriptor
@@ -85,8 +85,8 @@ Units
        command issue, egress credit
    * - ``mcq_colread``
      - N
-     - Three-stage read tree, SECDED decode, poison marking, 16-word
-       core-to-link egress FIFO, egress port
+     - Three-stage read tree, SECDED decode, poison marking, source stamp,
+       16-word core-to-link egress FIFO, egress port
    * - ``mcq_credit``
      - N
      - Cumulative counts, changed-first pick, refresh sweep, word packing,
@@ -627,10 +627,10 @@ counter has a register in front of it, so no cycle holds a popcount and a
 cycles after the event, and the order in which the increments of different
 sources land does not matter to a count.
 
-The counters are flops. A port can advance up to 17 counters in one
+The counters are flops. A port can advance up to 18 counters in one
 cycle, and a RAM with a read-modify-write pipeline would need one bank per
 counter and a bypass between a read and an update of the same word. The
-unit holds 1,168 counter bits per port (37,376 at 32 ports), 128 bits of
+unit holds 1,200 counter bits per port (38,400 at 32 ports), 128 bits of
 switch-wide counters and the 16-bit byte latch.
 
 ``mcq_cfg`` forwards an access to ``INT_STATUS``, ``INT_ENABLE``,
@@ -845,7 +845,8 @@ the set is complete when the leader sees it. A gang lane row sets port
 column c and column ``4m + j`` for each gang output m.
 
 Each ingress takes ``cfg_gang_block`` into its header checks only at a packet
-boundary of its check stage. ``m_gang_ack`` is high once the checks use the
+boundary of its check stage, together with the plane setting (see *Plane
+spraying*). ``m_gang_ack`` is high once the checks use the
 current vector, and it falls while the vector changes until the new one has
 been taken.
 
@@ -959,6 +960,70 @@ with clock phase would pass the 30-cycle target.
      - 0 to 1
    * - Port path with clock phase
      - 27
+
+Plane spraying
+--------------
+
+The spraying and the reorder of a multi-plane fabric run in the adapters, so
+the switch adds only a plane check at ingress, a source stamp at egress and
+one counter per input. Each of them reads a global setting that
+``GLOBAL_COMMIT`` applies with ``HOL_TIMEOUT`` and ``GANG``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cfg_plane_id``, ``cfg_plane_check``
+     - Cfg to ingress
+     - Registered active values of ``PLANE_ID[1:0]`` and bit 8
+   * - ``cfg_stamp_source``
+     - Cfg to columns
+     - Registered active value of ``STAMP_CTRL`` bit 0
+   * - ``m_evt_plane``
+     - Ingress to stats
+     - One-cycle pulse per row in the cycle of ``m_evt_protocol`` for a
+       header dropped for its plane with a good CRC. Only the leader of an
+       input gang pulses
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Work for plane spraying
+   * - ``mcq_cfg``
+     - Holds the shadow and active values of ``PLANE_ID`` and
+       ``STAMP_CTRL`` and loads the active values on the global commit in
+       the same step as ``HOL_TIMEOUT``
+   * - ``mcq_ingress``
+     - Takes the plane number and check enable at a packet boundary of its
+       check stage, with the same take signal as ``cfg_gang_block``, so a
+       packet is checked under one setting. The check stage compares the
+       2-bit plane field with the number and adds the mismatch to the rule 2
+       terms while the check is on. ``m_evt_plane`` pulses for a rule 2
+       drop with a mismatch and a good CRC, never under rule 1
+   * - ``mcq_stats``
+     - Counts ``s_evt_plane`` into ``IN_PLANE`` of each row, and the
+       ``PROTOCOL`` cause is set by the ``m_evt_protocol`` pulse of the same
+       packet
+   * - ``mcq_colread``
+     - Keeps a registered copy of ``cfg_stamp_source``, samples it with
+       the read command of a first word, and carries that bit and the read
+       row beside the read tree. In the stage that builds the egress entry
+       from the corrected word, a first word of a stamped packet takes the
+       row in bits ``[84:80]``. A member column of an output gang never
+       stamps
+
+The cost in logic is small. Each ingress adds three setting flops and a
+2-bit compare in its check stage. Each column reader adds one enable flop,
+the 5-bit row and the stamp bit through its five metadata stages (30 flops at
+32 ports), and a 5-bit multiplexer in front of the egress entry register.
+``mcq_stats`` adds 32 counter bits per port, and ``mcq_cfg`` eight register
+bits. No cycle is added to the cut-through path, because the compare and the
+multiplexer sit inside existing stages.
 
 Budgets
 -------
