@@ -11,7 +11,8 @@ fix is now in the specification and the RTL. Row 35 was found by the
 exactly-once proof and row 36 by reading the timeout rule against the egress
 credit, and both fixes are in the specification and the RTL. Rows 41 to 48
 concern port ganging. Rows 46 and 47 were found by top-level tests written
-against the specification, and row 48 by reading the ingress.
+against the specification, and row 48 by reading the ingress. Rows 49 to 53
+concern plane spraying, residence stamping and congestion marking.
 
 .. list-table::
    :header-rows: 1
@@ -568,3 +569,81 @@ cut-through latency (about 27 core cycles with clock phase), the class 0 bound
 four-class regions against the uniform load, the flop count and hierarchical
 synthesis at full size, and the absence of any 32-bit add or multiply inside a
 one-cycle loop at 450 MHz.
+
+Rows 49 to 53 came from a review of plane spraying, residence stamping and
+congestion marking before their RTL was written, by a reader given only the
+requirements and the architecture plan. Residence stamping and congestion
+marking are not built yet, so their header fields are only reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 49
+     - The sequence number lay in header bits ``[95:80]``, outside the header
+       CRC. A link bit error turns sequence 37 into 45 on one plane in a
+       cut-through column, and the packet leaves with ``tuser``. The
+       destination skips 45, then drops or duplicates the good 45 that
+       arrives on another plane, and 37 waits for the reorder timeout with no
+       counter showing a loss. A double-bit ECC error in word 0 does the
+       same.
+     - Corruption
+     - The plane and a 12-bit sequence sit in bits ``[63:50]``, under the
+       CRC, and the switch never writes a bit of ``[79:0]``, so the
+       destination can check the CRC again. An errored packet is skipped at
+       once only when its header CRC checks, and otherwise is a hole that
+       the reorder timeout closes.
+     - ``test_planes`` (a sprayed flow with header bit errors injected after
+       the CRC is made and with ECC injection into word 0, checked in order
+       against the model), ``test_plane_check``
+   * - 50
+     - Residence was to equal the port-to-port time less a fixed offset.
+       Sixteen one-word packets commanded before an egress hold of 100,000
+       cycles carry about 20 cycles of residence but take 100,020 cycles
+       port to port, and at full load the words ahead in the egress FIFO
+       move the offset by 0 to 17 core cycles.
+     - Target miss, unverifiable
+     - Residence runs from arrival to the first word's read command, as
+       ``MAX_RES`` does. The test checks a bound: the port-to-port time less
+       the stated offset less the residence lies between zero and the
+       egress wait plus the crossing uncertainty.
+     - Not yet built: residence stamping is a later feature
+   * - 51
+     - A 24-bit stamp wraps. An egress held inside a packet for
+       2^24 + 5,000 core cycles (37 ms) leaves the packet behind it unable to
+       time out, and on release it reads about 5,000 instead of 0xFFFF in
+       the header and in ``MAX_RES``.
+     - Wrong reported value
+     - Each crosspoint latches its newest packet tag at every toggle of stamp
+       bit 22. A packet at or before the tag latched two toggles earlier
+       reads 0xFFFF, and every younger packet's 24-bit difference is exact.
+       ``MAX_RES`` saturates too.
+     - Not yet built: residence stamping is a later feature
+   * - 52
+     - A column threshold in words marks nothing on rows whose class region
+       is smaller. A threshold of 48 words marks a two-class row's 64-word
+       region but never a four-class row's 32-word region, and a repartition
+       changes which rows are marked.
+     - Feature silently off
+     - The threshold is a fraction of the row's region size in sixteenths,
+       compared as used words x 16 against k x region size.
+     - Not yet built: congestion marking is a later feature
+   * - 53
+     - A packet cut by link loss after cut-through began leaves errored and
+       is counted nowhere as lost, while in store-and-forward the same
+       packet is discarded at the head. Losses cannot equal a plane's
+       discard and drop counters, and a test that counts both the ingress
+       event and the discard counts the packet twice.
+     - Unverifiable
+     - Losses balance per output copy. Each copy is delivered good,
+       delivered errored (``OUT_POISONED``) or discarded under one reason,
+       exactly once, and packets dropped unwritten are counted per input
+       (*Losses per output copy* in *Memmingen-CICQ interface*).
+     - ``test_planes`` (one plane's output disabled and one plane's input
+       link lost, in cut-through and store-and-forward, losses balanced per
+       output copy)
