@@ -238,8 +238,8 @@ field and what the switch delivers in it.
      - Zero
      - Unchanged
 
-The switch checks the fields of bits ``[79:0]`` (see *Header checks*) and
-none of bits ``[127:80]``. It writes no bit of ``[79:0]`` and never
+The switch checks only the fields named in *Header checks*, all of them in
+bits ``[79:0]``. It writes no bit of ``[79:0]`` and never
 recomputes the CRC. The plane and the sequence lie under the CRC, so the
 switch protects them on the way in and the destination adapter can check
 them again on the way out.
@@ -323,8 +323,9 @@ drain and an adapter reset.
 A packet dropped for its plane is also counted in the input's ``IN_PLANE``,
 but only when its header CRC checks, because the plane of a header that
 fails its CRC cannot be trusted. Such a header is counted in ``IN_PROTO``
-alone. A header with a good CRC, another plane and a second rule 2 fault is
-counted in both. The plane check is on while ``PLANE_ID`` bit 8 is set.
+alone. Every packet counted in ``IN_PLANE`` is counted in ``IN_PROTO`` too,
+also when a second rule 2 condition holds. The plane check is on while the
+committed ``PLANE_ID`` has bit 8 set.
 
 For a packet that passes the checks, the word count ``ceil(length / 32)`` and
 the count of 4-byte units ``ceil(length / 4)`` come from the header. Packets
