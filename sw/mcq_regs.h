@@ -27,6 +27,8 @@
 #define MCQ_REG_ROW_EPOCH 0x054u
 #define MCQ_REG_GANG 0x058u
 #define MCQ_REG_GANG_STATUS 0x05Cu
+#define MCQ_REG_PLANE_ID 0x060u
+#define MCQ_REG_STAMP_CTRL 0x064u
 
 /* Per-row registers */
 #define MCQ_REG_ROW_BASE 0x100u
@@ -87,6 +89,7 @@
 #define MCQ_REG_STAT_ECC_DATA_UNCORR_OFFSET 0x0B8u
 #define MCQ_REG_STAT_ECC_DESC_CORR_OFFSET 0x0BCu
 #define MCQ_REG_STAT_ECC_DESC_UNCORR_OFFSET 0x0C0u
+#define MCQ_REG_STAT_IN_PLANE_OFFSET 0x0C4u
 #define MCQ_REG_STAT(port, offset) \
   (MCQ_REG_STAT_BASE + MCQ_REG_STAT_STRIDE * (port) + (offset))
 #define MCQ_REG_STAT_CLASS(port, cls, offset) \
@@ -143,6 +146,14 @@
 #define MCQ_MODE_ONE 0u
 #define MCQ_MODE_TWO 1u
 #define MCQ_MODE_FOUR 2u
+
+/* PLANE_ID fields */
+#define MCQ_PLANE_ID_SHIFT 0u
+#define MCQ_PLANE_ID_MASK 0x3u
+#define MCQ_PLANE_CHECK (1u << 8)
+
+/* STAMP_CTRL fields */
+#define MCQ_STAMP_SOURCE (1u << 0)
 
 /* ROW_REGION fields, size of class k in words */
 #define MCQ_ROW_REGION_SIZE_W 8u
@@ -208,6 +219,8 @@
 #define MCQ_ROW_EPOCH_RESET 0x00000000u
 #define MCQ_GANG_RESET 0x00000000u
 #define MCQ_GANG_STATUS_RESET 0x00000000u
+#define MCQ_PLANE_ID_RESET 0x00000000u
+#define MCQ_STAMP_CTRL_RESET 0x00000000u
 #define MCQ_ROW_MODE_RESET 0x00000000u
 #define MCQ_ROW_REGION_RESET 0x00000080u
 #define MCQ_COL_MODE_RESET 0x00000010u

@@ -415,6 +415,7 @@ module mcq_formal_column (
       .ctl_row_discard      (row_discard),
       .ctl_hol_tick         (hol_tick),
       .cfg_hol_timeout      ({14'd0, hol_timeout_reg}),
+      .cfg_stamp_source     (1'b0),
       .cfg_inject_arm       (1'b0),
       .cfg_inject_row       ({`MCQ_INJECT_INDEX_W{1'b0}}),
       .cfg_inject_target    (2'd0),

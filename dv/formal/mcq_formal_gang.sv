@@ -386,6 +386,7 @@ module mcq_formal_gang (
           .ctl_row_discard      ({N{1'b0}}),
           .ctl_hol_tick         (hol_tick),
           .cfg_hol_timeout      ({14'd0, hol_timeout_reg}),
+          .cfg_stamp_source     (1'b0),
           .cfg_inject_arm       (1'b0),
           .cfg_inject_row       ({`MCQ_INJECT_INDEX_W{1'b0}}),
           .cfg_inject_target    (2'd0),

@@ -37,6 +37,9 @@ module mcq_cfg #(
     output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_next,
     output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
     input  wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch,
+    output wire [                      `MCQ_PLANE_ID_W-1:0] cfg_plane_id,
+    output wire                                             cfg_plane_check,
+    output wire                                             cfg_stamp_source,
     output wire                                             m_fwd_valid,
     output wire [                      `MCQ_APB_ADDR_W-1:0] m_fwd_addr,
     output wire                                             m_fwd_write,
@@ -170,6 +173,12 @@ module mcq_cfg #(
   reg [NUM_PORTS-1:0] out_enable_reg;
   reg [`MCQ_TIMEOUT_W-1:0] timeout_shadow_reg;
   reg [`MCQ_TIMEOUT_W-1:0] timeout_reg;
+  reg [`MCQ_PLANE_ID_W-1:0] plane_id_shadow_reg;
+  reg plane_check_shadow_reg;
+  reg stamp_source_shadow_reg;
+  reg [`MCQ_PLANE_ID_W-1:0] plane_id_reg;
+  reg plane_check_reg;
+  reg stamp_source_reg;
   reg [NUM_PORTS-1:0] row_pending_reg;
   reg [NUM_PORTS-1:0] commit_error_reg;
   reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_shadow_reg;
@@ -252,6 +261,11 @@ module mcq_cfg #(
         `MCQ_REG_GLOBAL_COMMIT, `MCQ_REG_COL_PENDING: read_value = {DATA_W{1'b0}};
         `MCQ_REG_GLOBAL_PENDING: read_value[`MCQ_GLOBAL_PENDING_GANG] = |gang_pending_reg;
         `MCQ_REG_GANG: read_value[GROUPS-1:0] = gang_shadow_reg;
+        `MCQ_REG_PLANE_ID: begin
+          read_value[`MCQ_PLANE_ID_LSB+:`MCQ_PLANE_ID_W] = plane_id_shadow_reg;
+          read_value[`MCQ_PLANE_CHECK] = plane_check_shadow_reg;
+        end
+        `MCQ_REG_STAMP_CTRL: read_value[`MCQ_STAMP_SOURCE] = stamp_source_shadow_reg;
         `MCQ_REG_GANG_STATUS: begin
           read_value[`MCQ_GANG_STATUS_ACTIVE_LSB+:GROUPS]  = gang_active_reg;
           read_value[`MCQ_GANG_STATUS_PENDING_LSB+:GROUPS] = gang_pending_reg;
@@ -340,6 +354,8 @@ module mcq_cfg #(
   wire write_col_commit = write && s_apb_paddr == `MCQ_REG_COL_COMMIT && commit_go;
   wire write_commit_error = write && s_apb_paddr == `MCQ_REG_COMMIT_ERROR;
   wire write_gang = write && s_apb_paddr == `MCQ_REG_GANG;
+  wire write_plane_id = write && s_apb_paddr == `MCQ_REG_PLANE_ID;
+  wire write_stamp_ctrl = write && s_apb_paddr == `MCQ_REG_STAMP_CTRL;
 
   wire write_drain_ctrl = write && s_apb_paddr == `MCQ_REG_DRAIN_CTRL && commit_go;
 
@@ -374,6 +390,39 @@ module mcq_cfg #(
       end
     end
   end
+
+  // Write the plane and stamp settings
+  always @(posedge clk) begin
+    if (rst) begin
+      plane_id_shadow_reg     <= {`MCQ_PLANE_ID_W{1'b0}};
+      plane_check_shadow_reg  <= 1'b0;
+      stamp_source_shadow_reg <= 1'b0;
+      plane_id_reg            <= {`MCQ_PLANE_ID_W{1'b0}};
+      plane_check_reg         <= 1'b0;
+      stamp_source_reg        <= 1'b0;
+    end else begin
+      if (write_plane_id) begin
+        plane_id_shadow_reg <= (plane_id_shadow_reg &
+            ~write_mask[`MCQ_PLANE_ID_LSB+:`MCQ_PLANE_ID_W]) |
+            write_bits[`MCQ_PLANE_ID_LSB+:`MCQ_PLANE_ID_W];
+      end
+      if (write_plane_id && write_mask[`MCQ_PLANE_CHECK]) begin
+        plane_check_shadow_reg <= s_apb_pwdata[`MCQ_PLANE_CHECK];
+      end
+      if (write_stamp_ctrl && write_mask[`MCQ_STAMP_SOURCE]) begin
+        stamp_source_shadow_reg <= s_apb_pwdata[`MCQ_STAMP_SOURCE];
+      end
+      if (write_global_commit) begin
+        plane_id_reg     <= plane_id_shadow_reg;
+        plane_check_reg  <= plane_check_shadow_reg;
+        stamp_source_reg <= stamp_source_shadow_reg;
+      end
+    end
+  end
+
+  assign cfg_plane_id     = plane_id_reg;
+  assign cfg_plane_check  = plane_check_reg;
+  assign cfg_stamp_source = stamp_source_reg;
 
   // Find the group named by a drain command in its setup phase
   wire drain_setup = s_apb_psel && !captured_reg && s_apb_pwrite &&

@@ -17,7 +17,9 @@ module mcq_cfg_cover #(
     input wire [                NUM_PORTS-1:0] commit_error_reg,
     input wire                                 write_global_commit,
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
-    input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block
+    input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
+    input wire                                 stamp_source_shadow_reg,
+    input wire                                 cfg_stamp_source
 );
 
   localparam integer PORTS_VALUE = NUM_PORTS;
@@ -75,22 +77,29 @@ module mcq_cfg_cover #(
   cover property (@(posedge clk) disable iff (rst || !armed)
       write_global_commit && cfg_gang_block != '0);
 
+  // A commit that turns source stamping on or off
+  c_stamp_commit :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      write_global_commit && stamp_source_shadow_reg != cfg_stamp_source);
+
 endmodule
 
 bind mcq_cfg mcq_cfg_cover #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_cfg_cover (
-    .clk                (clk),
-    .rst                (rst),
-    .s_apb_paddr        (s_apb_paddr),
-    .s_apb_psel         (s_apb_psel),
-    .s_apb_penable      (s_apb_penable),
-    .s_apb_pwrite       (s_apb_pwrite),
-    .s_apb_pready       (s_apb_pready),
-    .s_apb_pslverr      (s_apb_pslverr),
-    .ctl_drain_row      (ctl_drain_row),
-    .commit_error_reg   (commit_error_reg),
-    .write_global_commit(write_global_commit),
-    .cfg_gang_active    (cfg_gang_active),
-    .cfg_gang_block     (cfg_gang_block)
+    .clk                    (clk),
+    .rst                    (rst),
+    .s_apb_paddr            (s_apb_paddr),
+    .s_apb_psel             (s_apb_psel),
+    .s_apb_penable          (s_apb_penable),
+    .s_apb_pwrite           (s_apb_pwrite),
+    .s_apb_pready           (s_apb_pready),
+    .s_apb_pslverr          (s_apb_pslverr),
+    .ctl_drain_row          (ctl_drain_row),
+    .commit_error_reg       (commit_error_reg),
+    .write_global_commit    (write_global_commit),
+    .cfg_gang_active        (cfg_gang_active),
+    .cfg_gang_block         (cfg_gang_block),
+    .stamp_source_shadow_reg(stamp_source_shadow_reg),
+    .cfg_stamp_source       (cfg_stamp_source)
 );

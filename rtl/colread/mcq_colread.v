@@ -19,6 +19,7 @@ module mcq_colread #(
     input  wire                            s_meta_pad,
     input  wire                            cfg_gang,
     input  wire [                     1:0] cfg_lane,
+    input  wire                            cfg_stamp_source,
     output wire                            m_gang_poison,
     input  wire [                     2:0] s_gang_poison,
     output wire [                     1:0] m_eg_credit_return,
@@ -53,7 +54,9 @@ module mcq_colread #(
   localparam CLASS_W = `MCQ_CLASS_W;
   localparam LEN_W = `MCQ_LEN_W;
   localparam STAMP_W = `MCQ_STAMP_W;
-  localparam META_W = 5 + CLASS_W;
+  localparam ROW_W = $clog2(NUM_PORTS);
+  localparam SOURCE_W = `MCQ_HDR_SOURCE_W;
+  localparam META_W = 6 + CLASS_W + ROW_W;
   localparam TREE_RADIX = 4;
   localparam LEVEL1 = (N + TREE_RADIX - 1) / TREE_RADIX;
   localparam LEVEL2 = (LEVEL1 + TREE_RADIX - 1) / TREE_RADIX;
@@ -69,9 +72,14 @@ module mcq_colread #(
   // word leaves the read tree
   localparam [STAMP_W-1:0] READ_DELAY = `MCQ_XP_RD_LAT + `MCQ_TREE_STAGES;
 
-  // Row, read valids and the FIFO full flag are read by the bound checker
-  // only.
-  wire              unused_checked;
+  // Read valids and the FIFO full flag are read by the bound checker only.
+  wire unused_checked;
+
+  // Decide the source stamp with the header word's read command
+  // Only a port column or lane 0 of an output gang reads a header word.
+  wire meta_source_stamp;
+
+  assign meta_source_stamp = cfg_stamp_source && s_meta_first && !(cfg_gang && cfg_lane != 2'd0);
 
   // Align metadata with the read data
   wire              meta_rd_valid;
@@ -81,12 +89,21 @@ module mcq_colread #(
       .WIDTH (META_W),
       .STAGES(`MCQ_XP_RD_LAT)
   ) u_meta_rd (
-      .clk    (core_clk),
-      .rst    (core_rst),
+      .clk(core_clk),
+      .rst(core_rst),
       .s_valid(s_meta_valid),
-      .s_data ({s_meta_pad, s_meta_class, s_meta_filler, s_meta_drop, s_meta_last, s_meta_first}),
+      .s_data({
+        meta_source_stamp,
+        s_meta_row,
+        s_meta_pad,
+        s_meta_class,
+        s_meta_filler,
+        s_meta_drop,
+        s_meta_last,
+        s_meta_first
+      }),
       .m_valid(meta_rd_valid),
-      .m_data (meta_rd_data)
+      .m_data(meta_rd_data)
   );
 
   // Carry metadata alongside the read tree
@@ -183,6 +200,8 @@ module mcq_colread #(
   wire               tree_filler;
   wire [CLASS_W-1:0] tree_class;
   wire               tree_pad;
+  wire [  ROW_W-1:0] tree_row;
+  wire               tree_source_stamp;
   wire               word_uncorrectable;
   wire               word_corrected;
   wire               poison;
@@ -194,6 +213,8 @@ module mcq_colread #(
   assign tree_filler = meta_tree_data[3];
   assign tree_class = meta_tree_data[4+:CLASS_W];
   assign tree_pad = meta_tree_data[4+CLASS_W];
+  assign tree_row = meta_tree_data[5+CLASS_W+:ROW_W];
+  assign tree_source_stamp = meta_tree_data[5+CLASS_W+ROW_W];
   assign word_uncorrectable = lane_uncorrectable != {LANES{1'b0}} || side_parity_bad;
   assign word_corrected = lane_corrected != {LANES{1'b0}} && !word_uncorrectable;
   assign poison = (poison_reg && !tree_first) || word_uncorrectable;
@@ -231,6 +252,19 @@ module mcq_colread #(
       now_reg <= {STAMP_W{1'b0}};
     end else begin
       now_reg <= now_reg + 1'b1;
+    end
+  end
+
+  // Write the read row into the source field of a stamped header
+  reg [SOURCE_W-1:0] source;
+  reg [  WORD_W-1:0] entry_data;
+
+  always @(*) begin
+    source            = {SOURCE_W{1'b0}};
+    source[ROW_W-1:0] = tree_row;
+    entry_data        = decoded;
+    if (tree_source_stamp) begin
+      entry_data[`MCQ_HDR_SOURCE_LSB+:SOURCE_W] = source;
     end
   end
 
@@ -279,7 +313,7 @@ module mcq_colread #(
     end else if (tree_pad) begin
       entry_reg <= {tree_end, tree_last, tree_first, {WORD_W{1'b0}}};
     end else begin
-      entry_reg <= {tree_end, tree_last, tree_first, decoded};
+      entry_reg <= {tree_end, tree_last, tree_first, entry_data};
     end
     evt_class_reg    <= tree_class;
     evt_bytes_reg    <= tree_bytes;
@@ -378,7 +412,7 @@ module mcq_colread #(
     end
   end
 
-  assign unused_checked = &{1'b0, s_meta_row, s_rd_valid, fifo_full, freed[COUNT_W:RETURN_W]};
+  assign unused_checked = &{1'b0, s_rd_valid, fifo_full, freed[COUNT_W:RETURN_W]};
 
   assign m_eg_credit_return = return_reg;
   assign m_evt_data_corr = evt_corr_reg;

@@ -189,7 +189,8 @@
 `define MCQ_REG_STAT_ECC_DATA_UNCORR    16'h00B8
 `define MCQ_REG_STAT_ECC_DESC_CORR      16'h00BC
 `define MCQ_REG_STAT_ECC_DESC_UNCORR    16'h00C0
-`define MCQ_REG_STAT_LAST               16'h00C0
+`define MCQ_REG_STAT_IN_PLANE           16'h00C4
+`define MCQ_REG_STAT_LAST               16'h00C4
 
 // Statistics counter widths
 `define MCQ_STAT_W                      32
@@ -244,6 +245,14 @@
 `define MCQ_GLOBAL_PENDING_GANG         1
 `define MCQ_GANG_CONFIRM                32
 `define MCQ_GANG_CONFIRM_W              6
+
+// Plane and stamp registers and fields
+`define MCQ_REG_PLANE_ID                16'h0060
+`define MCQ_REG_STAMP_CTRL              16'h0064
+`define MCQ_PLANE_ID_LSB                0
+`define MCQ_PLANE_ID_W                  2
+`define MCQ_PLANE_CHECK                 8
+`define MCQ_STAMP_SOURCE                0
 
 // Interrupt causes
 `define MCQ_INT_W                       8

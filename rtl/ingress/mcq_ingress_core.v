@@ -5,73 +5,76 @@
 module mcq_ingress_core #(
     parameter NUM_PORTS = 32
 ) (
-    input  wire                    core_clk,
-    input  wire                    core_rst,
-    input  wire [ `MCQ_MODE_W-1:0] cfg_mode,
-    input  wire [   NUM_PORTS-1:0] cfg_out_enable,
-    input  wire                    cfg_in_enable,
-    input  wire                    cfg_row_gang,
-    input  wire [             1:0] cfg_lane,
-    input  wire [ NUM_PORTS/4-1:0] cfg_gang_active,
-    input  wire [ NUM_PORTS/4-1:0] cfg_gang_block,
-    output wire                    m_gang_ack,
-    output wire                    s_fifo_ready,
-    input  wire                    s_fifo_empty,
-    input  wire [ `MCQ_WORD_W-1:0] s_fifo_data,
-    input  wire                    s_fifo_last,
-    input  wire                    s_fifo_user,
-    input  wire [ `MCQ_KIND_W-1:0] s_fifo_kind,
-    output wire                    m_row_valid,
-    output wire                    m_row_first,
-    output wire                    m_row_last,
-    output wire                    m_row_beat_first,
-    output wire                    m_row_beat_last,
-    output wire [`MCQ_WORDS_W-1:0] m_row_beats,
-    output wire [ `MCQ_CODE_W-1:0] m_row_data,
-    output wire [   NUM_PORTS-1:0] m_row_mask,
-    output wire [`MCQ_CLASS_W-1:0] m_row_class,
-    output wire [`MCQ_WORDS_W-1:0] m_row_words,
-    output wire [`MCQ_UNITS_W-1:0] m_row_units,
-    output wire                    m_row_mark,
-    output wire                    m_row_error,
-    output wire [`MCQ_STAMP_W-1:0] m_row_stamp,
-    output wire                    m_evt_protocol,
-    output wire                    m_evt_marked,
-    output wire                    m_evt_link_loss,
-    output wire                    m_evt_length,
-    output wire                    m_evt_packet_in,
-    output wire [`MCQ_CLASS_W-1:0] m_evt_in_class,
-    output wire [  `MCQ_LEN_W-1:0] m_evt_in_bytes,
-    output wire                    m_evt_disabled,
-    output wire                    m_idle,
-    output wire                    m_gang_ready,
-    output wire                    m_gang_seen,
-    output wire                    m_gang_start,
-    output wire                    m_gang_error,
-    output wire                    m_gang_loss,
-    output wire                    m_gang_length,
-    output wire                    m_gang_enable,
-    output wire                    m_gang_drop,
-    output wire                    m_gang_mark,
-    output wire [   NUM_PORTS-1:0] m_gang_mask,
-    output wire [`MCQ_CLASS_W-1:0] m_gang_class,
-    output wire [`MCQ_WORDS_W-1:0] m_gang_words,
-    output wire [`MCQ_UNITS_W-1:0] m_gang_units,
-    output wire [`MCQ_WORDS_W-1:0] m_gang_beats,
-    input  wire [             3:0] s_gang_ready,
-    input  wire [             3:0] s_gang_seen,
-    input  wire [             3:0] s_gang_error,
-    input  wire [             3:0] s_gang_loss,
-    input  wire [             3:0] s_gang_length,
-    input  wire                    s_gang_start,
-    input  wire                    s_gang_enable,
-    input  wire                    s_gang_drop,
-    input  wire                    s_gang_mark,
-    input  wire [   NUM_PORTS-1:0] s_gang_mask,
-    input  wire [`MCQ_CLASS_W-1:0] s_gang_class,
-    input  wire [`MCQ_WORDS_W-1:0] s_gang_words,
-    input  wire [`MCQ_UNITS_W-1:0] s_gang_units,
-    input  wire [`MCQ_WORDS_W-1:0] s_gang_beats
+    input  wire                       core_clk,
+    input  wire                       core_rst,
+    input  wire [    `MCQ_MODE_W-1:0] cfg_mode,
+    input  wire [      NUM_PORTS-1:0] cfg_out_enable,
+    input  wire                       cfg_in_enable,
+    input  wire                       cfg_row_gang,
+    input  wire [                1:0] cfg_lane,
+    input  wire [    NUM_PORTS/4-1:0] cfg_gang_active,
+    input  wire [    NUM_PORTS/4-1:0] cfg_gang_block,
+    input  wire [`MCQ_PLANE_ID_W-1:0] cfg_plane_id,
+    input  wire                       cfg_plane_check,
+    output wire                       m_gang_ack,
+    output wire                       s_fifo_ready,
+    input  wire                       s_fifo_empty,
+    input  wire [    `MCQ_WORD_W-1:0] s_fifo_data,
+    input  wire                       s_fifo_last,
+    input  wire                       s_fifo_user,
+    input  wire [    `MCQ_KIND_W-1:0] s_fifo_kind,
+    output wire                       m_row_valid,
+    output wire                       m_row_first,
+    output wire                       m_row_last,
+    output wire                       m_row_beat_first,
+    output wire                       m_row_beat_last,
+    output wire [   `MCQ_WORDS_W-1:0] m_row_beats,
+    output wire [    `MCQ_CODE_W-1:0] m_row_data,
+    output wire [      NUM_PORTS-1:0] m_row_mask,
+    output wire [   `MCQ_CLASS_W-1:0] m_row_class,
+    output wire [   `MCQ_WORDS_W-1:0] m_row_words,
+    output wire [   `MCQ_UNITS_W-1:0] m_row_units,
+    output wire                       m_row_mark,
+    output wire                       m_row_error,
+    output wire [   `MCQ_STAMP_W-1:0] m_row_stamp,
+    output wire                       m_evt_protocol,
+    output wire                       m_evt_marked,
+    output wire                       m_evt_link_loss,
+    output wire                       m_evt_length,
+    output wire                       m_evt_packet_in,
+    output wire [   `MCQ_CLASS_W-1:0] m_evt_in_class,
+    output wire [     `MCQ_LEN_W-1:0] m_evt_in_bytes,
+    output wire                       m_evt_disabled,
+    output wire                       m_evt_plane,
+    output wire                       m_idle,
+    output wire                       m_gang_ready,
+    output wire                       m_gang_seen,
+    output wire                       m_gang_start,
+    output wire                       m_gang_error,
+    output wire                       m_gang_loss,
+    output wire                       m_gang_length,
+    output wire                       m_gang_enable,
+    output wire                       m_gang_drop,
+    output wire                       m_gang_mark,
+    output wire [      NUM_PORTS-1:0] m_gang_mask,
+    output wire [   `MCQ_CLASS_W-1:0] m_gang_class,
+    output wire [   `MCQ_WORDS_W-1:0] m_gang_words,
+    output wire [   `MCQ_UNITS_W-1:0] m_gang_units,
+    output wire [   `MCQ_WORDS_W-1:0] m_gang_beats,
+    input  wire [                3:0] s_gang_ready,
+    input  wire [                3:0] s_gang_seen,
+    input  wire [                3:0] s_gang_error,
+    input  wire [                3:0] s_gang_loss,
+    input  wire [                3:0] s_gang_length,
+    input  wire                       s_gang_start,
+    input  wire                       s_gang_enable,
+    input  wire                       s_gang_drop,
+    input  wire                       s_gang_mark,
+    input  wire [      NUM_PORTS-1:0] s_gang_mask,
+    input  wire [   `MCQ_CLASS_W-1:0] s_gang_class,
+    input  wire [   `MCQ_WORDS_W-1:0] s_gang_words,
+    input  wire [   `MCQ_UNITS_W-1:0] s_gang_units,
+    input  wire [   `MCQ_WORDS_W-1:0] s_gang_beats
 );
 
   // Size the length arithmetic
@@ -114,151 +117,161 @@ module mcq_ingress_core #(
   endfunction
 
   // Pop stage and header evaluation
-  reg                        in_valid_reg;
-  reg  [    `MCQ_WORD_W-1:0] in_data_reg;
-  reg                        in_last_reg;
-  reg                        in_user_reg;
-  reg  [    `MCQ_KIND_W-1:0] in_kind_reg;
+  reg                         in_valid_reg;
+  reg  [     `MCQ_WORD_W-1:0] in_data_reg;
+  reg                         in_last_reg;
+  reg                         in_user_reg;
+  reg  [     `MCQ_KIND_W-1:0] in_kind_reg;
 
   // Header fields
-  wire [`MCQ_HDR_MASK_W-1:0] hdr_mask;
-  wire [ `MCQ_HDR_LEN_W-1:0] hdr_len;
-  wire [   `MCQ_CLASS_W-1:0] hdr_class;
-  wire [ `MCQ_HDR_CRC_W-1:0] hdr_crc;
-  wire [     `MCQ_CRC_W-1:0] crc_calc;
+  wire [ `MCQ_HDR_MASK_W-1:0] hdr_mask;
+  wire [  `MCQ_HDR_LEN_W-1:0] hdr_len;
+  wire [    `MCQ_CLASS_W-1:0] hdr_class;
+  wire [  `MCQ_HDR_CRC_W-1:0] hdr_crc;
+  wire [`MCQ_HDR_PLANE_W-1:0] hdr_plane;
+  wire [      `MCQ_CRC_W-1:0] crc_calc;
 
   // The low bits of the rounded sums are remainders and stay unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          LEN_W-1:0] len_words_sum;
-  wire [          LEN_W-1:0] len_units_sum;
+  wire [           LEN_W-1:0] len_words_sum;
+  wire [           LEN_W-1:0] len_units_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          LEN_W-1:0] len_beats_sum;
+  wire [           LEN_W-1:0] len_beats_sum;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire [   `MCQ_WORDS_W-1:0] hdr_words;
-  wire [   `MCQ_UNITS_W-1:0] hdr_units;
-  wire [   `MCQ_WORDS_W-1:0] hdr_beats;
-  reg  [     `MCQ_CLASS_W:0] class_count;
-  reg  [      NUM_PORTS-1:0] reject_bits;
-  wire                       hdr_drop;
-  wire                       hdr_mark;
-  wire                       hdr_load;
-  reg                        hdr_drop_reg;
-  reg                        hdr_mark_reg;
-  reg                        hdr_enable_reg;
-  reg  [   `MCQ_WORDS_W-1:0] hdr_words_reg;
-  reg  [   `MCQ_UNITS_W-1:0] hdr_units_reg;
-  reg  [   `MCQ_WORDS_W-1:0] hdr_beats_reg;
+  wire [    `MCQ_WORDS_W-1:0] hdr_words;
+  wire [    `MCQ_UNITS_W-1:0] hdr_units;
+  wire [    `MCQ_WORDS_W-1:0] hdr_beats;
+  reg  [      `MCQ_CLASS_W:0] class_count;
+  reg  [       NUM_PORTS-1:0] reject_bits;
+  wire                        hdr_drop;
+  wire                        hdr_mark;
+  wire                        hdr_load;
+  wire                        hdr_plane_bad;
+  wire                        hdr_plane_drop;
+  reg                         hdr_drop_reg;
+  reg                         hdr_plane_reg;
+  reg                         hdr_mark_reg;
+  reg                         hdr_enable_reg;
+  reg  [    `MCQ_WORDS_W-1:0] hdr_words_reg;
+  reg  [    `MCQ_UNITS_W-1:0] hdr_units_reg;
+  reg  [    `MCQ_WORDS_W-1:0] hdr_beats_reg;
 
   // Gang block vector of the header checks
-  reg  [         GROUPS-1:0] block_reg;
-  wire [         GROUPS-1:0] block_next;
-  wire                       block_take;
-  reg                        ack_reg;
-  reg                        enable_reg;
-  wire [      NUM_PORTS-1:0] in_mask;
-  wire [   `MCQ_CLASS_W-1:0] in_class;
-  wire [     `MCQ_LEN_W-1:0] in_len;
+  reg  [          GROUPS-1:0] block_reg;
+  wire [          GROUPS-1:0] block_next;
+  wire                        block_take;
+  reg  [ `MCQ_PLANE_ID_W-1:0] plane_id_reg;
+  wire [ `MCQ_PLANE_ID_W-1:0] plane_id_next;
+  reg                         plane_check_reg;
+  wire                        plane_check_next;
+  reg                         ack_reg;
+  reg                         enable_reg;
+  wire [       NUM_PORTS-1:0] in_mask;
+  wire [    `MCQ_CLASS_W-1:0] in_class;
+  wire [      `MCQ_LEN_W-1:0] in_len;
 
   // Packet state
-  reg                        open_reg;
-  reg                        open_next;
-  reg                        drop_reg;
-  reg                        drop_next;
-  reg  [   `MCQ_WORDS_W-1:0] beats_reg;
-  reg  [   `MCQ_WORDS_W-1:0] beats_next;
-  reg  [      NUM_PORTS-1:0] pkt_mask_reg;
-  reg  [   `MCQ_CLASS_W-1:0] pkt_class_reg;
-  reg  [   `MCQ_WORDS_W-1:0] pkt_words_reg;
-  reg  [   `MCQ_UNITS_W-1:0] pkt_units_reg;
-  reg  [   `MCQ_WORDS_W-1:0] pkt_beats_reg;
-  reg                        pkt_mark_reg;
-  reg                        pkt_error_reg;
-  reg                        pkt_error_next;
-  reg  [   `MCQ_STAMP_W-1:0] stamp_reg;
+  reg                         open_reg;
+  reg                         open_next;
+  reg                         drop_reg;
+  reg                         drop_next;
+  reg  [    `MCQ_WORDS_W-1:0] beats_reg;
+  reg  [    `MCQ_WORDS_W-1:0] beats_next;
+  reg  [       NUM_PORTS-1:0] pkt_mask_reg;
+  reg  [    `MCQ_CLASS_W-1:0] pkt_class_reg;
+  reg  [    `MCQ_WORDS_W-1:0] pkt_words_reg;
+  reg  [    `MCQ_UNITS_W-1:0] pkt_units_reg;
+  reg  [    `MCQ_WORDS_W-1:0] pkt_beats_reg;
+  reg                         pkt_mark_reg;
+  reg                         pkt_error_reg;
+  reg                         pkt_error_next;
+  reg  [    `MCQ_STAMP_W-1:0] stamp_reg;
 
   // Check stage outputs
-  wire                       is_word;
-  wire                       is_marker;
-  wire                       start;
-  wire                       start_disabled;
-  wire                       start_kept;
-  wire                       close_disabled;
-  wire                       cont;
-  wire                       skip;
-  wire [   `MCQ_WORDS_W-1:0] beat_count;
-  wire [   `MCQ_WORDS_W-1:0] cur_words;
-  wire                       at_declared;
-  reg                        emit;
-  reg                        emit_last;
-  reg                        emit_error;
-  reg                        length_error;
-  wire                       emit_filler;
-  wire [    `MCQ_WORD_W-1:0] emit_data;
-  wire [    `MCQ_CODE_W-1:0] code;
+  wire                        is_word;
+  wire                        is_marker;
+  wire                        start;
+  wire                        start_disabled;
+  wire                        start_kept;
+  wire                        close_disabled;
+  wire                        cont;
+  wire                        skip;
+  wire [    `MCQ_WORDS_W-1:0] beat_count;
+  wire [    `MCQ_WORDS_W-1:0] cur_words;
+  wire                        at_declared;
+  reg                         emit;
+  reg                         emit_last;
+  reg                         emit_error;
+  reg                         length_error;
+  wire                        emit_filler;
+  wire [     `MCQ_WORD_W-1:0] emit_data;
+  wire [     `MCQ_CODE_W-1:0] code;
 
   // Word position of a port packet, for gang outputs
-  wire [   `MCQ_WORDS_W-1:0] word_index;
-  wire [   `MCQ_WORDS_W-1:0] word_beat;
-  wire [   `MCQ_WORDS_W-1:0] cur_beats;
-  wire                       word_beat_first;
-  wire                       word_beat_last;
+  wire [    `MCQ_WORDS_W-1:0] word_index;
+  wire [    `MCQ_WORDS_W-1:0] word_beat;
+  wire [    `MCQ_WORDS_W-1:0] cur_beats;
+  wire                        word_beat_first;
+  wire                        word_beat_last;
 
   // Gang lane
-  wire                       gang_fifo_ready;
-  wire [    `MCQ_WORD_W-1:0] gang_head_data;
-  wire                       gang_take;
-  wire                       gang_emit;
-  wire                       gang_first;
-  wire                       gang_last;
-  wire                       gang_fill;
-  wire                       gang_error;
-  wire [      NUM_PORTS-1:0] gang_mask;
-  wire [   `MCQ_CLASS_W-1:0] gang_class;
-  wire [   `MCQ_WORDS_W-1:0] gang_words;
-  wire [   `MCQ_UNITS_W-1:0] gang_units;
-  wire [   `MCQ_WORDS_W-1:0] gang_beats;
-  wire                       gang_mark;
-  wire                       gang_evt_protocol;
-  wire                       gang_evt_marked;
-  wire                       gang_evt_link_loss;
-  wire                       gang_evt_length;
-  wire                       gang_evt_packet_in;
-  wire                       gang_evt_disabled;
-  wire                       gang_idle;
+  wire                        gang_fifo_ready;
+  wire [     `MCQ_WORD_W-1:0] gang_head_data;
+  wire                        gang_take;
+  wire                        gang_emit;
+  wire                        gang_first;
+  wire                        gang_last;
+  wire                        gang_fill;
+  wire                        gang_error;
+  wire [       NUM_PORTS-1:0] gang_mask;
+  wire [    `MCQ_CLASS_W-1:0] gang_class;
+  wire [    `MCQ_WORDS_W-1:0] gang_words;
+  wire [    `MCQ_UNITS_W-1:0] gang_units;
+  wire [    `MCQ_WORDS_W-1:0] gang_beats;
+  wire                        gang_mark;
+  wire                        gang_evt_protocol;
+  wire                        gang_evt_marked;
+  wire                        gang_evt_link_loss;
+  wire                        gang_evt_length;
+  wire                        gang_evt_packet_in;
+  wire                        gang_evt_disabled;
+  wire                        gang_evt_plane;
+  wire                        gang_idle;
 
-  reg                        out_valid_reg;
-  reg                        out_first_reg;
-  reg                        out_last_reg;
-  reg                        out_beat_first_reg;
-  reg                        out_beat_last_reg;
-  reg  [   `MCQ_WORDS_W-1:0] out_beats_reg;
-  reg  [    `MCQ_CODE_W-1:0] out_code_reg;
-  reg  [      NUM_PORTS-1:0] out_mask_reg;
-  reg  [   `MCQ_CLASS_W-1:0] out_class_reg;
-  reg  [   `MCQ_WORDS_W-1:0] out_words_reg;
-  reg  [   `MCQ_UNITS_W-1:0] out_units_reg;
-  reg                        out_mark_reg;
-  reg                        out_error_reg;
-  reg  [   `MCQ_STAMP_W-1:0] out_stamp_reg;
+  reg                         out_valid_reg;
+  reg                         out_first_reg;
+  reg                         out_last_reg;
+  reg                         out_beat_first_reg;
+  reg                         out_beat_last_reg;
+  reg  [    `MCQ_WORDS_W-1:0] out_beats_reg;
+  reg  [     `MCQ_CODE_W-1:0] out_code_reg;
+  reg  [       NUM_PORTS-1:0] out_mask_reg;
+  reg  [    `MCQ_CLASS_W-1:0] out_class_reg;
+  reg  [    `MCQ_WORDS_W-1:0] out_words_reg;
+  reg  [    `MCQ_UNITS_W-1:0] out_units_reg;
+  reg                         out_mark_reg;
+  reg                         out_error_reg;
+  reg  [    `MCQ_STAMP_W-1:0] out_stamp_reg;
 
-  reg                        evt_protocol_reg;
-  reg                        evt_marked_reg;
-  reg                        evt_link_loss_reg;
-  reg                        evt_length_reg;
-  reg                        evt_packet_in_reg;
-  reg  [   `MCQ_CLASS_W-1:0] evt_in_class_reg;
-  reg  [     `MCQ_LEN_W-1:0] evt_in_bytes_reg;
-  reg                        evt_disabled_reg;
+  reg                         evt_protocol_reg;
+  reg                         evt_marked_reg;
+  reg                         evt_link_loss_reg;
+  reg                         evt_length_reg;
+  reg                         evt_packet_in_reg;
+  reg  [    `MCQ_CLASS_W-1:0] evt_in_class_reg;
+  reg  [      `MCQ_LEN_W-1:0] evt_in_bytes_reg;
+  reg                         evt_disabled_reg;
+  reg                         evt_plane_reg;
 
   // Row bus occupancy
-  reg  [`MCQ_ROW_STAGES-1:0] row_busy_reg;
-  reg                        idle_reg;
+  reg  [ `MCQ_ROW_STAGES-1:0] row_busy_reg;
+  reg                         idle_reg;
 
-  wire [          ROW_W-1:0] row_in;
-  wire [          ROW_W-1:0] row_out;
+  wire [           ROW_W-1:0] row_in;
+  wire [           ROW_W-1:0] row_out;
 
   genvar lane;
 
@@ -319,6 +332,7 @@ module mcq_ingress_core #(
       .s_gang_words   (s_gang_words),
       .s_gang_units   (s_gang_units),
       .s_gang_beats   (s_gang_beats),
+      .s_head_plane   (hdr_plane_reg),
       .m_emit         (gang_emit),
       .m_first        (gang_first),
       .m_last         (gang_last),
@@ -336,6 +350,7 @@ module mcq_ingress_core #(
       .m_evt_length   (gang_evt_length),
       .m_evt_packet_in(gang_evt_packet_in),
       .m_evt_disabled (gang_evt_disabled),
+      .m_evt_plane    (gang_evt_plane),
       .m_idle         (gang_idle)
   );
 
@@ -346,6 +361,7 @@ module mcq_ingress_core #(
   assign hdr_len   = s_fifo_data[`MCQ_HDR_LEN_LSB+:`MCQ_HDR_LEN_W];
   assign hdr_class = s_fifo_data[`MCQ_HDR_CLASS_LSB+:`MCQ_HDR_CLASS_W];
   assign hdr_crc   = s_fifo_data[`MCQ_HDR_CRC_LSB+:`MCQ_HDR_CRC_W];
+  assign hdr_plane = s_fifo_data[`MCQ_HDR_PLANE_LSB+:`MCQ_HDR_PLANE_W];
 
   mcq_crc16 #(
       .DATA_W(`MCQ_HDR_CHECKED_W)
@@ -371,15 +387,23 @@ module mcq_ingress_core #(
   assign block_take = cfg_row_gang ? gang_take : !open_reg && !drop_reg;
   assign block_next = block_take ? cfg_gang_block : block_reg;
 
+  // Take the plane setting with the gang block vector
+  assign plane_id_next = block_take ? cfg_plane_id : plane_id_reg;
+  assign plane_check_next = block_take ? cfg_plane_check : plane_check_reg;
+
   always @(posedge core_clk) begin
     if (core_rst) begin
-      block_reg  <= {GROUPS{1'b0}};
-      ack_reg    <= 1'b0;
-      enable_reg <= 1'b0;
+      block_reg       <= {GROUPS{1'b0}};
+      plane_id_reg    <= {`MCQ_PLANE_ID_W{1'b0}};
+      plane_check_reg <= 1'b0;
+      ack_reg         <= 1'b0;
+      enable_reg      <= 1'b0;
     end else begin
-      block_reg  <= block_next;
-      ack_reg    <= block_next == cfg_gang_block;
-      enable_reg <= cfg_in_enable;
+      block_reg       <= block_next;
+      plane_id_reg    <= plane_id_next;
+      plane_check_reg <= plane_check_next;
+      ack_reg         <= block_next == cfg_gang_block;
+      enable_reg      <= cfg_in_enable;
     end
   end
 
@@ -403,8 +427,15 @@ module mcq_ingress_core #(
     endcase
   end
 
+  // Check the plane of the header
+  // A header whose CRC fails is dropped as before, and counted as a plane
+  // mismatch only when its CRC checks, because its plane field is suspect.
+  assign hdr_plane_bad = plane_check_next && hdr_plane != plane_id_next;
+  assign hdr_plane_drop = hdr_plane_bad && crc_calc == hdr_crc;
+
   // Check the header
   assign hdr_drop = (crc_calc != hdr_crc)
+      || hdr_plane_bad
       || ({1'b0, hdr_class} >= class_count)
       || (hdr_len == {`MCQ_HDR_LEN_W{1'b0}})
       || (hdr_len > `MCQ_MAX_BYTES)
@@ -425,6 +456,7 @@ module mcq_ingress_core #(
   always @(posedge core_clk) begin
     if (hdr_load) begin
       hdr_drop_reg   <= hdr_drop;
+      hdr_plane_reg  <= hdr_plane_drop;
       hdr_mark_reg   <= hdr_mark;
       hdr_enable_reg <= cfg_in_enable;
       hdr_words_reg  <= hdr_words;
@@ -558,6 +590,7 @@ module mcq_ingress_core #(
       evt_length_reg    <= 1'b0;
       evt_packet_in_reg <= 1'b0;
       evt_disabled_reg  <= 1'b0;
+      evt_plane_reg     <= 1'b0;
     end else begin
       out_valid_reg     <= emit || (cfg_row_gang && gang_emit);
       evt_protocol_reg  <= (start && cfg_in_enable && hdr_drop_reg) || gang_evt_protocol;
@@ -566,6 +599,7 @@ module mcq_ingress_core #(
       evt_length_reg    <= length_error || gang_evt_length;
       evt_packet_in_reg <= start_kept || gang_evt_packet_in;
       evt_disabled_reg  <= start_disabled || gang_evt_disabled;
+      evt_plane_reg     <= (start && cfg_in_enable && hdr_plane_reg) || gang_evt_plane;
     end
   end
 
@@ -682,6 +716,7 @@ module mcq_ingress_core #(
   assign m_evt_in_class = evt_in_class_reg;
   assign m_evt_in_bytes = evt_in_bytes_reg;
   assign m_evt_disabled = evt_disabled_reg;
+  assign m_evt_plane = evt_plane_reg;
   assign m_idle = idle_reg;
 
   // Drive the gang reports of the leader

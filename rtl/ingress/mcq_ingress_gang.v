@@ -38,6 +38,7 @@ module mcq_ingress_gang #(
     input  wire [`MCQ_WORDS_W-1:0] s_gang_words,
     input  wire [`MCQ_UNITS_W-1:0] s_gang_units,
     input  wire [`MCQ_WORDS_W-1:0] s_gang_beats,
+    input  wire                    s_head_plane,
     output wire                    m_emit,
     output wire                    m_first,
     output wire                    m_last,
@@ -55,6 +56,7 @@ module mcq_ingress_gang #(
     output wire                    m_evt_length,
     output wire                    m_evt_packet_in,
     output wire                    m_evt_disabled,
+    output wire                    m_evt_plane,
     output wire                    m_idle
 );
 
@@ -136,6 +138,7 @@ module mcq_ingress_gang #(
   reg                     chk_length_reg;
   reg                     chk_enable_reg;
   reg                     chk_drop_reg;
+  reg                     chk_plane_reg;
   reg  [   NUM_PORTS-1:0] pkt_mask_reg;
   reg  [`MCQ_CLASS_W-1:0] pkt_class_reg;
   reg  [`MCQ_WORDS_W-1:0] pkt_words_reg;
@@ -384,6 +387,7 @@ module mcq_ingress_gang #(
     chk_fill_reg   <= lane_fill;
     chk_enable_reg <= s_gang_enable;
     chk_drop_reg   <= s_gang_drop;
+    chk_plane_reg  <= s_head_plane;
   end
 
   // Take the leader's header result
@@ -437,6 +441,10 @@ module mcq_ingress_gang #(
   assign m_evt_marked    = m_evt_packet_in && pkt_mark_reg;
   assign m_evt_protocol  = cfg_leader && chk_start_reg && chk_enable_reg && chk_drop_reg;
   assign m_evt_disabled  = cfg_leader && chk_start_reg && !chk_enable_reg;
+
+  // Count a plane mismatch with its protocol error
+  // The leader's own header result is the one the set was judged by.
+  assign m_evt_plane     = m_evt_protocol && chk_plane_reg;
   assign m_evt_link_loss = cfg_leader && chk_valid_reg && chk_last_reg && beat_loss;
   assign m_evt_length    = cfg_leader && chk_valid_reg && chk_last_reg && beat_length && !beat_loss;
 

@@ -23,6 +23,7 @@ module mcq_stats #(
     input  wire [             NUM_PORTS-1:0] s_evt_marked,
     input  wire [             NUM_PORTS-1:0] s_evt_link_loss,
     input  wire [             NUM_PORTS-1:0] s_evt_length,
+    input  wire [             NUM_PORTS-1:0] s_evt_plane,
     input  wire [   NUM_PORTS*NUM_PORTS-1:0] s_evt_credit_viol,
     input  wire [   NUM_PORTS*NUM_PORTS-1:0] s_evt_desc_corr,
     input  wire [   NUM_PORTS*NUM_PORTS-1:0] s_evt_desc_uncorr,
@@ -99,6 +100,7 @@ module mcq_stats #(
   reg [NUM_PORTS-1:0] marked_reg;
   reg [NUM_PORTS-1:0] link_loss_reg;
   reg [NUM_PORTS-1:0] length_reg;
+  reg [NUM_PORTS-1:0] plane_reg;
   reg [NUM_PORTS*NUM_PORTS-1:0] credit_viol_reg;
   reg [NUM_PORTS*NUM_PORTS-1:0] desc_corr_reg;
   reg [NUM_PORTS*NUM_PORTS-1:0] desc_uncorr_reg;
@@ -122,6 +124,7 @@ module mcq_stats #(
       marked_reg       <= {NUM_PORTS{1'b0}};
       link_loss_reg    <= {NUM_PORTS{1'b0}};
       length_reg       <= {NUM_PORTS{1'b0}};
+      plane_reg        <= {NUM_PORTS{1'b0}};
       credit_viol_reg  <= {NUM_PORTS * NUM_PORTS{1'b0}};
       desc_corr_reg    <= {NUM_PORTS * NUM_PORTS{1'b0}};
       desc_uncorr_reg  <= {NUM_PORTS * NUM_PORTS{1'b0}};
@@ -139,6 +142,7 @@ module mcq_stats #(
       marked_reg       <= s_evt_marked;
       link_loss_reg    <= s_evt_link_loss;
       length_reg       <= s_evt_length;
+      plane_reg        <= s_evt_plane;
       credit_viol_reg  <= s_evt_credit_viol;
       desc_corr_reg    <= s_evt_desc_corr;
       desc_uncorr_reg  <= s_evt_desc_uncorr;
@@ -543,6 +547,7 @@ module mcq_stats #(
           .s_marked           (marked_reg[port]),
           .s_link_loss        (link_loss_reg[port]),
           .s_length           (length_reg[port]),
+          .s_plane            (plane_reg[port]),
           .s_credit_viol_count(row_credit_viol[port*COUNT_W+:COUNT_W]),
           .s_out_valid        (packet_out_reg[port]),
           .s_out_class        (out_class_reg[port*CLASS_W+:CLASS_W]),

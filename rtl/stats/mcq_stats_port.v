@@ -15,6 +15,7 @@ module mcq_stats_port #(
     input  wire                                s_marked,
     input  wire                                s_link_loss,
     input  wire                                s_length,
+    input  wire                                s_plane,
     input  wire [                 COUNT_W-1:0] s_credit_viol_count,
     input  wire                                s_out_valid,
     input  wire [            `MCQ_CLASS_W-1:0] s_out_class,
@@ -41,7 +42,7 @@ module mcq_stats_port #(
   localparam CLASSES = `MCQ_CLASSES;
 
   // Event counters from 0x80, one word each
-  localparam EVENTS = 17;
+  localparam EVENTS = 18;
   localparam EVT_IN_PROTO = 0;
   localparam EVT_IN_DISABLED = 1;
   localparam EVT_IN_MARKED = 2;
@@ -59,6 +60,7 @@ module mcq_stats_port #(
   localparam EVT_DATA_UNCORR = 14;
   localparam EVT_DESC_CORR = 15;
   localparam EVT_DESC_UNCORR = 16;
+  localparam EVT_IN_PLANE = 17;
   localparam [15:0] MAX_RES_OFFSET = `MCQ_REG_STAT_MAX_RES;
 
   // Class counter fields within a 32-byte class block
@@ -141,6 +143,7 @@ module mcq_stats_port #(
   assign increment[EVT_DATA_UNCORR*COUNT_W+:COUNT_W] = bit_count(s_data_uncorr);
   assign increment[EVT_DESC_CORR*COUNT_W+:COUNT_W] = s_desc_corr_count;
   assign increment[EVT_DESC_UNCORR*COUNT_W+:COUNT_W] = s_desc_uncorr_count;
+  assign increment[EVT_IN_PLANE*COUNT_W+:COUNT_W] = bit_count(s_plane);
 
   // Add the increments
   reg [EVENTS*STAT_W-1:0] event_reg;

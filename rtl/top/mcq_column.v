@@ -39,6 +39,7 @@ module mcq_column (
     input  wire [                            `MCQ_NUM_PORTS-1:0] ctl_row_discard,
     input  wire                                                  ctl_hol_tick,
     input  wire [                            `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
+    input  wire                                                  cfg_stamp_source,
     input  wire                                                  cfg_inject_arm,
     input  wire [                       `MCQ_INJECT_INDEX_W-1:0] cfg_inject_row,
     input  wire [                                           1:0] cfg_inject_target,
@@ -185,6 +186,7 @@ module mcq_column (
   // later. The injection settings are copied together, so that an arming
   // never meets the settings of another write.
   reg     [`MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
+  reg                          stamp_source_reg;
   reg                          hol_tick_reg;
   reg     [     NUM_PORTS-1:0] inject_arm_reg;
   reg     [               1:0] inject_target_reg;
@@ -197,6 +199,7 @@ module mcq_column (
   always @(posedge core_clk) begin
     if (core_rst) begin
       hol_timeout_reg       <= {`MCQ_TIMEOUT_W{1'b0}};
+      stamp_source_reg      <= 1'b0;
       hol_tick_reg          <= 1'b0;
       inject_arm_reg        <= {NUM_PORTS{1'b0}};
       inject_target_reg     <= 2'd0;
@@ -205,6 +208,7 @@ module mcq_column (
       inject_generation_reg <= 1'b0;
     end else begin
       hol_timeout_reg       <= cfg_hol_timeout;
+      stamp_source_reg      <= cfg_stamp_source;
       hol_tick_reg          <= ctl_hol_tick;
       inject_target_reg     <= cfg_inject_target;
       inject_lane_reg       <= cfg_inject_lane;
@@ -444,6 +448,7 @@ module mcq_column (
       .s_meta_pad        (meta_pad),
       .cfg_gang          (cfg_col_gang),
       .cfg_lane          (cfg_col_lane),
+      .cfg_stamp_source  (stamp_source_reg),
       .m_gang_poison     (m_gang_poison),
       .s_gang_poison     (s_gang_poison),
       .m_eg_credit_return(eg_credit_return),

@@ -71,6 +71,9 @@ module mcq_top (
 
   // Row drain and containment
   wire [                  `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout;
+  wire [                 `MCQ_PLANE_ID_W-1:0] cfg_plane_id;
+  wire                                        cfg_plane_check;
+  wire                                        cfg_stamp_source;
   wire [                       NUM_PORTS-1:0] cfg_row_apply;
   wire                                        ctl_drain_go;
   wire [              `MCQ_DRAIN_INDEX_W-1:0] ctl_drain_row;
@@ -103,6 +106,7 @@ module mcq_top (
   wire [                       NUM_PORTS-1:0] evt_marked;
   wire [                       NUM_PORTS-1:0] evt_link_loss;
   wire [                       NUM_PORTS-1:0] evt_length;
+  wire [                       NUM_PORTS-1:0] evt_plane;
 
   // Column events, per row vectors at [c*N +: N]
   wire [             NUM_PORTS*NUM_PORTS-1:0] evt_credit_viol;
@@ -238,6 +242,9 @@ module mcq_top (
       .cfg_gang_active     (gang_active),
       .cfg_gang_next       (gang_next),
       .cfg_gang_block      (gang_block),
+      .cfg_plane_id        (cfg_plane_id),
+      .cfg_plane_check     (cfg_plane_check),
+      .cfg_stamp_source    (cfg_stamp_source),
       .ctl_gang_switch     (gang_switch),
       .m_fwd_valid         (fwd_valid),
       .m_fwd_addr          (fwd_addr),
@@ -271,6 +278,7 @@ module mcq_top (
       .s_evt_marked         (evt_marked),
       .s_evt_link_loss      (evt_link_loss),
       .s_evt_length         (evt_length),
+      .s_evt_plane          (evt_plane),
       .s_evt_credit_viol    (evt_credit_viol),
       .s_evt_desc_corr      (evt_desc_corr),
       .s_evt_desc_uncorr    (evt_desc_uncorr),
@@ -422,6 +430,7 @@ module mcq_top (
           .m_evt_in_class  (evt_in_class[port*`MCQ_CLASS_W+:`MCQ_CLASS_W]),
           .m_evt_in_bytes  (evt_in_bytes[port*`MCQ_LEN_W+:`MCQ_LEN_W]),
           .m_evt_disabled  (evt_disabled[port]),
+          .m_evt_plane     (evt_plane[port]),
           .s_dep_valid     (credit_dep_valid[port*NUM_PORTS+:NUM_PORTS]),
           .s_dep_class     (credit_dep_class[port*NUM_PORTS*`MCQ_CLASS_W+:NUM_PORTS*`MCQ_CLASS_W]),
           .m_credit_tdata  (m_credit_tdata[port*`MCQ_CREDIT_W+:`MCQ_CREDIT_W]),
@@ -431,6 +440,8 @@ module mcq_top (
           .cfg_row_gang    (gang_copy_reg[port/`MCQ_GANG_LANES]),
           .cfg_gang_active (gang_copy_reg),
           .cfg_gang_block  (gang_block),
+          .cfg_plane_id    (cfg_plane_id),
+          .cfg_plane_check (cfg_plane_check),
           .m_gang_ack      (gang_ack[port]),
           .m_row_beat_first(row_beat_first[port]),
           .m_row_beat_last (row_beat_last[port]),
@@ -504,6 +515,7 @@ module mcq_top (
           .ctl_row_discard(ctl_row_discard),
           .ctl_hol_tick(ctl_hol_tick),
           .cfg_hol_timeout(cfg_hol_timeout),
+          .cfg_stamp_source(cfg_stamp_source),
           .cfg_inject_arm(inject_arm[port]),
           .cfg_inject_row(inject_row),
           .cfg_inject_target(inject_target),
