@@ -12,6 +12,14 @@ module mcq_colread_check #(
     input wire                           meta_rd_filler,
     input wire                           cfg_gang,
     input wire [                    1:0] cfg_lane,
+    input wire                           cfg_stamp_source,
+    input wire                           s_meta_valid,
+    input wire                           s_meta_first,
+    input wire                           s_meta_filler,
+    input wire                           s_meta_pad,
+    input wire [  $clog2(NUM_PORTS)-1:0] s_meta_row,
+    input wire [        `MCQ_WORD_W-1:0] decoded,
+    input wire [        `MCQ_WORD_W+2:0] entry_reg,
     input wire                           m_evt_packet_out,
     input wire                           m_evt_res_valid,
     input wire                           write_reg,
@@ -57,8 +65,73 @@ module mcq_colread_check #(
   );
 
 
+  localparam ROW_W = $clog2(NUM_PORTS);
+  localparam SOURCE_LSB = `MCQ_HDR_SOURCE_LSB;
+  localparam SOURCE_W = `MCQ_HDR_SOURCE_W;
+  localparam WORD_W = `MCQ_WORD_W;
+  localparam ENTRY_FIRST = WORD_W;
+
+  // Delay from the read command to the egress entry
+  localparam ENTRY_DELAY = `MCQ_XP_RD_LAT + `MCQ_TREE_STAGES + 1;
+
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_DISCARD = 2'd2;
+
+  // Follow each header read to its egress entry
+  // A header read by a port column or by lane 0 of an output gang is
+  // stamped when stamping is on at its read command.
+  wire header_read = s_meta_valid && s_meta_first && !s_meta_filler && !s_meta_pad;
+  wire stamp_decided = cfg_stamp_source && !(cfg_gang && cfg_lane != 2'd0);
+  wire [ENTRY_DELAY-1:0] header_pipe;
+  wire [ENTRY_DELAY-1:0] stamp_pipe;
+  wire [ENTRY_DELAY*ROW_W-1:0] row_pipe;
+
+  logic [ENTRY_DELAY-1:0] header_reg;
+  logic [ENTRY_DELAY-1:0] stamp_reg;
+  logic [ENTRY_DELAY*ROW_W-1:0] row_reg;
+  logic [WORD_W-1:0] decoded_reg;
+
+  assign header_pipe = {header_reg[ENTRY_DELAY-2:0], header_read};
+  assign stamp_pipe = {stamp_reg[ENTRY_DELAY-2:0], stamp_decided};
+  assign row_pipe = {row_reg[(ENTRY_DELAY-1)*ROW_W-1:0], s_meta_row};
+
+  always_ff @(posedge core_clk) begin
+    if (core_rst) begin
+      header_reg <= '0;
+    end else begin
+      header_reg <= header_pipe;
+    end
+    stamp_reg   <= stamp_pipe;
+    row_reg     <= row_pipe;
+    decoded_reg <= decoded;
+  end
+
+  wire entry_header = write_reg && entry_reg[ENTRY_FIRST] && header_reg[ENTRY_DELAY-1];
+  wire entry_stamped = entry_header && stamp_reg[ENTRY_DELAY-1];
+  wire [ROW_W-1:0] entry_row = row_reg[(ENTRY_DELAY-1)*ROW_W+:ROW_W];
+
+  logic [SOURCE_W-1:0] expected_source;
+  logic [WORD_W-1:0] expected_header;
+
+  always_comb begin
+    expected_source = '0;
+    expected_source[ROW_W-1:0] = entry_row;
+    expected_header = decoded_reg;
+    expected_header[SOURCE_LSB+:SOURCE_W] = expected_source;
+  end
+
+  // A stamped header carries its read row and every other bit as corrected
+  a_header_stamped :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      entry_stamped |-> entry_reg[WORD_W-1:0] == expected_header);
+
+  // A header read while stamping is off leaves as corrected
+  a_header_unstamped :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      entry_header && !entry_stamped |-> entry_reg[WORD_W-1:0] == decoded_reg);
+
+  c_header_stamped :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0) entry_stamped);
 
   // One crosspoint answers per cycle
   a_read_onehot :
@@ -127,6 +200,14 @@ bind mcq_colread mcq_colread_check #(
     .meta_rd_filler  (meta_rd_data[3]),
     .cfg_gang        (cfg_gang),
     .cfg_lane        (cfg_lane),
+    .cfg_stamp_source(cfg_stamp_source),
+    .s_meta_valid    (s_meta_valid),
+    .s_meta_first    (s_meta_first),
+    .s_meta_filler   (s_meta_filler),
+    .s_meta_pad      (s_meta_pad),
+    .s_meta_row      (s_meta_row),
+    .decoded         (decoded),
+    .entry_reg       (entry_reg),
     .m_evt_packet_out(m_evt_packet_out),
     .m_evt_res_valid (m_evt_res_valid),
     .write_reg       (write_reg),

@@ -19,7 +19,8 @@ module mcq_ingress_cover #(
     input wire                       start,
     input wire                       start_kept,
     input wire [   `MCQ_CLASS_W-1:0] in_class,
-    input wire                       length_error
+    input wire                       length_error,
+    input wire                       evt_plane_reg
 );
 
   localparam [`MCQ_HDR_MASK_W-1:0] PORT_BITS = {`MCQ_HDR_MASK_W{1'b1}} >> (`MCQ_HDR_MASK_W - NUM_PORTS);
@@ -128,6 +129,10 @@ module mcq_ingress_cover #(
   c_mode_four_class3 :
   cover property (@(posedge core_clk) disable iff (core_rst || !armed) kept_four && in_class == 3);
 
+  // A header of another plane dropped and counted
+  c_plane_drop :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed) evt_plane_reg);
+
 endmodule
 
 bind mcq_ingress_core mcq_ingress_cover #(
@@ -147,5 +152,6 @@ bind mcq_ingress_core mcq_ingress_cover #(
     .start         (start),
     .start_kept    (start_kept),
     .in_class      (in_class),
-    .length_error  (length_error)
+    .length_error  (length_error),
+    .evt_plane_reg (evt_plane_reg)
 );
