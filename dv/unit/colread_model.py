@@ -110,6 +110,12 @@ def check_bit(lane, bit):
     return lane * LANE_CODE_W + LANE_W + bit
 
 
+def stamp_source(data, row):
+    """Header word as delivered with the read row in its source field."""
+    field = ((1 << D["HDR_SOURCE_W"]) - 1) << D["HDR_SOURCE_LSB"]
+    return (data & ~field) | (row << D["HDR_SOURCE_LSB"])
+
+
 def header(length, cls, mask=1):
     return (mask << D["HDR_MASK_LSB"]) | (length << D["HDR_LEN_LSB"]) | (cls << D["HDR_CLASS_LSB"])
 
@@ -127,6 +133,7 @@ class Packet:
     pads = frozenset()
     lane = 0
     slices = None
+    source_stamp = False
 
     def __init__(self, row, cls, words, stamp=0, error=False, name=""):
         self.stuck = False
@@ -228,6 +235,8 @@ class ColreadModel:
                 self.ecc_events.append((status, packet, index))
             poison |= status == UNCORRECTABLE
             if index == 0:
+                if packet.source_stamp:
+                    data = stamp_source(data, packet.row)
                 delivered_first = data
                 self.residence.append(((packet.stored(0) >> STAMP_LSB) & STAMP_MASK, packet))
             user = last and (poison or packet.error)
@@ -247,6 +256,8 @@ class ColreadModel:
                 self.ecc_events.append((status, packet, index))
             if index in packet.pads:
                 data = 0
+            if index == 0 and not member and packet.source_stamp:
+                data = stamp_source(data, packet.row)
             if index == 0 and not member:
                 self.residence.append(((packet.stored(0) >> STAMP_LSB) & STAMP_MASK, packet))
             self.egress.append((data, last, last and combined, packet))

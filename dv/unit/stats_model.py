@@ -15,7 +15,7 @@ EVENT_NAMES = [
     "IN_PROTO", "IN_DISABLED", "IN_MARKED", "IN_CREDIT_VIOL", "IN_LINK_LOSS", "IN_LENGTH",
     "OUT_DISC_MARKED", "OUT_DISC_ERRORED", "OUT_DISC_TIMEOUT", "OUT_DISC_DISABLED",
     "OUT_DISC_DRAIN", "OUT_POISONED", "MAX_RES", "ECC_DATA_CORR", "ECC_DATA_UNCORR",
-    "ECC_DESC_CORR", "ECC_DESC_UNCORR",
+    "ECC_DESC_CORR", "ECC_DESC_UNCORR", "IN_PLANE",
 ]
 EVENT_OFFSET = {name: regs[f"REG_STAT_{name}_OFFSET"] for name in EVENT_NAMES}
 
@@ -55,6 +55,7 @@ class Events:
         self.marked = set()
         self.link_loss = set()
         self.length = set()
+        self.plane = set()         # rows whose protocol error is a plane mismatch
         self.credit_viol = set()   # (column, row)
         self.desc_corr = set()
         self.desc_uncorr = set()
@@ -107,7 +108,8 @@ class StatsModel:
             self.events[column]["OUT_POISONED"] += poisoned
         for name, rows in (("IN_PROTO", events.protocol), ("IN_DISABLED", events.disabled),
                            ("IN_MARKED", events.marked), ("IN_LINK_LOSS", events.link_loss),
-                           ("IN_LENGTH", events.length), ("ECC_DATA_CORR", events.data_corr),
+                           ("IN_LENGTH", events.length), ("IN_PLANE", events.plane),
+                           ("ECC_DATA_CORR", events.data_corr),
                            ("ECC_DATA_UNCORR", events.data_uncorr)):
             for port in rows:
                 self.events[port][name] += 1

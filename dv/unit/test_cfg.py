@@ -377,3 +377,103 @@ async def test_gang_drain_refused(dut):
         bench.log.info("refused: drain commands to group %d checked %s", group,
                        "ganged" if ganged else "before the switch")
     bench.finish()
+
+
+class PlaneRegisters:
+    """PLANE_ID and STAMP_CTRL shadows and the settings GLOBAL_COMMIT makes active."""
+
+    FIELDS = {
+        regs.REG_PLANE_ID: regs.PLANE_ID_MASK << regs.PLANE_ID_SHIFT | regs.PLANE_CHECK,
+        regs.REG_STAMP_CTRL: regs.STAMP_SOURCE,
+    }
+
+    def __init__(self):
+        self.shadow = {regs.REG_PLANE_ID: regs.PLANE_ID_RESET,
+                       regs.REG_STAMP_CTRL: regs.STAMP_CTRL_RESET}
+        self.active = dict(self.shadow)
+
+    def write(self, address, value, strobe):
+        mask = 0
+        for lane in range(4):
+            if (strobe >> lane) & 1:
+                mask |= 0xFF << (8 * lane)
+        mask &= self.FIELDS[address]
+        self.shadow[address] = (self.shadow[address] & ~mask) | (value & mask)
+
+    def commit(self):
+        self.active = dict(self.shadow)
+
+    def outputs(self):
+        plane = self.active[regs.REG_PLANE_ID]
+        stamp = self.active[regs.REG_STAMP_CTRL]
+        return ((plane & regs.PLANE_ID_MASK) >> regs.PLANE_ID_SHIFT,
+                int(bool(plane & regs.PLANE_CHECK)), int(bool(stamp & regs.STAMP_SOURCE)))
+
+
+@cocotb.test()
+async def test_plane_registers(dut):
+    """PLANE_ID and STAMP_CTRL read back their shadow and act only after GLOBAL_COMMIT."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED, 20000)
+    await bench.start()
+    await bench.reset()
+    model = PlaneRegisters()
+
+    async def check(what):
+        for address in model.FIELDS:
+            value = await bench.read(address)
+            if value != model.shadow[address]:
+                bench.error(f"{what}: {address:#05x} reads {value:#x}, expected "
+                            f"{model.shadow[address]:#x}")
+        seen = (get(dut.cfg_plane_id), get(dut.cfg_plane_check), get(dut.cfg_stamp_source))
+        if seen != model.outputs():
+            bench.error(f"{what}: plane id, check and stamp {seen}, expected {model.outputs()}")
+        pending = await bench.read(regs.REG_GLOBAL_PENDING)
+        if pending & 1:
+            bench.error(f"{what}: GLOBAL_PENDING bit 0 reads 1")
+
+    await check("reset")
+
+    # Fill every bit, reserved ones included, and clear them again
+    for value in (0xFFFFFFFF, 0):
+        for address in model.FIELDS:
+            if await bench.write(address, value):
+                bench.error(f"write {address:#05x}: pslverr")
+            model.write(address, value, 0xF)
+        await check(f"shadow {value:#x} before the commit")
+        await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        model.commit()
+        await check(f"shadow {value:#x} after the commit")
+
+    # A commit word without go commits nothing
+    counts = {"write": 0, "commit": 0, "no go": 0}
+    for step in range(200):
+        choice = bench.rng.choice(list(counts))
+        counts[choice] += 1
+        if choice == "write":
+            address = bench.rng.choice(list(model.FIELDS))
+            value = bench.rng.getrandbits(32)
+            strobe = bench.rng.randrange(16)
+            await bench.write(address, value, strobe)
+            model.write(address, value, strobe)
+        elif choice == "commit":
+            await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+            model.commit()
+        else:
+            await bench.write(regs.REG_GLOBAL_COMMIT, bench.rng.getrandbits(31))
+        await check(f"step {step}, {choice}")
+        if step % 50 == 49:
+            bench.log.info("plane registers: %d steps, counts %s", step + 1, counts)
+
+    # The active settings change on the edge of the commit write
+    await bench.write(regs.REG_PLANE_ID, 2 | regs.PLANE_CHECK)
+    await bench.write(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE)
+    model.write(regs.REG_PLANE_ID, 2 | regs.PLANE_CHECK, 0xF)
+    model.write(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE, 0xF)
+    before = model.outputs()
+    await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+    model.commit()
+    seen = (get(dut.cfg_plane_id), get(dut.cfg_plane_check), get(dut.cfg_stamp_source))
+    if seen != model.outputs() or seen == before:
+        bench.error(f"first cycle after the commit: {seen}, expected {model.outputs()}")
+    await check("final commit")
+    bench.finish()

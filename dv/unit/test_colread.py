@@ -46,6 +46,9 @@ class ColreadBench(Bench):
         self.poison_drive = {}
         self.poison_expect = {}
         self.poison_noise = False
+
+        # Source stamp enable, random between header commands while stamp_noise is set
+        self.stamp_noise = False
         self.poison_checked = 0
 
         # Egress sink state
@@ -81,6 +84,7 @@ class ColreadBench(Bench):
         dut.m_axis_tready.value = 0
         dut.cfg_gang.value = 0
         dut.cfg_lane.value = 0
+        dut.cfg_stamp_source.value = 0
         cocotb.start_soon(self.link_loop())
         await FallingEdge(dut.core_clk)
 
@@ -106,6 +110,7 @@ class ColreadBench(Bench):
         dut.s_meta_class.value = 0
         dut.s_meta_pad.value = 0
         dut.s_gang_poison.value = self.rng.randrange(1 << 3) if self.poison_noise else 0
+        dut.cfg_stamp_source.value = self.rng.randrange(2) if self.stamp_noise else 0
 
     # Assert the link resets before the core reset and release them first
     async def reset(self, cycles=8):
@@ -276,6 +281,9 @@ class ColreadBench(Bench):
             return
         last = index == len(packet.words) - 1
         dut.s_meta_first.value = int(index == 0)
+        if index == 0:
+            stamp = packet.source_stamp if packet.lane == 0 else self.rng.randrange(2)
+            dut.cfg_stamp_source.value = int(stamp)
         dut.s_meta_last.value = int(last)
         dut.s_meta_pad.value = int(index in packet.pads)
         if last:
@@ -1006,4 +1014,62 @@ async def test_gang_stuck_filler(dut):
         bench.send(random_gang_packet(rng, bench.ports, lane,
                                       name=f"lane {lane} clean after stuck {number}"))
         await bench.run(f"gang lane {lane}, stuck packet {number} ended by a filler")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_source_stamp(dut):
+    """Header words read while stamping is on carry their row, corrected words included."""
+    bench = await start_bench(dut, 16, 200000, ready_level=0.6)
+    rng = bench.rng
+    bench.stamp_noise = True
+    source_bit = D["HDR_SOURCE_LSB"] % LANE_W
+    source_lane = D["HDR_SOURCE_LSB"] // LANE_W
+    counts = {"stamped": 0, "unstamped": 0, "corrected": 0}
+    for number in range(300):
+        packet = random_packet(rng, bench.ports, name=f"stamp {number}")
+        packet.source_stamp = rng.random() < 0.5
+        counts["stamped" if packet.source_stamp else "unstamped"] += 1
+        if rng.random() < 0.25:
+            # Flip a bit of the source field or of its lane in the header word
+            bit = source_bit + rng.randrange(D["HDR_SOURCE_W"]) if rng.random() < 0.5 \
+                else rng.randrange(LANE_W)
+            place(rng, packet, [data_bit(source_lane, bit)], "first")
+            counts["corrected"] += 1
+        bench.send(packet)
+        if number % 100 == 99:
+            await bench.run(f"source stamping, packets {number - 99} to {number}")
+    bench.log.info("source stamping: %s", counts)
+
+    # Cut a stamped packet under the stuck-egress rule, so a filler ends it
+    bench.accept_limit = bench.received
+    ahead = random_packet(rng, bench.ports, words=D["MAX_WORDS"], name="ahead of stuck stamped")
+    ahead.source_stamp = True
+    bench.send(ahead)
+    stuck = random_packet(rng, bench.ports, words=D["MAX_WORDS"], name="stuck stamped")
+    stuck.source_stamp = True
+    bench.send(stuck, stuck=True)
+    await bench.advance(lambda: not bench.reads_due and all(
+        command is None or command[1] is None for command in bench.commands))
+    if stuck.dropped_from is None:
+        bench.error(f"stimulus: credit never ran out inside {stuck}")
+    bench.accept_limit = None
+    bench.send(random_packet(rng, bench.ports, name="clean after stuck stamped"))
+    await bench.run("stamped packet ended by a filler")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_source_stamp(dut):
+    """Only lane 0 of an output gang stamps the header, and pads stay zero."""
+    bench = await start_bench(dut, 17, 60000, ready_level=0.7)
+    rng = bench.rng
+    bench.stamp_noise = True
+    for lane in range(GANG_LANES):
+        bench.set_lane(lane)
+        for number in range(30):
+            packet = random_gang_packet(rng, bench.ports, lane, name=f"lane {lane} stamp {number}")
+            packet.source_stamp = lane == 0 and rng.random() < 0.7
+            bench.send(packet)
+        await bench.run(f"gang lane {lane} with stamping on at random")
     bench.finish()

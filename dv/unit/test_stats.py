@@ -4,7 +4,8 @@ from collections import deque
 
 import cocotb
 
-from stats_model import CLASS_STRIDE, CLASSES, STAT_BASE, STAT_STRIDE, Events, StatsModel
+from stats_model import (CLASS_STRIDE, CLASSES, STAT_BASE, STAT_MASK, STAT_STRIDE, Events,
+                         StatsModel)
 from unit_bench import Bench, get
 from unit_defs import D, bit_index, pack, regs
 
@@ -89,6 +90,8 @@ class StatsBench(Bench):
                          "data_uncorr"):
                 if rng.random() < rare:
                     getattr(events, name).add(port)
+            if port in events.protocol and rng.random() < 0.5:
+                events.plane.add(port)
             if rng.random() < rare / 8:
                 events.drain_done.add(port)
             for other in range(ports):
@@ -117,6 +120,7 @@ class StatsBench(Bench):
         dut.s_evt_marked.value = vector(events.marked)
         dut.s_evt_link_loss.value = vector(events.link_loss)
         dut.s_evt_length.value = vector(events.length)
+        dut.s_evt_plane.value = vector(events.plane)
         dut.s_evt_credit_viol.value = matrix(events.credit_viol)
         dut.s_evt_desc_corr.value = matrix(events.desc_corr)
         dut.s_evt_desc_uncorr.value = matrix(events.desc_uncorr)
@@ -553,7 +557,7 @@ async def test_unmapped(dut):
     await bench.start()
     await bench.reset()
     ports = bench.ports
-    last = regs.REG_STAT_ECC_DESC_UNCORR_OFFSET
+    last = regs.REG_STAT_IN_PLANE_OFFSET
     gaps = [stat(0, 0x18), stat(0, 0x1C), stat(ports - 1, 3 * CLASS_STRIDE + 0x18),
             stat(0, last + 4), stat(ports - 1, 0xFC), stat(ports, 0),
             regs.REG_PROTO_ERRORS + 4, stat(0, 2)]
@@ -567,6 +571,9 @@ async def test_unmapped(dut):
     bench.density = 0.5
     for _ in range(20):
         await bench.tick()
+
+    # Keep the accesses below free of events, so the read is exact
+    bench.density = 0.0
     await bench.quiet()
     address = stat(0, regs.REG_STAT_IN_PKTS_OFFSET)
     _, error = await bench.write(address, 0)
@@ -770,4 +777,50 @@ async def test_reset_values(dut):
     if status != 0 or get(dut.irq) != 0:
         bench.error(f"INT_STATUS {status:#04x} and irq {get(dut.irq)} after reset")
     bench.log.info("reset values: %d counters and %d maxima read zero", len(addresses), bench.ports)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_in_plane_wrap(dut):
+    """IN_PLANE counts plane mismatches beside IN_PROTO and wraps at 32 bits."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 12, 8000)
+    await bench.start()
+    await bench.reset()
+    ports = bench.ports
+    index = (regs.REG_STAT_IN_PLANE_OFFSET - regs.REG_STAT_IN_PROTO_OFFSET) // 4
+    start = STAT_MASK - 20
+
+    # Load every port's IN_PLANE just below the carry
+    for port in range(ports):
+        unit = dut.g_port[port].u_port
+        values = get(unit.event_reg)
+        values &= ~(STAT_MASK << (index * D["STAT_W"]))
+        values |= start << (index * D["STAT_W"])
+        unit.event_reg.value = values
+        bench.model.events[port]["IN_PLANE"] = start
+        bench.lagged.events[port]["IN_PLANE"] = start
+
+    # Send protocol errors, some of them plane mismatches, on random rows
+    planes = 0
+    for _ in range(200):
+        events = Events(ports)
+        for port in range(ports):
+            if bench.rng.random() < 0.4:
+                events.protocol.add(port)
+                if bench.rng.random() < 0.6:
+                    events.plane.add(port)
+                    planes += 1
+        bench.forced = events
+        await bench.tick()
+    await bench.quiet()
+    bench.log.info("IN_PLANE: %d mismatches counted from %#x", planes, start)
+
+    # Read IN_PLANE, IN_PROTO and PROTO_ERRORS exactly
+    for port in range(ports):
+        for offset in (regs.REG_STAT_IN_PLANE_OFFSET, regs.REG_STAT_IN_PROTO_OFFSET):
+            await bench.check_counter(stat(port, offset), exact=True)
+        wrapped = bench.model.events[port]["IN_PLANE"] > STAT_MASK
+        bench.log.info("port %d: IN_PLANE %#x, wrapped %s", port,
+                       bench.model.events[port]["IN_PLANE"] & STAT_MASK, wrapped)
+    await bench.check_counter(regs.REG_PROTO_ERRORS, exact=True)
     bench.finish()
