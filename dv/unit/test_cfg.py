@@ -164,8 +164,8 @@ class CfgBench(Bench):
                        f"{[hex(value) for value in expected]}")
 
     def check_applies(self):
-        """A taken switch applies the group's four rows in the next cycle and nothing else."""
-        for taken, applies in self.samples:
+        """A taken switch applies the group's four rows one cycle late and nothing else."""
+        for (taken, _), (_, applies) in zip(self.samples, self.samples[1:]):
             expected = 0
             for group in range(self.groups):
                 if (taken >> group) & 1:
@@ -174,7 +174,7 @@ class CfgBench(Bench):
                 self.error(f"row applies {applies:#x} after switches {taken:#x}, expected "
                            f"{expected:#x}")
                 break
-        self.samples = []
+        self.samples = self.samples[-1:]
 
 
 @cocotb.test()
@@ -264,6 +264,7 @@ async def test_gang_follow(dut):
     out_enable = rng.getrandbits(ports)
     await bench.write(regs.REG_IN_ENABLE, in_enable)
     await bench.write(regs.REG_OUT_ENABLE, out_enable)
+    await bench.tick()
 
     def source(port):
         return LANES * (port // LANES) if bench.gangs.member(port) else port

@@ -626,6 +626,20 @@ module mcq_cfg #(
   // Each member row and column takes the leader's applied settings and
   // enables while its group is active. A gang switch also applies the four
   // rows, so the crosspoints re-base onto the regions they now use.
+  // The selected settings, enables and apply pulses are registered before
+  // they fan out to the columns and ports, so every row and column sees them
+  // one core cycle after the registers here change, all on one edge.
+  reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_used_reg;
+  reg [NUM_PORTS*BASE_W-1:0] row_base_used_reg;
+  reg [NUM_PORTS*SIZE_W-1:0] row_size_used_reg;
+  reg [NUM_PORTS-1:0] row_epoch_used_reg;
+  reg [NUM_PORTS-1:0] row_apply_used_reg;
+  reg [NUM_PORTS-1:0] col_ct_used_reg;
+  reg [NUM_PORTS*THR_W-1:0] col_threshold_used_reg;
+  reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_used_reg;
+  reg [NUM_PORTS-1:0] in_enable_used_reg;
+  reg [NUM_PORTS-1:0] out_enable_used_reg;
+
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_follow
       localparam integer GROUP = port / LANES;
@@ -643,20 +657,35 @@ module mcq_cfg #(
       wire [QUANTA_W-1:0] own_quanta = col_quanta_reg[port*QUANTA_W+:QUANTA_W];
       wire [QUANTA_W-1:0] leader_quanta = col_quanta_reg[LEADER*QUANTA_W+:QUANTA_W];
 
-      // Select the row settings
-      assign cfg_row_mode[port*`MCQ_MODE_W+:`MCQ_MODE_W] = member ? leader_mode : own_mode;
-      assign cfg_row_base[port*BASE_W+:BASE_W] = member ? leader_base : own_base;
-      assign cfg_row_size[port*SIZE_W+:SIZE_W] = member ? leader_size : own_size;
-      assign cfg_row_epoch[port] = member ? row_epoch_reg[LEADER] : row_epoch_reg[port];
-      assign cfg_row_apply[port] = (member ? row_apply_reg[LEADER] : row_apply_reg[port]) ||
-          gang_apply_reg[GROUP];
+      always @(posedge clk) begin
+        if (rst) begin
+          row_mode_used_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= `MCQ_MODE_ONE;
+          row_base_used_reg[port*BASE_W+:BASE_W]           <= {BASE_W{1'b0}};
+          row_size_used_reg[port*SIZE_W+:SIZE_W]           <= RESET_SIZE;
+          row_epoch_used_reg[port]                         <= 1'b0;
+          row_apply_used_reg[port]                         <= 1'b0;
+          col_ct_used_reg[port]                            <= 1'b0;
+          col_threshold_used_reg[port*THR_W+:THR_W]        <= RESET_THRESHOLD;
+          col_quanta_used_reg[port*QUANTA_W+:QUANTA_W]     <= {`MCQ_CLASSES{RESET_QUANTUM}};
+          in_enable_used_reg[port]                         <= 1'b1;
+          out_enable_used_reg[port]                        <= 1'b1;
+        end else begin
+          // Select the row settings
+          row_mode_used_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= member ? leader_mode : own_mode;
+          row_base_used_reg[port*BASE_W+:BASE_W] <= member ? leader_base : own_base;
+          row_size_used_reg[port*SIZE_W+:SIZE_W] <= member ? leader_size : own_size;
+          row_epoch_used_reg[port] <= member ? row_epoch_reg[LEADER] : row_epoch_reg[port];
+          row_apply_used_reg[port] <= (member ? row_apply_reg[LEADER] : row_apply_reg[port]) ||
+              gang_apply_reg[GROUP];
 
-      // Select the column settings and the enables
-      assign cfg_col_ct_enable[port] = member ? col_ct_reg[LEADER] : col_ct_reg[port];
-      assign cfg_col_ct_threshold[port*THR_W+:THR_W] = member ? leader_threshold : own_threshold;
-      assign cfg_col_quanta[port*QUANTA_W+:QUANTA_W] = member ? leader_quanta : own_quanta;
-      assign cfg_in_enable[port] = member ? in_enable_reg[LEADER] : in_enable_reg[port];
-      assign cfg_out_enable[port] = member ? out_enable_reg[LEADER] : out_enable_reg[port];
+          // Select the column settings and the enables
+          col_ct_used_reg[port] <= member ? col_ct_reg[LEADER] : col_ct_reg[port];
+          col_threshold_used_reg[port*THR_W+:THR_W] <= member ? leader_threshold : own_threshold;
+          col_quanta_used_reg[port*QUANTA_W+:QUANTA_W] <= member ? leader_quanta : own_quanta;
+          in_enable_used_reg[port] <= member ? in_enable_reg[LEADER] : in_enable_reg[port];
+          out_enable_used_reg[port] <= member ? out_enable_reg[LEADER] : out_enable_reg[port];
+        end
+      end
 
       // Select the row status for reads
       assign row_pending_view[port] = member ? row_pending_reg[LEADER] : row_pending_reg[port];
@@ -664,5 +693,16 @@ module mcq_cfg #(
       assign row_epoch_view[port] = member ? row_epoch_reg[LEADER] : row_epoch_reg[port];
     end
   endgenerate
+
+  assign cfg_row_mode = row_mode_used_reg;
+  assign cfg_row_base = row_base_used_reg;
+  assign cfg_row_size = row_size_used_reg;
+  assign cfg_row_epoch = row_epoch_used_reg;
+  assign cfg_row_apply = row_apply_used_reg;
+  assign cfg_col_ct_enable = col_ct_used_reg;
+  assign cfg_col_ct_threshold = col_threshold_used_reg;
+  assign cfg_col_quanta = col_quanta_used_reg;
+  assign cfg_in_enable = in_enable_used_reg;
+  assign cfg_out_enable = out_enable_used_reg;
 
 endmodule

@@ -101,26 +101,26 @@ module mcq_cfg_check #(
           cfg_gang_block[gang] != block_last_reg[gang] |->
           commit_last_reg || switch_last_reg[gang]);
 
-      // A switch ends the change and applies the four rows
+      // A switch ends the change and applies the four rows a cycle later
       a_gang_switch_done :
       assert property (@(posedge clk) disable iff (rst || !armed)
           ctl_gang_switch[gang] && cfg_gang_block[gang] && !write_global_commit &&
           !drain_setup_group[gang] |=>
-          !cfg_gang_block[gang] && cfg_row_apply[LEADER+:LANES] == '1);
+          !cfg_gang_block[gang] ##1 cfg_row_apply[LEADER+:LANES] == '1);
 
       // A drain command in its setup phase holds the switch of its group
       a_gang_switch_held :
       assert property (@(posedge clk) disable iff (rst || !armed)
           drain_setup_group[gang] |=> cfg_gang_active[gang] == active_last_reg[gang]);
 
-      // Members carry the leader's settings while ganged
+      // Members carry the leader's settings one cycle behind the gang state
       for (lane = 1; lane < LANES; lane = lane + 1) begin : g_member
         localparam integer PORT = LEADER + lane;
         localparam [`MCQ_DRAIN_INDEX_W-1:0] PORT_INDEX = PORT[`MCQ_DRAIN_INDEX_W-1:0];
 
         a_follow_row :
         assert property (@(posedge clk) disable iff (rst || !armed)
-            cfg_gang_active[gang] |->
+            active_last_reg[gang] |->
             cfg_row_mode[PORT*MODE_W+:MODE_W] == cfg_row_mode[LEADER*MODE_W+:MODE_W] &&
             cfg_row_base[PORT*BASE_W+:BASE_W] == cfg_row_base[LEADER*BASE_W+:BASE_W] &&
             cfg_row_size[PORT*SIZE_W+:SIZE_W] == cfg_row_size[LEADER*SIZE_W+:SIZE_W] &&
@@ -129,13 +129,13 @@ module mcq_cfg_check #(
 
         a_follow_column :
         assert property (@(posedge clk) disable iff (rst || !armed)
-            cfg_gang_active[gang] |-> cfg_col_ct_enable[PORT] == cfg_col_ct_enable[LEADER] &&
+            active_last_reg[gang] |-> cfg_col_ct_enable[PORT] == cfg_col_ct_enable[LEADER] &&
             cfg_col_ct_threshold[PORT*THR_W+:THR_W] == cfg_col_ct_threshold[LEADER*THR_W+:THR_W] &&
             cfg_col_quanta[PORT*QUANTA_W+:QUANTA_W] == cfg_col_quanta[LEADER*QUANTA_W+:QUANTA_W]);
 
         a_follow_enable :
         assert property (@(posedge clk) disable iff (rst || !armed)
-            cfg_gang_active[gang] |-> cfg_in_enable[PORT] == cfg_in_enable[LEADER] &&
+            active_last_reg[gang] |-> cfg_in_enable[PORT] == cfg_in_enable[LEADER] &&
             cfg_out_enable[PORT] == cfg_out_enable[LEADER]);
 
         // No drain command reaches a member row

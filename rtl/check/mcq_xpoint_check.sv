@@ -179,10 +179,11 @@ module mcq_xpoint_check (
   cover property (@(posedge clk) disable iff (rst || !armed)
       inject_rearm && (inject_data || inject_desc));
 
-  // No timeout request with the timeout off
+  // No timeout request with the timeout off for a cycle
   a_tmo_off :
-  assert property (@(posedge clk) disable iff (rst || !armed)
-      cfg_hol_timeout == '0 |-> m_tmo_valid == '0);
+  assert property (@(posedge clk) disable iff (rst || !armed) $past(
+      cfg_hol_timeout
+  ) == '0 |-> m_tmo_valid == '0);
 
   // A port crosspoint ends a packet exactly on a last or discard command
   a_port_free :

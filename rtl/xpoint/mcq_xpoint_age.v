@@ -24,13 +24,14 @@ module mcq_xpoint_age (
   localparam INDEX_W = `MCQ_WIN_ADDR_W;
   localparam COUNT_W = `MCQ_WIN_CREDIT_W;
 
-  reg  [DEPTH*TAG_W-1:0] tags_reg;
-  reg  [    INDEX_W-1:0] wr_index_reg;
-  reg  [    INDEX_W-1:0] rd_index_reg;
-  reg  [    COUNT_W-1:0] count_reg;
-  reg  [  TIMEOUT_W-1:0] age_reg;
-  reg                    commanded_reg;
-  wire                   expired;
+  reg [DEPTH*TAG_W-1:0] tags_reg;
+  reg [    INDEX_W-1:0] wr_index_reg;
+  reg [    INDEX_W-1:0] rd_index_reg;
+  reg [    COUNT_W-1:0] count_reg;
+  reg [  TIMEOUT_W-1:0] age_reg;
+  reg                   commanded_reg;
+  reg [  TIMEOUT_W-1:0] age_next;
+  reg                   expired_reg;
 
   // Keep the tags of pushed packets in push order
   // A class has at most one window of pushes outstanding, so the queue never
@@ -58,26 +59,42 @@ module mcq_xpoint_age (
   end
 
   // Count ticks while the complete head waits for its first command
+  always @* begin
+    age_next = age_reg;
+    if (end_here || command_here || commanded_reg || !head_complete) begin
+      age_next = {TIMEOUT_W{1'b0}};
+    end else if (s_hol_tick && age_reg != {TIMEOUT_W{1'b1}}) begin
+      age_next = age_reg + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || clear) begin
       age_reg       <= {TIMEOUT_W{1'b0}};
       commanded_reg <= 1'b0;
-    end else if (end_here) begin
-      age_reg       <= {TIMEOUT_W{1'b0}};
-      commanded_reg <= 1'b0;
-    end else if (command_here || commanded_reg || !head_complete) begin
-      age_reg       <= {TIMEOUT_W{1'b0}};
-      commanded_reg <= commanded_reg || command_here;
-    end else if (s_hol_tick && age_reg != {TIMEOUT_W{1'b1}}) begin
-      age_reg <= age_reg + 1'b1;
+    end else begin
+      age_reg       <= age_next;
+      commanded_reg <= !end_here && (commanded_reg || command_here);
+    end
+  end
+
+  // Flag the age at the limit
+  // The flag is compared with the next age, so it rises in the cycle the age
+  // reaches the limit. The limit is the one of the cycle before, which keeps
+  // the column's copy of the limit off the path into the scheduler's class
+  // pick. A new limit therefore counts one core cycle later.
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      expired_reg <= 1'b0;
+    end else begin
+      expired_reg <= cfg_hol_timeout != {TIMEOUT_W{1'b0}} && age_next >= cfg_hol_timeout;
     end
   end
 
   // Request a timeout once the age reaches the limit
   // The request waits for the head to be pushed, because the scheduler can
   // only discard a packet that it holds.
-  assign expired     = cfg_hol_timeout != {TIMEOUT_W{1'b0}} && age_reg >= cfg_hol_timeout;
-  assign request     = expired && count_reg != {COUNT_W{1'b0}};
+  assign request     = expired_reg && count_reg != {COUNT_W{1'b0}};
   assign head_tag    = tags_reg[rd_index_reg*TAG_W+:TAG_W];
   assign pushed_none = count_reg == {COUNT_W{1'b0}};
 
