@@ -480,8 +480,11 @@ module mcq_cfg #(
       // Keep a member row's own drain state while ganged
       // The leader's drain covers the member rows, and the member's own
       // settings, epoch and pending commit wait for the gang to be split.
+      // The split applies a member's pending commit, merged with one written
+      // in that cycle, because the group is empty then. The epoch stays.
       wire drain_end = ctl_row_apply[port] && !drain_command && !member;
-      wire apply_commit = drain_end && (row_pending_reg[port] || commit_taken);
+      wire split = member && !gang_active_next[GROUP];
+      wire apply_commit = (drain_end || split) && (row_pending_reg[port] || commit_taken);
       wire apply_valid = apply_commit && row_check_ok_reg[port];
 
       assign gang_member[port] = member;
