@@ -22,7 +22,7 @@ async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_
     so read data shows the state after one of the edges from first - 1 to last,
     and a write takes effect on edge last + 1. The transfer is given up after
     limit wait states. A write that the switch accepts is passed on to the
-    statistics model.
+    models that follow the registers.
     """
     dut = env.dut
     bus = env.apb.bus
@@ -63,5 +63,5 @@ async def apb_transfer(env, address, value=None, strobes=0xF, prot=0, limit=APB_
         bus.pwrite.value = 0
         bus.pstrb.value = 0
     if write and not error:
-        env.stats.register_write(address, value & strobe_mask(strobes), env.cycle)
+        env.register_written(address, value, strobe_mask(strobes))
     return data, error, waits, first, last

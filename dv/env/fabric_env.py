@@ -14,7 +14,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 from adapter import Adapter, GangAdapter, SetTracker, decode_credit
 from drain import set_row_modes
 from gang import (LANES, REG_GANG, REG_GANG_STATUS, STATUS_ACTIVE_MASK, STATUS_PENDING_SHIFT,
-                  GangEgress, self_check, split_packet)
+                  GangEgress, RowShadows, self_check, split_packet)
 from mcq_defs import D, MODE_ONE, XP_DEPTH
 from mcq_regs import regs
 from model import (DELIVER, DROP_PROTOCOL, FabricModel, OutputQueuedReference, build_packet,
@@ -115,6 +115,7 @@ class FabricEnv:
 
         # Statistics and interrupt model
         self.stats = StatsModel(self.num_ports)
+        self.row_shadows = RowShadows(self.num_ports)
         self.stats_seen = {}
         self.stats_failed = set()
         self.stats_checked_at = None
@@ -771,6 +772,11 @@ class FabricEnv:
         self.gang_egress[group] = GangEgress(self, group, LINK_PERIOD_PS)
 
     def _dissolve_gang(self, group, epochs):
+        """Give every lane its own row's settings after a split.
+
+        The leader keeps the settings the gang ran with. A member takes a
+        commit held since it was ganged, or else the settings it had before.
+        """
         gang = self.gang_adapters.pop(group)
         monitor = self.gang_egress.pop(group)
         if monitor.pending():
@@ -778,9 +784,21 @@ class FabricEnv:
         leader = self.adapters[gang.port]
         leader.voqs, leader.order = gang.voqs, gang.order
         for lane in gang.lanes:
-            mode, regions = lane.own_setting or (lane.mode, lane.region_sizes)
+            mode, regions = lane.mode, lane.region_sizes
+            if lane.port != gang.port:
+                mode, regions = lane.own_setting or (mode, regions)
+                applied = self.row_shadows.take(lane.port)
+                if applied is not None:
+                    mode, regions = applied
+                    self.model.set_row_mode(lane.port, mode)
+                    self.log.info("gangs: split applies the commit of row %d, mode %d regions "
+                                  "%s", lane.port, mode, regions)
+            lane.own_setting = None
             lane.reconfigure(mode, regions, (epochs >> lane.port) & 1)
             lane.stopped = False
+
+    def is_member(self, row):
+        return self.is_ganged(row) and row % LANES != 0
 
     def gang_core_reset(self):
         """Follow a core reset, which leaves every group as ports with the enables at reset."""
@@ -793,6 +811,7 @@ class FabricEnv:
                 lane.stopped = False
         self.gangs = set()
         self.gang_target = 0
+        self.row_shadows.reset()
         self.model.in_enable = (1 << self.num_ports) - 1
         self.model.out_enable = (1 << self.num_ports) - 1
         self.model.gangs = set()
@@ -811,7 +830,12 @@ class FabricEnv:
     async def write_reg(self, address, value):
         async with self.apb_lock:
             await self.apb.write(address, value)
-        self.stats.register_write(address, value, self.cycle)
+        self.register_written(address, value, 0xFFFFFFFF)
+
+    def register_written(self, address, value, mask):
+        """Pass a write that the switch accepted to the models that follow registers."""
+        self.stats.register_write(address, value & mask, self.cycle)
+        self.row_shadows.write(address, value, mask, self.is_member)
 
 
 def settle_count(rng, count):

@@ -4,15 +4,75 @@ from collections import deque
 
 from cocotb.utils import get_time_from_sim_steps
 
+from mcq_defs import D, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
 from mcq_regs import regs
 
 LANES = 4
+CLASSES = D["CLASSES"]
+MIN_REGION = D["MIN_REGION"]
+CLASSES_OF_MODE = {MODE_ONE: 1, MODE_TWO: 2, MODE_FOUR: 4}
 
 # Register offsets, taken from the header once it names them
 REG_GANG = regs.REG_GANG if "REG_GANG" in regs else 0x058
 REG_GANG_STATUS = regs.REG_GANG_STATUS if "REG_GANG_STATUS" in regs else 0x05C
 STATUS_ACTIVE_MASK = 0xFF
 STATUS_PENDING_SHIFT = 8
+
+
+class RowShadows:
+    """Row shadows and the member row commits that a split applies.
+
+    A commit naming a member of an active gang is checked at once and held.
+    The split applies the shadow of that moment if it still passes the
+    checks, and leaves the row's epoch as it was.
+    """
+
+    def __init__(self, ports):
+        self.ports = ports
+        self.reset()
+
+    def reset(self):
+        self.modes = [regs.ROW_MODE_RESET & regs.ROW_MODE_MASK] * self.ports
+        self.regions = [regs.ROW_REGION_RESET] * self.ports
+        self.held = set()
+
+    def sizes(self, row):
+        region = self.regions[row]
+        return [(region & regs.ROW_REGION_SIZE_MASK(cls)) >> regs.ROW_REGION_SIZE_SHIFT(cls)
+                for cls in range(CLASSES)]
+
+    def valid(self, row):
+        mode, sizes = self.modes[row], self.sizes(row)
+        if mode not in CLASSES_OF_MODE or sum(sizes) > XP_DEPTH:
+            return False
+        used = CLASSES_OF_MODE[mode]
+        return all(size >= MIN_REGION if cls < used else size == 0
+                   for cls, size in enumerate(sizes))
+
+    def write(self, address, value, mask, member):
+        """Follow a write the switch accepted; member(row) is true for a ganged member row."""
+        offset = address - regs.REG_ROW_MODE(0)
+        if 0 <= offset < self.ports * regs.REG_ROW_STRIDE:
+            row, field = divmod(offset, regs.REG_ROW_STRIDE)
+            if field == regs.REG_ROW_MODE_OFFSET:
+                kept = self.modes[row] & ~mask
+                self.modes[row] = (kept | value & mask) & regs.ROW_MODE_MASK
+            elif field == regs.REG_ROW_REGION_OFFSET:
+                self.regions[row] = (self.regions[row] & ~mask | value & mask) & 0xFFFFFFFF
+        elif address == regs.REG_ROW_COMMIT and value & mask & regs.COMMIT_GO:
+            row = (value & mask & regs.COMMIT_INDEX_MASK) >> regs.COMMIT_INDEX_SHIFT
+            if row < self.ports and member(row) and self.valid(row):
+                self.held.add(row)
+
+    def take(self, row):
+        """Mode and region sizes that the split applies to a member row, or None."""
+        if row not in self.held:
+            return None
+        self.held.discard(row)
+        if not self.valid(row):
+            return None
+        used = CLASSES_OF_MODE[self.modes[row]]
+        return self.modes[row], self.sizes(row)[:used]
 
 
 def group_of(port):

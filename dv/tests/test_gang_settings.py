@@ -261,7 +261,6 @@ async def test_gang_member_settings(dut):
     await check_follow(check, 0, what)
 
     # The leader keeps what it committed after the split, and the members return to their own
-    env.adapters[LEADER].own_setting = (LEADER_ROW_GANGED[0], list(LEADER_ROW_GANGED[1]))
     rows_now = {**ROW_SETTINGS, LEADER: LEADER_ROW_GANGED}
     columns_now = {**COLUMN_SETTINGS, LEADER: LEADER_COLUMN_GANGED}
     await check_shadows(check, rows_now, columns_now, what)
@@ -316,6 +315,7 @@ async def test_gang_member_commit(dut):
     lead_threshold = 1
     await drain_row(env, LEADER, *ROW_SETTINGS[LEADER])
     await set_column(env, LEADER, lead_threshold)
+    own_epoch = (await env.read_reg(regs.REG_ROW_EPOCH) >> (LEADER + 1)) & 1
     await env.set_gangs(1 << GROUP)
     await gang_round(env, lead_threshold, "before the member commits")
 
@@ -365,11 +365,14 @@ async def test_gang_member_commit(dut):
     await env.set_gangs(0)
     what = "split after the member commits"
 
-    # Log what the committed member shows before its own drain, which no rule fixes
+    # Expect the split to have applied the member's commit with its own epoch kept
     watch = await watch_settings(env)
     await env.cycles(SIDEBAND_SETTLE)
     env.credit_tap = None
     pending = (await env.read_reg(regs.REG_ROW_PENDING) >> row) & 1
+    check.check(pending == 0, f"{what}: ROW_PENDING bit of row {row} reads {pending} after the "
+                f"split")
+    watch.expect(row, [(row_committed[0], own_epoch)], what)
     env.log.info("%s: row %d before its drain shows ROW_PENDING %d, sideband mode and epoch %s",
                  what, row, pending, watch.history[row])
     await drain_after_split(env, row, *row_committed)

@@ -378,3 +378,95 @@ async def test_gang_drain_refused(dut):
         bench.log.info("refused: drain commands to group %d checked %s", group,
                        "ganged" if ganged else "before the switch")
     bench.finish()
+
+
+@cocotb.test()
+async def test_gang_split_commit(dut):
+    """A split applies the held commits of the member rows, the leader's stays pending."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED, 20000)
+    await bench.start()
+    await bench.reset()
+    rng = bench.rng
+    dut = bench.dut
+    group = rng.randrange(bench.groups)
+    leader = LANES * group
+    rows = list(range(leader, leader + LANES))
+    held, broken, merged = rows[1:]
+    bits = sum(1 << row for row in rows)
+
+    async def commit_row(row, setting, switch=0):
+        await bench.write(regs.REG_ROW_MODE(row), setting.mode)
+        await bench.write(regs.REG_ROW_REGION(row), setting.region())
+        await bench.tick()
+        await bench.write(regs.REG_ROW_COMMIT, regs.COMMIT_GO | row, switch=switch)
+
+    async def gang_switch(value):
+        bench.gangs.write(value, 0xF)
+        bench.gangs.commit()
+        await bench.write(regs.REG_GANG, value)
+        await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+
+    # Give every row of the group settings of its own through a drain end
+    active = {}
+    for row in rows:
+        active[row] = random_row(rng)
+        await commit_row(row, active[row])
+    dut.ctl_row_apply.value = bits
+    await bench.tick()
+    dut.ctl_row_apply.value = 0
+    await bench.tick()
+    epochs = await bench.read(regs.REG_ROW_EPOCH) & bits
+    if epochs != bits:
+        bench.error(f"ROW_EPOCH bits {epochs:#x} after the drain end, expected {bits:#x}")
+
+    # Gang the group and commit the leader and two members
+    await gang_switch(1 << group)
+    bench.switch_next = 1 << group
+    await bench.tick()
+    await bench.tick()
+    committed = {row: random_row(rng) for row in rows}
+    for row in (leader, held, broken):
+        await commit_row(row, committed[row])
+    await bench.write(regs.REG_ROW_MODE(broken), 3)
+    pending = await bench.read(regs.REG_ROW_PENDING) & bits
+    errors = await bench.read(regs.REG_COMMIT_ERROR) & bits
+    if (pending, errors) != (bits, 0):
+        bench.error(f"ganged: ROW_PENDING {pending:#x} and COMMIT_ERROR {errors:#x}, expected "
+                    f"{bits:#x} and 0")
+
+    # Split with a commit of the last member in the cycle of the switch
+    await gang_switch(0)
+    bench.samples = []
+    await commit_row(merged, committed[merged], switch=1 << group)
+    await bench.tick()
+    bench.check_applies()
+    for row in (held, merged):
+        active[row] = committed[row]
+    want = {
+        "ROW_PENDING": (regs.REG_ROW_PENDING, 1 << leader),
+        "COMMIT_ERROR": (regs.REG_COMMIT_ERROR, 1 << broken),
+        "ROW_EPOCH": (regs.REG_ROW_EPOCH, bits),
+        "GANG_STATUS": (regs.REG_GANG_STATUS, None),
+    }
+    for name, (address, value) in want.items():
+        seen = await bench.read(address)
+        if value is None:
+            if seen != bench.gangs.status():
+                bench.error(f"split: GANG_STATUS {seen:#x}, expected {bench.gangs.status():#x}")
+        elif seen & bits != value:
+            bench.error(f"split: {name} bits {seen & bits:#x}, expected {value:#x}")
+    for row in rows:
+        setting = active[row]
+        seen = ((get(dut.cfg_row_mode) >> (row * D["MODE_W"])) & ((1 << D["MODE_W"]) - 1),
+                (get(dut.cfg_row_base) >> (row * CLASSES * ADDR_W)) & ((1 << CLASSES * ADDR_W) - 1),
+                (get(dut.cfg_row_size) >> (row * CLASSES * D["XP_USED_W"]))
+                & ((1 << CLASSES * D["XP_USED_W"]) - 1),
+                (get(dut.cfg_row_epoch) >> row) & 1)
+        expected = (setting.mode, setting.bases(), setting.region(), 1)
+        if seen != expected:
+            bench.error(f"split: row {row} drives mode, bases, sizes, epoch "
+                        f"{[hex(value) for value in seen]}, expected "
+                        f"{[hex(value) for value in expected]}")
+    bench.log.info("split: rows %d and %d applied at the split, row %d refused, leader %d "
+                   "pending", held, merged, broken, leader)
+    bench.finish()

@@ -17,6 +17,7 @@ module mcq_cfg_check #(
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] drain_setup_group,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] gang_shadow_reg,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
+    input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_next,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch,
     input wire                                             ctl_drain_go,
@@ -30,7 +31,8 @@ module mcq_cfg_check #(
     input wire [                            NUM_PORTS-1:0] cfg_row_apply,
     input wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     input wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
-    input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta
+    input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
+    input wire [                            NUM_PORTS-1:0] row_pending_reg
 );
 
   localparam LANES = `MCQ_GANG_LANES;
@@ -138,6 +140,16 @@ module mcq_cfg_check #(
             active_last_reg[gang] |-> cfg_in_enable[PORT] == cfg_in_enable[LEADER] &&
             cfg_out_enable[PORT] == cfg_out_enable[LEADER]);
 
+        // Hold a member's row commit while ganged and apply it at the split
+        a_member_held :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] && cfg_gang_next[gang] && row_pending_reg[PORT] |=>
+            row_pending_reg[PORT]);
+
+        a_member_split :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] && !cfg_gang_next[gang] |=> !row_pending_reg[PORT]);
+
         // No drain command reaches a member row
         a_member_drain :
         assert property (@(posedge clk) disable iff (rst || !armed)
@@ -163,6 +175,7 @@ bind mcq_cfg mcq_cfg_check #(
     .drain_setup_group   (drain_setup_group),
     .gang_shadow_reg     (gang_shadow_reg),
     .cfg_gang_active     (cfg_gang_active),
+    .cfg_gang_next       (cfg_gang_next),
     .cfg_gang_block      (cfg_gang_block),
     .ctl_gang_switch     (ctl_gang_switch),
     .ctl_drain_go        (ctl_drain_go),
@@ -176,5 +189,6 @@ bind mcq_cfg mcq_cfg_check #(
     .cfg_row_apply       (cfg_row_apply),
     .cfg_col_ct_enable   (cfg_col_ct_enable),
     .cfg_col_ct_threshold(cfg_col_ct_threshold),
-    .cfg_col_quanta      (cfg_col_quanta)
+    .cfg_col_quanta      (cfg_col_quanta),
+    .row_pending_reg     (row_pending_reg)
 );
