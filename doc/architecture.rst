@@ -266,8 +266,9 @@ goes back to draining. After the window the row goes to held and
 ``mcq_cfg`` ends the drain in one registered step that also sees the APB
 write of that cycle. It loads the pending commit, or a commit written in
 that cycle, toggles the epoch, and sets the ``DRAIN_STATUS`` bit, so all
-three show together one cycle later with ``cfg_row_apply`` and
-``evt_drain_done``. A go or resume for the row written in the cycle of
+three show together one cycle later with ``evt_drain_done``. The settings,
+the epoch and ``cfg_row_apply`` reach the columns and the port one cycle
+after that, from the registers described in *Settings* of *Port ganging*. A go or resume for the row written in the cycle of
 ``ctl_row_apply`` cancels the end in both units, because ``mcq_contain``
 leaves the held state on the same command. The status bit lives in
 ``mcq_cfg`` and clears on any go or resume for the row.
@@ -386,7 +387,11 @@ Once the age reaches a nonzero ``cfg_hol_timeout`` and the head has been
 pushed, the class requests a timeout. Each column registers the limit from
 ``mcq_cfg`` and the tick from ``mcq_contain`` once before its crosspoints,
 so that no single register drives all 1,024 crosspoints and the compare
-starts from a register in the column. Each class drives its own bit of
+starts from a register in the column. Each class compares its next age with
+the column's copy and registers the result, so the request into the
+scheduler's class pick leaves a register. The request rises and falls in the
+same cycles as a compare of the current age would give, and a new limit
+takes effect one cycle later. Each class drives its own bit of
 ``m_tmo_valid`` and its front tag in ``m_tmo_tag``, so a request that stands
 for a chosen packet never hides the request of another class. A request
 stands until a command for the head arrives. Ticks come every 1,024 cycles, so a head complete for
@@ -782,6 +787,20 @@ returns the members to them. ``DRAIN_STATUS``, ``ROW_EPOCH`` and
 ``ROW_PENDING`` read the leader's bit at the members' positions, and a
 ``DRAIN_CTRL`` go naming a member is refused like a row out of range.
 
+The selected settings, enables, epochs and ``cfg_row_apply`` leave
+``mcq_cfg`` from one register per port, loaded from the selection, because
+each of them drives all 32 columns and, for the row settings, every
+crosspoint of the row. They reach the columns and ports one cycle after the
+registers they are selected from, all on one edge, so the apply pulse of a
+drain end or a gang switch still meets the settings that it applies.
+
+A member row's own drain logic is idle while the group is ganged, so a row
+commit naming a member stays pending. The switch that splits the group is
+the member's apply point. ``mcq_cfg`` loads the staged shadow of every
+member with a pending commit, or with a commit written in that cycle, in
+the cycle of the split, and leaves the epoch. The apply pulse of the switch
+re-bases the member's crosspoints onto its new regions one cycle later.
+
 Crosspoint roles
 ~~~~~~~~~~~~~~~~
 
@@ -906,10 +925,10 @@ mode, out of step until a core reset. With it, every marker of a reset
 meets the four lanes in one mode: a switch before the copy rises comes
 before any marker, and the 32 cycles after the copy falls cover the markers
 that the reset's last link cycles write. ``ctl_gang_switch`` then pulses
-for the group. ``mcq_cfg`` flips the state bit, clears the pending bit and
-pulses ``cfg_row_apply`` for the four rows, so their crosspoints re-base onto
-the leader's regions or, on a split, their own. ``cfg_gang_active`` carries
-the new state from the next cycle.
+for the group. ``mcq_cfg`` flips the state bit, clears the pending bit and,
+one cycle later, pulses ``cfg_row_apply`` for the four rows, so their
+crosspoints re-base onto the leader's regions or, on a split, their own.
+``cfg_gang_active`` carries the new state from the next cycle.
 
 A drain of a gang's leader runs ``mcq_contain``'s row state machine over the
 AND of the four rows' empty terms, holds all four ports, and pulses the apply

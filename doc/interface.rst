@@ -995,22 +995,25 @@ because its target is the shadow value at the commit (see *Gang commit*).
      - Applied
    * - ``ROW_MODE``, ``ROW_REGION``
      - Row
-     - At the end of the row's next drain
+     - At the end of the row's next drain, or at the split for a member of
+       an active gang (see *Gang commit*)
    * - ``COL_MODE``, ``COL_QUANTA``
      - Column
-     - Passed to the column at once, used from its next packet boundary.
-       Packets already eligible keep their mode
+     - Passed to the column one core cycle after the commit, used from its
+       next packet boundary. Packets already eligible keep their mode
    * - ``HOL_TIMEOUT``
      - Global
-     - In every column one core cycle after the commit
+     - In every column one core cycle after the commit, and in the timeout
+       requests of its crosspoints one core cycle after that
    * - ``GANG``
      - Global
      - In two steps, once the group is empty (see *Gang commit*)
    * - ``IN_ENABLE``, ``OUT_ENABLE``
      - None
-     - At once. Each column acts on its output enable at its next packet
-       boundary. Each ingress acts on its input enable at its next word and
-       closes an open packet with a filler word (see *Containment*)
+     - Passed to the ports and columns one core cycle after the write. Each
+       column acts on its output enable at its next packet boundary. Each
+       ingress acts on its input enable at its next word and closes an open
+       packet with a filler word (see *Containment*)
 
 A row commit is refused, with its bit set in ``COMMIT_ERROR``, nothing
 pending and nothing changed, when any of the following holds:
@@ -1128,9 +1131,10 @@ the row's epoch, and sets the status bit and the ``DRAIN_DONE`` cause. The
 epoch toggles at the end of every drain, whether or not a commit is applied,
 so that no credit word built before the end can be taken as a base after
 it. ``ROW_PENDING`` is clear and ``ROW_EPOCH`` shows the new epoch in the
-cycle in which the status bit is set, and every credit word built from the
-next core cycle on carries the new mode and epoch. Words already queued in
-the row's credit FIFO still carry the old ones. The ingress stays stopped
+cycle in which the status bit is set. The crosspoints and the credit unit of
+the row take the new settings one core cycle later, so every credit word
+built from the second core cycle on carries the new mode and epoch. Words
+already queued in the row's credit FIFO still carry the old ones. The ingress stays stopped
 until you write resume, which clears the status bit. Other rows run on
 untouched.
 
@@ -1403,16 +1407,48 @@ effect in two steps while every other port keeps running:
    all in the old state or all in the new one. In the cycle of the switch the
    group's state bit flips and its pending bit clears. The crosspoints of the
    four rows restart their class regions at the leader's bases when the gang
-   forms and at their own when it splits, and from the next core cycle every
-   unit works with the new state.
+   forms and at their own when it splits. This happens one core cycle after
+   the switch, together with the row and column settings and enables that
+   each lane now uses. From the cycle after the switch every unit works with
+   the new gang state.
 
 A commit while a change is pending replaces the target of every group with
 the ``GANG`` shadow at that commit. A group whose new target equals its state
 stops being pending in the cycle after the commit. A write to ``GANG``
 changes no target until it is committed. A group does not switch while one
-of its rows is in a drain, from the go until the resume. After a split, each
-member row and column runs with the settings it held before the gang was
-formed, unless you committed it while the gang was active.
+of its rows is in a drain, from the go until the resume.
+
+Every row and column has its own active settings, which a commit naming it
+loads. While a group is ganged, the member rows and columns use the leader's
+active settings, and after the split every row and column uses its own. A
+commit meets a gang as follows:
+
+- A column commit (``COL_MODE``, ``COL_QUANTA``) loads the named column's
+  own active settings at once, for the leader or a member, ganged or not.
+- A row commit to the leader while the group is ganged is applied at the
+  gang's next drain end, as for a port, and stays the leader row's own
+  setting after the split. If the group splits before that drain end, the
+  commit stays pending until the leader row's next drain.
+- A row commit to a member while the group is ganged is checked at once,
+  and a refused one sets the row's ``COMMIT_ERROR`` bit as for any row. A
+  valid one is held pending. The switch that splits the group applies the
+  pending commit of every member row, in the cycle of the split, because the
+  group is empty then. A row commit whose access completes in the cycle of
+  the split switch is merged into it, as a commit in the cycle of a drain
+  end is merged into that end. A member's shadow rewritten after its commit
+  with values that fail the checks is not applied at the split, which clears
+  the pending bit and sets the row's ``COMMIT_ERROR`` bit.
+- A switch that forms a gang leaves a member row's pending commit pending
+  until the split.
+- The split does not change the epoch of any row, whether or not it applies
+  a commit. After the split each member's ``ROW_EPOCH`` bit reads its own
+  epoch again, as it was before the gang formed, and the row's credit words
+  carry it with the row's own mode.
+
+``ROW_PENDING`` of a member reads its leader's bit while the group is ganged
+and its own bit after the split, when a commit applied at the split shows as
+clear. After the split each port's own ``IN_ENABLE`` and ``OUT_ENABLE`` bits
+apply again.
 
 You change a group as follows:
 
@@ -1513,12 +1549,13 @@ Requests that meet
        *Registers*), so an access whose wait states end before then is
        served normally
    * - ``HOL_TIMEOUT`` committed to 0 while a timeout request stands
-     - Requests stop in the second core cycle after the ``GLOBAL_COMMIT``
+     - Requests stop in the third core cycle after the ``GLOBAL_COMMIT``
        write completes, because every column takes its own copy of the
-       limit one cycle after the register block. A head-of-line discard
-       decided in the cycle of the write or in the cycle after it still
-       leaves, so ``OUT_DISC_TIMEOUT`` of a column can advance up to twice
-       more. No head-of-line discard is issued later
+       limit one cycle after the register block and every crosspoint
+       registers its compare with the copy. A head-of-line discard decided
+       in the cycle of the write or in the two cycles after it still
+       leaves, so ``OUT_DISC_TIMEOUT`` of a column can advance up to three
+       times more. No head-of-line discard is issued later
    * - Head-of-line timeout and a grant of the same packet
      - If the scheduler has chosen the packet, it is sent whole, otherwise it
        is discarded. Never both, and its count advances once. Which happens
@@ -1591,9 +1628,23 @@ Requests that meet
        boundary. A commit in the cycle of a switch is compared with the
        state after the switch
    * - Row or column commit naming a member of an active gang
-     - Accepted, and the gang keeps the leader's settings. Whether the
-       member runs with the committed settings after a split is free, so
-       commit a member only while its group is neither ganged nor pending
+     - Accepted, and the gang keeps the leader's settings. A column commit
+       loads the member column's own settings at once. A row commit is held
+       and applied by the split, with the row's epoch unchanged (see *Gang
+       commit*)
+   * - Row commit to a member and the switch that splits its group, in one
+       cycle
+     - The commit is merged into the split and applied with it.
+       ``ROW_PENDING`` of the row reads clear from the cycle after the
+       switch. A commit one cycle later finds the row split, so it stays
+       pending until the row's next drain
+   * - Row commit to a member and the switch that forms its gang, in one
+       cycle
+     - The commit is checked against the row's own shadow, held pending
+       through the gang and applied by the split
+   * - Row commit to the leader of an active gang and the split
+     - The commit is applied only by a drain end, of the gang before the
+       split or of the leader row after it, never by the split
    * - Column commit with a quantum of 0 for class 1, 2 or 3
      - ``s_apb_pslverr``, and the column keeps its settings
    * - Go and a read of ``DRAIN_STATUS`` right after it

@@ -222,10 +222,12 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
    * - Gang registers: a ``GANG`` commit marks the changing groups pending,
        a switch takes the target and a later commit replaces it, members of
        an active gang carry the leader's row and column settings, enables
-       and status, and a drain naming a member row is refused
+       and status, a drain naming a member row is refused, and the split
+       applies the member row commits held while ganged
      - testbench (``dv/unit/test_cfg.py``)
      - register block bench at 8 ports (``make -C dv/unit cfg``),
-       ``test_gang_commit``, ``test_gang_follow``, ``test_gang_drain_refused``
+       ``test_gang_commit``, ``test_gang_follow``, ``test_gang_drain_refused``,
+       ``test_gang_split_commit``, ``a_member_held``, ``a_member_split``
    * - Port ganging at the ports: traffic, lane events, the gang commit,
        egress lanes, cut-through latency and containment of gangs, as
        listed under *Gang tests*
@@ -1544,7 +1546,8 @@ traffic has drained. You run one module with, for example,
        leader while ganged and get their own back after a split, checked by
        region fills, errored probes, the sideband mode and register reads.
        Row and column commits naming a member of an active gang, valid and
-       refused, leave the gang unchanged. Injected errors in the pad words
+       refused, leave the gang unchanged, and the split applies the valid
+       row commit with the row's own epoch. Injected errors in the pad words
        of port columns count nothing and raise no interrupt
 
 Full statistics read
