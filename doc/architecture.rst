@@ -268,10 +268,11 @@ write of that cycle. It loads the pending commit, or a commit written in
 that cycle, toggles the epoch, and sets the ``DRAIN_STATUS`` bit, so all
 three show together one cycle later with ``evt_drain_done``. The settings,
 the epoch and ``cfg_row_apply`` reach the columns and the port one cycle
-after that, from the registers described in *Settings* of *Port ganging*. A go or resume for the row written in the cycle of
-``ctl_row_apply`` cancels the end in both units, because ``mcq_contain``
-leaves the held state on the same command. The status bit lives in
-``mcq_cfg`` and clears on any go or resume for the row.
+after that, from the registers described in *Settings* of *Port ganging*. A
+go or resume for the row written in the cycle of ``ctl_row_apply`` cancels
+the end in both units, because ``mcq_contain`` leaves the held state on the
+same command. The status bit lives in ``mcq_cfg`` and clears on any go or
+resume for the row.
 
 A row seen empty is really empty for the following reasons. Every place
 that holds a word or a count of the row is covered by one sampled term: the

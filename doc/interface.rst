@@ -1134,9 +1134,9 @@ it. ``ROW_PENDING`` is clear and ``ROW_EPOCH`` shows the new epoch in the
 cycle in which the status bit is set. The crosspoints and the credit unit of
 the row take the new settings one core cycle later, so every credit word
 built from the second core cycle on carries the new mode and epoch. Words
-already queued in the row's credit FIFO still carry the old ones. The ingress stays stopped
-until you write resume, which clears the status bit. Other rows run on
-untouched.
+already queued in the row's credit FIFO still carry the old ones. The
+ingress stays stopped until you write resume, which clears the status bit.
+Other rows run on untouched.
 
 A drain with discard discards the row's complete packets at the heads of
 their crosspoints instead of sending them, and clears a crosspoint stopped
