@@ -17,6 +17,7 @@ module mcq_cfg_check #(
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] drain_setup_group,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] gang_shadow_reg,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
+    input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_next,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
     input wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] ctl_gang_switch,
     input wire                                             ctl_drain_go,
@@ -30,7 +31,8 @@ module mcq_cfg_check #(
     input wire [                            NUM_PORTS-1:0] cfg_row_apply,
     input wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     input wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
-    input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta
+    input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
+    input wire [                            NUM_PORTS-1:0] row_pending_reg
 );
 
   localparam LANES = `MCQ_GANG_LANES;
@@ -101,26 +103,26 @@ module mcq_cfg_check #(
           cfg_gang_block[gang] != block_last_reg[gang] |->
           commit_last_reg || switch_last_reg[gang]);
 
-      // A switch ends the change and applies the four rows
+      // A switch ends the change and applies the four rows a cycle later
       a_gang_switch_done :
       assert property (@(posedge clk) disable iff (rst || !armed)
           ctl_gang_switch[gang] && cfg_gang_block[gang] && !write_global_commit &&
           !drain_setup_group[gang] |=>
-          !cfg_gang_block[gang] && cfg_row_apply[LEADER+:LANES] == '1);
+          !cfg_gang_block[gang] ##1 cfg_row_apply[LEADER+:LANES] == '1);
 
       // A drain command in its setup phase holds the switch of its group
       a_gang_switch_held :
       assert property (@(posedge clk) disable iff (rst || !armed)
           drain_setup_group[gang] |=> cfg_gang_active[gang] == active_last_reg[gang]);
 
-      // Members carry the leader's settings while ganged
+      // Members carry the leader's settings one cycle behind the gang state
       for (lane = 1; lane < LANES; lane = lane + 1) begin : g_member
         localparam integer PORT = LEADER + lane;
         localparam [`MCQ_DRAIN_INDEX_W-1:0] PORT_INDEX = PORT[`MCQ_DRAIN_INDEX_W-1:0];
 
         a_follow_row :
         assert property (@(posedge clk) disable iff (rst || !armed)
-            cfg_gang_active[gang] |->
+            active_last_reg[gang] |->
             cfg_row_mode[PORT*MODE_W+:MODE_W] == cfg_row_mode[LEADER*MODE_W+:MODE_W] &&
             cfg_row_base[PORT*BASE_W+:BASE_W] == cfg_row_base[LEADER*BASE_W+:BASE_W] &&
             cfg_row_size[PORT*SIZE_W+:SIZE_W] == cfg_row_size[LEADER*SIZE_W+:SIZE_W] &&
@@ -129,14 +131,24 @@ module mcq_cfg_check #(
 
         a_follow_column :
         assert property (@(posedge clk) disable iff (rst || !armed)
-            cfg_gang_active[gang] |-> cfg_col_ct_enable[PORT] == cfg_col_ct_enable[LEADER] &&
+            active_last_reg[gang] |-> cfg_col_ct_enable[PORT] == cfg_col_ct_enable[LEADER] &&
             cfg_col_ct_threshold[PORT*THR_W+:THR_W] == cfg_col_ct_threshold[LEADER*THR_W+:THR_W] &&
             cfg_col_quanta[PORT*QUANTA_W+:QUANTA_W] == cfg_col_quanta[LEADER*QUANTA_W+:QUANTA_W]);
 
         a_follow_enable :
         assert property (@(posedge clk) disable iff (rst || !armed)
-            cfg_gang_active[gang] |-> cfg_in_enable[PORT] == cfg_in_enable[LEADER] &&
+            active_last_reg[gang] |-> cfg_in_enable[PORT] == cfg_in_enable[LEADER] &&
             cfg_out_enable[PORT] == cfg_out_enable[LEADER]);
+
+        // Hold a member's row commit while ganged and apply it at the split
+        a_member_held :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] && cfg_gang_next[gang] && row_pending_reg[PORT] |=>
+            row_pending_reg[PORT]);
+
+        a_member_split :
+        assert property (@(posedge clk) disable iff (rst || !armed)
+            cfg_gang_active[gang] && !cfg_gang_next[gang] |=> !row_pending_reg[PORT]);
 
         // No drain command reaches a member row
         a_member_drain :
@@ -163,6 +175,7 @@ bind mcq_cfg mcq_cfg_check #(
     .drain_setup_group   (drain_setup_group),
     .gang_shadow_reg     (gang_shadow_reg),
     .cfg_gang_active     (cfg_gang_active),
+    .cfg_gang_next       (cfg_gang_next),
     .cfg_gang_block      (cfg_gang_block),
     .ctl_gang_switch     (ctl_gang_switch),
     .ctl_drain_go        (ctl_drain_go),
@@ -176,5 +189,6 @@ bind mcq_cfg mcq_cfg_check #(
     .cfg_row_apply       (cfg_row_apply),
     .cfg_col_ct_enable   (cfg_col_ct_enable),
     .cfg_col_ct_threshold(cfg_col_ct_threshold),
-    .cfg_col_quanta      (cfg_col_quanta)
+    .cfg_col_quanta      (cfg_col_quanta),
+    .row_pending_reg     (row_pending_reg)
 );
