@@ -78,6 +78,7 @@ TOP_TESTS ?= \
 	test_gang_cases:8 \
 	test_gang_review:8 \
 	test_gang_settings:8 \
+	test_gang_split:8 \
 	test_gang_smoke:4 \
 	test_classes:4 \
 	test_soak:4 \
