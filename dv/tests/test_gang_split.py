@@ -324,6 +324,23 @@ async def test_split_settings(dut):
     columns_now = {column: group.columns[column] for column in ROWS}
     await check_shadows(check, rows_now, columns_now, what)
     await port_checks(env, group, what)
+
+    # Disable a former member input and output, whose own enable bits apply again
+    what = "own enables after the split"
+    stopped_input, stopped_output = LEADER + 3, LEADER + 2
+    await env.write_enables(env.model.in_enable & ~(1 << stopped_input),
+                            env.model.out_enable & ~(1 << stopped_output))
+    sent = []
+    for src in ROWS:
+        for out in (stopped_output, outside(env)[0]):
+            packet = env.new_packet(src, 1 << out, 0, MIN_BYTES)
+            env.offer(packet)
+            sent.append(packet)
+    await env.drain(limit=8000, statistics=False)
+    env.log.info("%s: input %d and output %d disabled, packets by (input, output) %s", what,
+                 stopped_input, stopped_output,
+                 {(packet.src, packet.outputs(env.num_ports)[0]): packet.outcome
+                  for packet in sent})
     await env.drain(limit=8000)
     env.log.info("split settings: %d register checks, %d failed", check.checks, check.failures)
     env.finish()
