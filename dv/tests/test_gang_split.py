@@ -162,8 +162,9 @@ async def sideband_settings(env, rows, cycles=SIDEBAND_SETTLE):
 async def follow_split(env, check, group, what):
     """Reset the split ports' adapters with the settings of the model.
 
-    A row whose credit words show another mode or epoch is reported and its
-    adapter follows the words, so the traffic checks after it still run.
+    A row whose credit words show another mode or epoch is reported, and its
+    adapter and the model then follow the words, so that later checks judge
+    each case on its own.
     """
     epochs = bits_of(await env.read_reg(regs.REG_ROW_EPOCH))
     history = await sideband_settings(env, ROWS)
@@ -182,6 +183,8 @@ async def follow_split(env, check, group, what):
             mode, epoch = seen[-1]
             if mode != group.setting(row)[0]:
                 regions = [XP_DEPTH // class_count(mode)] * class_count(mode)
+                group.active[row] = (mode, regions)
+            group.epoch[row] = epoch
         adapter.reconfigure(mode, regions, epoch)
         env.model.set_row_mode(row, mode)
     await wait_bases(env, ROWS, what)
