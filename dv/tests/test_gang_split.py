@@ -6,12 +6,12 @@ from drain import RowDrain, SettingWatch, commit_command, drain_row, pack_region
 from fabric_env import FabricEnv
 from gang import LANES, REG_GANG, REG_GANG_STATUS, STATUS_PENDING_SHIFT
 from latency import column_mode, set_column
-from mcq_defs import MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
+from mcq_defs import CLASSES, D, MAX_WORDS, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
 from mcq_regs import regs
 from model import class_count
 from test_gang_cases import send_pairs
 from test_gang_contain import Check, timed_sequence
-from test_gang_settings import (GANG_PROBES, PORT_PROBES, SIDEBAND_SETTLE, check_shadows,
+from test_gang_settings import (PORT_PROBES, SIDEBAND_SETTLE, check_shadows,
                                 fill_and_release, probe_columns, quanta_value)
 from test_gang_traffic import endpoints
 
@@ -21,7 +21,7 @@ ROWS = list(range(LEADER, LEADER + LANES))
 MEMBERS = ROWS[1:]
 GROUP_BITS = ((1 << LANES) - 1) << LEADER
 MODE_RESERVED = 3
-MIN_REGION = 10
+MIN_REGION = D["MIN_REGION"]
 
 DEFAULT_ROW = (MODE_ONE, [XP_DEPTH])
 DEFAULT_COLUMN = (None, [0x28, 0x28, 0x28, 0x28])
@@ -33,17 +33,17 @@ SWITCH_LIMIT = 400
 def epoch_at_split(own, applied):
     """ROW_EPOCH bit of a member row once its group has split.
 
-    The member returns to its own epoch, and a commit applied at the split
-    toggles it as the end of a drain does.
+    The split changes no epoch, so the member returns to the epoch it had
+    before the gang formed, whether or not a commit is applied.
     """
-    return own ^ 1 if applied else own
+    return own
 
 
 def row_valid(mode, regions):
     """The row commit checks of *Commit and safe points*."""
     if mode == MODE_RESERVED:
         return False
-    sizes = list(regions) + [0] * (4 - len(regions))
+    sizes = list(regions) + [0] * (CLASSES - len(regions))
     used = class_count(mode)
     if sum(sizes) > XP_DEPTH:
         return False
@@ -71,14 +71,28 @@ class GroupModel:
         self.pending[row] = (mode, list(regions))
         return True
 
+    # The shadow at the moment of the apply is what a pending commit applies
+    def rewrite_shadow(self, row, mode, regions):
+        if self.pending[row] is not None:
+            self.pending[row] = (mode, list(regions))
+
+    def apply(self, row):
+        setting = self.pending[row]
+        self.pending[row] = None
+        if setting is None:
+            return False
+        if not row_valid(*setting):
+            self.refused.add(row)
+            return False
+        self.active[row] = setting
+        return True
+
     def column_commit(self, column, threshold, quanta):
         self.columns[column] = (threshold, list(quanta))
 
     # A drain end of a port row, or of the gang through its leader
     def drain(self, row):
-        if self.pending[row] is not None:
-            self.active[row] = self.pending[row]
-            self.pending[row] = None
+        self.apply(row)
         self.epoch[row] ^= 1
 
     def form(self):
@@ -87,11 +101,7 @@ class GroupModel:
     def split(self):
         self.ganged = False
         for row in MEMBERS:
-            applied = self.pending[row] is not None
-            if applied:
-                self.active[row] = self.pending[row]
-                self.pending[row] = None
-            self.epoch[row] = epoch_at_split(self.epoch[row], applied)
+            self.epoch[row] = epoch_at_split(self.epoch[row], self.apply(row))
 
     # What the rows show
     def setting(self, row):
@@ -214,7 +224,7 @@ def send_classes(env, sources, outputs):
     """One packet of every class from each source, dropped where its row lacks the class."""
     sent = []
     for src in sources:
-        for cls in range(4):
+        for cls in range(CLASSES):
             for out in outputs:
                 packet = env.new_packet(src, 1 << out, cls,
                                         env.rng.randrange(MIN_BYTES, 4 * MIN_BYTES + 1, 4))
@@ -253,6 +263,10 @@ COLUMN_GANGED = {
     LEADER: (1, [0x00, 0x11, 0x22, 0x33]),
     LEADER + 1: (2, [0x00, 0x05, 0x06, 0x07]),
 }
+
+# Errored probes into the gang of 3, 2 and 1 beats, which part the leader's threshold
+# from the member's
+GANG_PROBES = (MAX_WORDS, 2 * LANES, LANES)
 
 
 @cocotb.test()
@@ -362,12 +376,13 @@ ROUND_SETTINGS = {
 # show the split
 AROUND_SWITCH = (-6, -5, -4, -3, -2, -1, 0, 1)
 
-# A read of GANG_STATUS samples the state one or two edges after the switch, and a
-# commit acts on the edge of its write or the next. The specification fixes the
-# outcome by the internal switch edge and leaves these register stages free, so a
-# commit written on the two edges before the first read that can show the split
-# may meet the group either way.
-FREE_BEFORE = 2
+# A commit whose access completes in the cycle of the switch is merged into the
+# split, and one a cycle later stays pending. GANG_STATUS shows the split from
+# the cycle after the switch, but whether a read returns the state of its setup
+# cycle or of its access cycle is not specified. The switch cycle is therefore
+# the edge before the first read that shows the split, or the one before that,
+# and a commit written on the edge just before that read may go either way.
+FREE_BEFORE = 1
 
 
 def group_switched(status):
@@ -595,7 +610,7 @@ async def test_split_commit_edge(dut):
     env.finish()
 
 
-# Refused member commits while ganged
+# Refused and held commits while ganged
 
 REFUSED = {
     LEADER + 1: (MODE_RESERVED, [XP_DEPTH]),
@@ -603,6 +618,12 @@ REFUSED = {
     LEADER + 3: (MODE_TWO, [8, 120]),
 }
 REFUSED_QUANTA = [0x28, 0x28, 0x00, 0x28]
+
+# A member commit whose shadow fails the checks by the split, and a leader commit
+# that no drain applies before the split
+LATE_REFUSED = LEADER + 1
+LATE_SETTING = (MODE_TWO, [64, 64])
+LEADER_HELD = (MODE_TWO, [48, 80])
 
 
 @cocotb.test()
@@ -627,16 +648,38 @@ async def test_split_refused_commit(dut):
     env.log.info("refused: row commits to %s and a column commit to %d refused while ganged",
                  list(REFUSED), column)
 
-    # Split, and expect the members on their own settings with the errors still shown
+    # Commit a member validly, then rewrite its shadow with a reserved mode
+    row = LATE_REFUSED
+    await check.write(regs.REG_COMMIT_ERROR, 1 << row)
+    group.refused.discard(row)
+    await commit_row(check, group, row, *LATE_SETTING)
+    await check.write(regs.REG_ROW_MODE(row), MODE_RESERVED)
+    group.rewrite_shadow(row, MODE_RESERVED, LATE_SETTING[1])
+    await expect_rows(check, group, f"row {row} committed, then its shadow refused")
+
+    # Commit the leader, with no drain of the gang before the split
+    await commit_row(check, group, LEADER, *LEADER_HELD)
+    await expect_rows(check, group, "leader committed while ganged")
+
+    # Split, and expect the members on their own settings with the errors shown
     what = "split after refused commits"
     await split_group(env, check, group, what)
     await expect_rows(check, group, what)
     await port_checks(env, group, what)
 
+    # Apply the leader's held commit by a drain of its own row
+    what = "leader drained after the split"
+    await drain_row(env, LEADER, *LEADER_HELD, commit=False)
+    group.drain(LEADER)
+    await expect_rows(check, group, what)
+    sent = send_classes(env, [LEADER], outside(env)[:2])
+    await env.drain(limit=8000, statistics=False)
+    env.log.info("%s: packets by class %s", what, class_outcomes(env, sent)[LEADER])
+
     # Clear the errors
     await check.write(regs.REG_COMMIT_ERROR, GROUP_BITS)
     group.refused = set()
-    await expect_rows(check, group, f"{what}, errors cleared")
+    await expect_rows(check, group, "errors cleared")
     await env.drain(limit=8000)
     env.log.info("refused commits: %d register checks, %d failed", check.checks, check.failures)
     env.finish()
