@@ -337,9 +337,9 @@ async def test_split_settings(dut):
     what = "split after the commits"
     await split_group(env, check, group, what)
     await expect_rows(check, group, what)
-    rows_now = {row: group.active[row] for row in ROWS}
+    written = {LEADER: LEADER_GANGED, **ROW_BEFORE_GANG, **ROW_PENDING_AT_FORM, **ROW_GANGED}
     columns_now = {column: group.columns[column] for column in ROWS}
-    await check_shadows(check, rows_now, columns_now, what)
+    await check_shadows(check, written, columns_now, what)
     await port_checks(env, group, what)
 
     # Disable a former member input and output, whose own enable bits apply again
