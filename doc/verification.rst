@@ -234,8 +234,9 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
      - testbench (``dv/tests/test_gang_*.py``)
      - ``test_gang_traffic``, ``test_gang_lanes``, ``test_gang_commit``,
        ``test_gang_egress``, ``test_gang_latency``, ``test_gang_contain``,
-       ``test_gang_cases``, ``test_gang_review``, ``test_gang_settings``, all
-       at 8 ports, and ``test_gang_set`` at 32 ports
+       ``test_gang_cases``, ``test_gang_review``, ``test_gang_settings``,
+       ``test_gang_split``, all at 8 ports, and ``test_gang_set`` at 32
+       ports
 
 Unless the table says otherwise, the top-level tests named are the 4-port
 runs. The scheduler, crosspoint and statistics benches reach some points
@@ -1549,6 +1550,26 @@ traffic has drained. You run one module with, for example,
        refused, leave the gang unchanged, and the split applies the valid
        row commit with the row's own epoch. Injected errors in the pad words
        of port columns count nothing and raise no interrupt
+   * - ``test_gang_split``
+     - ``test_split_settings``, ``test_split_commit_edge``,
+       ``test_split_refused_commit``
+     - Row and column commits to the leader and to members while ganged,
+       and a member row commit left pending from before the gang formed,
+       followed by a split. Each former lane then runs as a port on the
+       settings that *Gang commit* gives, checked by region fills, errored
+       probes into every column, packets of every class, the sideband mode
+       and epoch, and ``ROW_PENDING``, ``ROW_EPOCH`` and ``COMMIT_ERROR``.
+       A member row commit is written on each core cycle from six before to
+       one after the first ``GANG_STATUS`` read that can show the split.
+       Each must be applied at the split or stay pending until the row's
+       own drain, with one boundary between the two. The commit on the
+       cycle just before that read may go either way, because the
+       specification does not say whether a read returns the state of its
+       setup cycle or of its access cycle. On seed 1 the last commit
+       applied at the split was written two cycles before that read.
+       Refused member commits, a member shadow that fails the checks by
+       the split, a zero quantum on a member column and a leader commit
+       with no drain before the split complete the set
 
 Full statistics read
 ~~~~~~~~~~~~~~~~~~~~
