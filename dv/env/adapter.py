@@ -173,6 +173,24 @@ class Adapter:
             return
         self.take(packet.cls, self.model.crosspoints(packet, words)[0])
 
+    def release(self, packet, columns=None):
+        """Give back the charge of a packet that the switch dropped unwritten after all.
+
+        The size taken back is any outstanding one of the same length, which is
+        exact only while every packet of that crosspoint has one length.
+        """
+        if columns is None:
+            columns = self.model.crosspoints(packet, packet.charge)[0]
+        for col, words in columns:
+            queue = self.sizes[col][packet.cls]
+            if words not in queue:
+                self.errors.append(f"port {self.port}: packet {packet.ident} released from "
+                                   f"column {col}, which holds no {words}-word charge")
+                continue
+            queue.remove(words)
+            self.free[col][packet.cls] += words
+        self.blocked = False
+
     # Credit words enter a delay line and are applied when due
     def receive_credit(self, word, now):
         self.delay_line.append((now + self.credit_delay, word))
@@ -384,6 +402,11 @@ class GangAdapter:
             return
         for lane, columns in zip(self.lanes, self.model.crosspoints(packet, words)):
             lane.take(packet.cls, columns)
+
+    def release(self, packet):
+        for lane, columns in zip(self.lanes, self.model.crosspoints(packet, packet.charge)):
+            lane.release(packet, columns)
+        self.blocked = False
 
     def lane_skews(self, rng):
         if self.random_skew:

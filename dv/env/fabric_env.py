@@ -8,6 +8,7 @@ from collections import Counter, deque
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Lock, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -92,6 +93,7 @@ class FabricEnv:
         self.generators = [None] * self.num_ports
         self.next_arrival = [None] * self.num_ports
         self.feeding = True
+        self.plane = 0
 
         # Link monitors
         self.in_packet = [False] * self.num_ports
@@ -232,6 +234,7 @@ class FabricEnv:
 
     # Traffic
     def new_packet(self, src, mask, cls, length, **kwargs):
+        kwargs.setdefault("plane", self.plane)
         packet = build_packet(self.rng, self.next_ident, src, mask, cls, length, **kwargs)
         self.next_ident += 1
         return packet
@@ -801,6 +804,25 @@ class FabricEnv:
         self.held_rows = set()
         self.delayed = deque()
         self.tracker.clear()
+
+    # Plane setting
+    async def commit_plane(self, plane_id, check, stamp_source):
+        """Write PLANE_ID and STAMP_CTRL and commit them, and return the commit write in ps.
+
+        The model follows at once, so a test that sends during the commit must
+        open a window in the model first.
+        """
+        value = (plane_id << regs.PLANE_ID_SHIFT) & regs.PLANE_ID_MASK
+        value |= regs.PLANE_CHECK if check else 0
+        await self.write_reg(regs.REG_PLANE_ID, value)
+        await self.write_reg(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE if stamp_source else 0)
+        start = get_sim_time("ps")
+        await self.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        end = get_sim_time("ps")
+        self.model.set_plane(plane_id, check, stamp_source)
+        self.log.info("plane: PLANE_ID %#05x and STAMP_CTRL %d committed at link cycle %d",
+                      value, int(stamp_source), self.cycle)
+        return start, end
 
     # Registers
     async def read_reg(self, address):

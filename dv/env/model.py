@@ -17,9 +17,10 @@ DISCARDED = "discarded"
 MAYBE = "maybe"
 DRAIN_DISCARD = "drain"
 CREDIT_REFUSED = "refused"
+PLANE_EITHER = "plane_either"
 
 # Outcomes where the packet is either delivered whole or never seen
-OPTIONAL = (DRAIN_DISCARD, CREDIT_REFUSED)
+OPTIONAL = (DRAIN_DISCARD, CREDIT_REFUSED, PLANE_EITHER)
 
 # Header fields
 MASK_LSB = D["HDR_MASK_LSB"]
@@ -90,6 +91,11 @@ class Packet:
     lane_frames: list = None
     lane_gaps: dict = field(default_factory=dict)
     lanes_open: int = 0
+    plane: int = 0
+    seq: int = 0
+    plane_drop: bool = False
+    stamp: dict = field(default_factory=dict)
+    stamped_seen: dict = field(default_factory=dict)
 
     @property
     def declared_words(self):
@@ -115,7 +121,44 @@ def build_packet(rng, ident, src, mask, cls, length, sent_words=None, crc_ok=Tru
     if tuser_word is not None:
         tuser[tuser_word] = 1
     return Packet(ident=ident, src=src, mask=mask, cls=cls, length=length,
-                  words=words, tuser=tuser, crc_ok=crc_ok, arrival=arrival)
+                  words=words, tuser=tuser, crc_ok=crc_ok, arrival=arrival, plane=plane, seq=seq)
+
+
+def header_crc_ok(word):
+    checked = word & ((1 << CHECKED_W) - 1)
+    return crc16(checked, CHECKED_W) == (word >> CRC_LSB) & CRC_BITS
+
+
+def corrupt_header(packet, bits):
+    """Flip header bits after the CRC was made, as a link error would.
+
+    Every flip of one to three bits of [79:0] fails CRC-16/CCITT, whose distance
+    over 80 bits is four, so the header falls under rule 2 whatever it names.
+    """
+    if not 1 <= len(set(bits)) <= 3 or any(bit >= CRC_LSB + D["HDR_CRC_W"] for bit in bits):
+        raise ValueError(f"header flips {bits} are not one to three bits of [79:0]")
+    for bit in set(bits):
+        packet.words[0] ^= 1 << bit
+    packet.crc_ok = header_crc_ok(packet.words[0])
+    if packet.crc_ok:
+        raise AssertionError(f"header of packet {packet.ident} still checks after flips {bits}")
+
+
+def stamped_header(word, row):
+    """Header word as the switch delivers it with source stamping on."""
+    field_bits = SOURCE_BITS << SOURCE_LSB
+    return (word & ~field_bits) | ((row & SOURCE_BITS) << SOURCE_LSB)
+
+
+def header_variants(packet, port, expected):
+    """Words the copy at `port` may carry, after the stamp decision of that copy."""
+    if not expected:
+        return [expected]
+    stamp = packet.stamp.get(port, packet.stamp.get(None, False))
+    stamped = [stamped_header(expected[0], packet.src)] + list(expected[1:])
+    if stamp is None:
+        return [expected, stamped] if stamped != expected else [expected]
+    return [stamped] if stamp else [expected]
 
 
 def ident_of(word):
@@ -194,6 +237,12 @@ class FabricModel:
         self.gangs = set()
         self.pending = set()
         self.held_mask = 0
+        self.plane_id = 0
+        self.plane_check = False
+        self.stamp_source = False
+        # The other (plane id, check) that a header may meet while a commit is open
+        self.plane_window = None
+        self.stamp_window = None
 
     # Gang state
     def is_ganged(self, port):
@@ -208,10 +257,22 @@ class FabricModel:
         return members | self.group_bits(self.pending)
 
     def stamp(self, packet):
-        """Freeze the gang roles of a packet when its adapter sends it."""
+        """Freeze the gang roles, plane verdict and stamp of a packet when its adapter sends it."""
         packet.src_gang = self.is_ganged(packet.src)
         packet.gang_outputs = frozenset(port for port in packet.outputs(self.num_ports)
                                         if self.is_ganged(port) and port % LANES == 0)
+        packet.plane_drop = ((self.in_enable >> packet.src) & 1 == 1
+                             and self.wrong_plane(packet) and packet.crc_ok)
+        stamp = self.stamp_source
+        if self.stamp_window is not None and self.stamp_window != stamp:
+            stamp = None
+        packet.stamp = {None: stamp}
+
+    # Plane check, a case of header rule 2
+    def wrong_plane(self, packet, plane_id=None, check=None):
+        plane_id = self.plane_id if plane_id is None else plane_id
+        check = self.plane_check if check is None else check
+        return check and packet.plane != plane_id
 
     def predict(self, packet):
         if not (self.in_enable >> packet.src) & 1:
@@ -223,6 +284,11 @@ class FabricModel:
                 or packet.mask == 0
                 or packet.mask >> self.num_ports
                 or packet.mask & self.forbidden_bits()):
+            return DROP_PROTOCOL
+        wrong = self.wrong_plane(packet)
+        if self.plane_window is not None and wrong != self.wrong_plane(packet, *self.plane_window):
+            return PLANE_EITHER
+        if wrong:
             return DROP_PROTOCOL
         if (packet.length % 4
                 or packet.length < MIN_BYTES
@@ -280,6 +346,11 @@ class FabricModel:
         if self.predict(packet) in (DROP_PROTOCOL, DROP_DISABLED):
             return 0
         return packet.declared_words
+
+    def set_plane(self, plane_id, check, stamp_source):
+        self.plane_id = plane_id
+        self.plane_check = check
+        self.stamp_source = stamp_source
 
     def crosspoints(self, packet, words):
         """Per lane of the input, the (column, words) that a packet of `words` occupies.

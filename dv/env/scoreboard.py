@@ -3,7 +3,7 @@
 from collections import Counter, defaultdict, deque
 
 from model import (DELIVER, DELIVER_ERRORED, DROP_DISABLED, DROP_PROTOCOL, MAYBE, OPTIONAL,
-                   errored_frame, ident_of)
+                   errored_frame, header_variants, ident_of, stamped_header)
 
 DELIVERED = (DELIVER, DELIVER_ERRORED)
 
@@ -24,6 +24,8 @@ class Scoreboard:
         self.late = 0
         self.before_reset = {}
         self.cut = defaultdict(set)
+        self.aliases = {}
+        self.stamped = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -52,7 +54,8 @@ class Scoreboard:
         if not words:
             self.error(f"output {port}: empty frame")
             return
-        packet = self.packets.get(ident_of(words[0]))
+        ident = ident_of(words[0])
+        packet = self.aliases.get(ident) or self.packets.get(ident)
         if packet is None:
             self.error(f"output {port}: unknown packet, first word {words[0]:#066x}")
             return
@@ -84,15 +87,17 @@ class Scoreboard:
         if outcome == MAYBE:
             outcome = DELIVER
         if port in packet.altered:
-            self._altered(words, tuser, *packet.altered[port], where)
+            stored, poisoned = packet.altered[port]
+            self._altered(words, tuser, self._pick(packet, port, words, stored), poisoned, where)
             return
         if outcome == DELIVER_ERRORED:
-            self._errored(words, tuser, errored_frame(packet), where)
+            self._errored(words, tuser, self._pick(packet, port, words, errored_frame(packet)),
+                          where)
             return
         if outcome != DELIVER and outcome not in OPTIONAL:
             self.error(f"{where} delivered, model predicts drop ({outcome})")
             return
-        expected = packet.words[:packet.declared_words]
+        expected = self._pick(packet, port, words, packet.words[:packet.declared_words])
         if len(words) != len(expected):
             self.error(f"{where}: {len(words)} words, expected {len(expected)}")
         for index, (seen, want) in enumerate(zip(words, expected)):
@@ -101,6 +106,27 @@ class Scoreboard:
                 break
         if any(tuser):
             self.error(f"{where}: tuser {tuser}, expected all zero")
+
+    # Choose the stamped or the sent header, as the copy's stamp decision allows
+    def _pick(self, packet, port, words, expected):
+        variants = header_variants(packet, port, list(expected))
+        chosen = variants[-1]
+        for variant in variants:
+            if variant[:1] == list(words[:1]):
+                chosen = variant
+        # Record the decision seen, None where the sent field already held the row
+        if expected and words:
+            stamped = stamped_header(expected[0], packet.src)
+            if stamped == expected[0]:
+                seen = None
+            else:
+                seen = True if words[0] == stamped else False if words[0] == expected[0] else None
+            packet.stamped_seen[port] = seen
+            if words[0] == stamped and len(variants) == 1 and variants[0][0] == stamped:
+                self.stamped += 1
+            elif seen:
+                self.stamped += 1
+        return chosen
 
     def _errored(self, words, tuser, expected, where):
         if words != expected:

@@ -209,6 +209,8 @@ class StatsModel:
             if packet.outcome == DROP_PROTOCOL:
                 values[stat_address(src, regs.REG_STAT_IN_PROTO_OFFSET)].add(1, certain)
                 values[regs.REG_PROTO_ERRORS].add(1, certain)
+                if packet.plane_drop:
+                    values[stat_address(src, regs.REG_STAT_IN_PLANE_OFFSET)].add(1, certain)
                 cause_events[bit_index(regs.INT_PROTOCOL)].append((early, late, certain))
                 continue
 
@@ -295,7 +297,7 @@ class StatsModel:
         for name in ("IN_PROTO", "IN_DISABLED", "IN_MARKED", "IN_CREDIT_VIOL", "IN_LINK_LOSS",
                      "IN_LENGTH", "OUT_DISC_MARKED", "OUT_DISC_ERRORED", "OUT_DISC_TIMEOUT",
                      "OUT_DISC_DISABLED", "OUT_DISC_DRAIN", "OUT_POISONED", "ECC_DATA_CORR",
-                     "ECC_DATA_UNCORR", "ECC_DESC_CORR", "ECC_DESC_UNCORR"):
+                     "ECC_DATA_UNCORR", "ECC_DESC_CORR", "ECC_DESC_UNCORR", "IN_PLANE"):
             addresses.append(stat_address(port, regs[f"REG_STAT_{name}_OFFSET"]))
         return addresses
 

@@ -17,7 +17,7 @@ def random_length(rng, sizes):
 
 
 def stream(env, rng, src, destinations, sizes, load=1.0, count=None, start=0, stop=None,
-           classes=1, masks=None):
+           classes=1, masks=None, plane=None):
     """Packets for one input with arrivals that fill `load` of the word slots.
 
     `destinations` is a list of outputs drawn uniformly per packet; `masks`, when
@@ -37,7 +37,8 @@ def stream(env, rng, src, destinations, sizes, load=1.0, count=None, start=0, st
         arrival = int(time)
         if stop is not None and arrival >= stop:
             return
-        yield env.new_packet(src, mask, cls, length, arrival=arrival)
+        fields = {} if plane is None else {"plane": plane}
+        yield env.new_packet(src, mask, cls, length, arrival=arrival, **fields)
         made += 1
         slots = env.model.input_slots(src, words_of(length))
         if load >= 1.0:

@@ -7,6 +7,7 @@ from drain import drain_row
 from fabric_env import FabricEnv
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, XP_DEPTH
 from mcq_regs import regs
+from model import ident_of
 from stats_model import SETTLE
 
 ARM = regs.INJECT_ARM
@@ -104,6 +105,12 @@ async def test_ecc_data_double(dut):
         stored = list(packet.words[:packet.declared_words])
         stored[0] ^= 3 << (LANE_W * lane)
         packet.altered[column] = (stored, True)
+
+        # Lane 2 holds the testbench identity, so find the packet by its flipped one too
+        alias = ident_of(stored[0])
+        if alias != packet.ident:
+            env.scoreboard.aliases[alias] = packet
+            env.next_ident = max(env.next_ident, alias + 1)
         env.offer(packet)
         await wait_for(env, lambda: column in packet.delivered, 2000,
                        f"packet {packet.ident} at output {column}")
