@@ -49,6 +49,8 @@ GLOBALS = {
     "ROW_EPOCH": (0x054, RO, 0, None),
     "GANG": (0x058, SH, 0, None),
     "GANG_STATUS": (0x05C, RO, 0, None),
+    "PLANE_ID": (0x060, SH, 0, 0x0000_0103),
+    "STAMP_CTRL": (0x064, SH, 0, 0x0000_0001),
     "ECC_CORR": (0x800, RO, 0, ALL_ONES),
     "ECC_UNCORR": (0x804, RO, 0, ALL_ONES),
     "CREDIT_VIOL": (0x808, RO, 0, ALL_ONES),
@@ -79,7 +81,7 @@ PORT_COUNTERS = {
     "IN_LINK_LOSS": 0x90, "IN_LENGTH": 0x94, "OUT_DISC_MARKED": 0x98, "OUT_DISC_ERRORED": 0x9C,
     "OUT_DISC_TIMEOUT": 0xA0, "OUT_DISC_DISABLED": 0xA4, "OUT_DISC_DRAIN": 0xA8,
     "OUT_POISONED": 0xAC, "MAX_RES": 0xB0, "ECC_DATA_CORR": 0xB4, "ECC_DATA_UNCORR": 0xB8,
-    "ECC_DESC_CORR": 0xBC, "ECC_DESC_UNCORR": 0xC0,
+    "ECC_DESC_CORR": 0xBC, "ECC_DESC_UNCORR": 0xC0, "IN_PLANE": 0xC4,
 }
 
 # Fields and codes of the register descriptions
@@ -99,11 +101,13 @@ FIELDS = {
     "STAT_MAX_RES": (0, 0x0000_FFFF),
     "GANG_STATUS_ACTIVE": (0, 0x0000_00FF),
     "GANG_STATUS_PENDING": (8, 0x0000_FF00),
+    "PLANE_ID": (0, 0x0000_0003),
 }
 FLAGS = {
     "COMMIT_GO": 1 << 31, "DRAIN_DISCARD": 1 << 8, "DRAIN_RESUME": 1 << 30, "DRAIN_GO": 1 << 31,
     "INJECT_DOUBLE": 1 << 24, "INJECT_ARM": 1 << 31, "STAT_BYTES_HI_MASK": 0x0000_FFFF,
-    "INT_MASK": 0x0000_00FF, "GLOBAL_PENDING_GANG": 1 << 1,
+    "INT_MASK": 0x0000_00FF, "GLOBAL_PENDING_GANG": 1 << 1, "PLANE_CHECK": 1 << 8,
+    "STAMP_SOURCE": 1 << 0,
 }
 CAUSES = ("PROTOCOL", "CREDIT_VIOL", "DESC_UNCORR", "DATA_UNCORR", "CORRECTED", "DRAIN_DONE",
           "TIMEOUT", "LINK_LOSS")
@@ -175,7 +179,7 @@ def spec_map(ports):
 
 def unmapped_addresses(ports):
     """Word addresses that the register table leaves free, and unaligned ones."""
-    addresses = [0x008, 0x00C, 0x02C, 0x060, 0x07C, 0x080, 0x0FC, 0x300, 0x400, 0x7FC, 0x810,
+    addresses = [0x008, 0x00C, 0x02C, 0x068, 0x06C, 0x07C, 0x080, 0x0FC, 0x300, 0x400, 0x7FC, 0x810,
                  0x814, 0xFFC, 0x8000, 0xFFFC]
     if ports < 32:
         for base in (0x100, 0x200):
@@ -186,7 +190,7 @@ def unmapped_addresses(ports):
         block = STAT_BASE + STAT_STRIDE * port
         for cls in range(CLASSES):
             addresses += [block + CLASS_STRIDE * cls + 0x18, block + CLASS_STRIDE * cls + 0x1C]
-        addresses += [block + 0xC4, block + 0xC8, block + 0xFC]
+        addresses += [block + 0xC8, block + 0xCC, block + 0xFC]
     unaligned = [0x001, 0x002, 0x003, 0x011, 0x026, 0x102, 0x207, 0x801, 0x1002, 0x10B3]
     return addresses, unaligned
 
@@ -581,6 +585,17 @@ async def check_commands(check):
     await check.put(timeout, 0)
     await global_commit(check)
 
+    # Commit the plane settings, whose shadows read back as written
+    check.group = "plane commit"
+    plane = check.register("PLANE_ID")
+    stamp = check.register("STAMP_CTRL")
+    for plane_value, stamp_value in ((0x0000_0102, 1), (0x0000_0003, 0), (0, 0)):
+        await check.put(plane, plane_value)
+        await check.put(stamp, stamp_value)
+        await global_commit(check)
+        await check.expect(plane, plane_value, " after a global commit")
+        await check.expect(stamp, stamp_value, " after a global commit")
+
     # Refuse a row commit of mode 3 on each row
     check.group = "row commit and COMMIT_ERROR"
     errors = check.register("COMMIT_ERROR")
@@ -848,6 +863,8 @@ async def check_core_reset(check):
     await check.put(check.register("ECC_INJECT"), regs.INJECT_ARM)
     await check.put(check.register("IN_ENABLE"), 0x5)
     await check.put(check.register("GANG"), (1 << (ports // GANG_LANES)) - 1)
+    await check.put(check.register("PLANE_ID"), 0x0000_0103)
+    await check.put(check.register("STAMP_CTRL"), 1)
     state = {name: await check.read(regs[f"REG_{name}"])
              for name in ("DRAIN_STATUS", "ROW_PENDING", "ROW_EPOCH", "INT_STATUS", "ECC_INJECT",
                           "GANG")}
