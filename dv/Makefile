@@ -54,12 +54,15 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # eight gangs run as one test per layout, with two packets per input and
 # case. The gang smoke test of make gate also runs at 4 ports, where the
 # one group is ganged. The gang throughput and latency run at 32 ports under
-# make measure.
+# make measure. The plane check and source stamping run at 4 ports, and at 8
+# ports with group 1 ganged beside four ports, and the traffic set and the
+# cut-through pairs run with both on at 32 ports.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
 	test_uniform \
 	test_traffic_set \
+	test_plane_set \
 	test_permutation \
 	test_contain \
 	test_credit \
@@ -78,8 +81,10 @@ TOP_TESTS ?= \
 	test_gang_cases:8 \
 	test_gang_review:8 \
 	test_gang_settings:8 \
+	test_plane_check:8 \
 	test_gang_smoke:4 \
 	test_classes:4 \
+	test_plane_check:4 \
 	test_soak:4 \
 	test_smoke:4 \
 	test_errors:4 \
