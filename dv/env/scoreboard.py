@@ -122,9 +122,8 @@ class Scoreboard:
             else:
                 seen = True if words[0] == stamped else False if words[0] == expected[0] else None
             packet.stamped_seen[port] = seen
-            if words[0] == stamped and len(variants) == 1 and variants[0][0] == stamped:
-                self.stamped += 1
-            elif seen:
+            wanted = packet.stamp.get(port, packet.stamp.get(None, False))
+            if seen or (seen is None and wanted and words[0] == stamped):
                 self.stamped += 1
         return chosen
 

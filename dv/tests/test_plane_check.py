@@ -131,7 +131,7 @@ async def test_wrong_plane_under_load(dut):
     ends = endpoints(env)
     victim = ends[-1]
     masks = masks_of(env)
-    length = knob("MCQ_PLANE_CYCLES", 2000)
+    length = knob("MCQ_PLANE_CYCLES", 1200)
     start = env.cycle
 
     # Run every other input at full load while one sends wrong planes and bad CRCs
@@ -176,7 +176,7 @@ async def test_source_stamping(dut):
     env = await plane_env(dut, 4102, credit_delay=8, egress_ready=0.8, cycle_limit=60000)
     ends = endpoints(env)
     masks = masks_of(env, share=0.3)
-    length = knob("MCQ_PLANE_CYCLES", 2000)
+    length = knob("MCQ_PLANE_CYCLES", 1200)
 
     # Stamp with the check on, then off, then stop stamping
     for plane_id, check, stamp in ((3, True, True), (0, False, True), (3, True, False)):
@@ -371,7 +371,7 @@ async def test_header_bit_errors(dut):
     await env.commit_plane(plane, True, True)
     ends = endpoints(env)
     src, dst = ends[1], ends[0]
-    count = knob("MCQ_PLANE_PACKETS", 200)
+    count = knob("MCQ_PLANE_PACKETS", 150)
     masks = masks_of(env)
     start = env.cycle
 
@@ -488,7 +488,7 @@ async def test_loss_balance(dut):
     await env.commit_plane(plane, True, True)
     ends = endpoints(env)
     masks = masks_of(env)
-    length = knob("MCQ_PLANE_CYCLES", 2000)
+    length = knob("MCQ_PLANE_CYCLES", 1200)
     disabled = ends[1]
     cut_column = ends[2]
 

@@ -391,7 +391,8 @@ def check_header(check):
         "HOL_TIMEOUT": "HOL_TIMEOUT", "INT_STATUS": "INT_STATUS", "INT_ENABLE": "INT_ENABLE",
         "PENDING": "ROW_PENDING", "DRAIN_STATUS": "DRAIN_STATUS", "COMMIT_ERROR": "COMMIT_ERROR",
         "ROW_EPOCH": "ROW_EPOCH", "ECC_INJECT": "ECC_INJECT", "STAT": "ECC_CORR",
-        "GANG": "GANG", "GANG_STATUS": "GANG_STATUS",
+        "GANG": "GANG", "GANG_STATUS": "GANG_STATUS", "PLANE_ID": "PLANE_ID",
+        "STAMP_CTRL": "STAMP_CTRL",
     }
     for name, register in resets.items():
         same(f"{name}_RESET", regs[f"{name}_RESET"], GLOBALS[register][2])
