@@ -56,7 +56,8 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # one group is ganged. The gang throughput and latency run at 32 ports under
 # make measure. The plane check and source stamping run at 4 ports, and at 8
 # ports with group 1 ganged beside four ports, and the traffic set and the
-# cut-through pairs run with both on at 32 ports.
+# cut-through pairs run with both on at 32 ports, one packet per input and
+# case here and ten under make measure.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -118,7 +119,8 @@ MEASURE_TESTS ?= \
 	test_contain \
 	test_back_to_back \
 	test_gang_traffic \
-	test_gang_latency
+	test_gang_latency \
+	test_plane_set
 
 # Coverage takes the unit benches and the 4-port and 8-port modules on
 # instrumented builds and runs the 32-port modules on the plain build, which
@@ -156,7 +158,7 @@ top:
 # Run the measured figures on full windows, outside CI
 measure:
 	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
-	  MCQ_BURST_PACKETS=128 \
+	  MCQ_BURST_PACKETS=128 MCQ_PLANE_SET_PACKETS=10 \
 	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
 	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000

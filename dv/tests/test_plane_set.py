@@ -24,30 +24,29 @@ def expect_stamped(env):
         env.error(f"plane set: {env.scoreboard.stamped} stamped headers of {copies} copies")
 
 
-async def run_case(dut, seed, sizes, pattern):
-    env = FabricEnv(dut, seed=seed, credit_delay=8, egress_ready=0.8, credit_ready=0.9,
+@cocotb.test()
+async def test_plane_traffic_set(dut):
+    """Every case of the traffic set in one run, the counters compared once at the end."""
+    env = FabricEnv(dut, seed=4201, credit_delay=8, egress_ready=0.8, credit_ready=0.9,
                     cycle_limit=60000)
     await env.start()
     await plane_on(env)
-    count = knob("MCQ_PLANE_SET_PACKETS", 3)
+    count = knob("MCQ_PLANE_SET_PACKETS", 1)
     everyone = list(range(env.num_ports))
 
-    # Saturate every input, each with `count` packets
-    for src in everyone:
-        destinations = [0] if pattern == "one" else everyone
-        env.attach(src, stream(env, env.rng, src, destinations, sizes, load=1.0, count=count))
-    env.log.info("plane set: %s sizes, all inputs to %s, %d packets per input", sizes,
-                 "output 0" if pattern == "one" else "all outputs", count)
-    await env.drain(limit=50000)
+    # Saturate every input with `count` packets per case, each case drained before the next
+    for sizes in ("min", "max", "random"):
+        for pattern in ("one", "all"):
+            destinations = [0] if pattern == "one" else everyone
+            for src in everyone:
+                env.attach(src, stream(env, env.rng, src, destinations, sizes, load=1.0,
+                                       count=count))
+            env.log.info("plane set: %s sizes, all inputs to %s, %d packets per input", sizes,
+                         "output 0" if pattern == "one" else "all outputs", count)
+            await env.drain(limit=50000, statistics=False)
+    await env.check_statistics()
     expect_stamped(env)
     env.finish()
-
-
-@cocotb.test()
-@cocotb.parametrize(sizes=["min", "max", "random"], pattern=["one", "all"])
-async def test_plane_traffic_set(dut, sizes, pattern):
-    seed = 4201 + 2 * ["min", "max", "random"].index(sizes) + ["one", "all"].index(pattern)
-    await run_case(dut, seed, sizes, pattern)
 
 
 @cocotb.test()
