@@ -54,12 +54,16 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # eight gangs run as one test per layout, with two packets per input and
 # case. The gang smoke test of make gate also runs at 4 ports, where the
 # one group is ganged. The gang throughput and latency run at 32 ports under
-# make measure.
+# make measure. The plane check and source stamping run at 4 ports, and at 8
+# ports with group 1 ganged beside four ports, and the traffic set and the
+# cut-through pairs run with both on at 32 ports, one packet per input and
+# case here and ten under make measure.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
 	test_uniform \
 	test_traffic_set \
+	test_plane_set \
 	test_permutation \
 	test_contain \
 	test_credit \
@@ -79,8 +83,10 @@ TOP_TESTS ?= \
 	test_gang_review:8 \
 	test_gang_settings:8 \
 	test_gang_split:8 \
+	test_plane_check:8 \
 	test_gang_smoke:4 \
 	test_classes:4 \
+	test_plane_check:4 \
 	test_soak:4 \
 	test_smoke:4 \
 	test_errors:4 \
@@ -114,7 +120,8 @@ MEASURE_TESTS ?= \
 	test_contain \
 	test_back_to_back \
 	test_gang_traffic \
-	test_gang_latency
+	test_gang_latency \
+	test_plane_set
 
 # Coverage takes the unit benches and the 4-port and 8-port modules on
 # instrumented builds and runs the 32-port modules on the plain build, which
@@ -152,7 +159,7 @@ top:
 # Run the measured figures on full windows, outside CI
 measure:
 	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
-	  MCQ_BURST_PACKETS=128 \
+	  MCQ_BURST_PACKETS=128 MCQ_PLANE_SET_PACKETS=10 \
 	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
 	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000
