@@ -16,6 +16,20 @@ from cocotb_tools import runner as cocotb_runner
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 DV = os.path.join(ROOT, "dv")
 TOPLEVEL = "mcq_tb"
+PLANES_TOPLEVEL = "mcq_planes_tb"
+
+
+def plane_count(size):
+    """Planes of a size such as 4x4 (4 ports on each of 4 planes), 1 for a single switch."""
+    return int(size.partition("x")[2] or 1)
+
+
+def port_count(size):
+    return int(size.partition("x")[0].rstrip("m"))
+
+
+def toplevel(size):
+    return PLANES_TOPLEVEL if plane_count(size) > 1 else TOPLEVEL
 
 
 def expand(path, sources, includes):
@@ -74,8 +88,16 @@ def share_blocks(build_dir, other):
 def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=False,
           share_from=None):
     # A size ending in m builds the RAM wrapper with the register-file macros
-    ports = int(size.rstrip("m"))
+    ports = port_count(size)
+    planes = plane_count(size)
+    top = toplevel(size)
     macros = ["+define+MCQ_RAM_MACROS"] if size.endswith("m") else []
+    harness = [os.path.join(DV, "tb", "mcq_tb.vlt"), os.path.join(DV, "tb", "mcq_hier.vlt")]
+    if planes > 1:
+        macros.append(f"+define+MCQ_NUM_PLANES={planes}")
+        if planes == 4:
+            macros.append("+define+MCQ_PLANES_4")
+        harness.append(os.path.join(DV, "tb", "mcq_planes_tb.vlt"))
     sources = []
     includes = []
     expand("rtl/mcq.f", sources, includes)
@@ -86,10 +108,11 @@ def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=Fa
     if missing:
         raise SystemExit("run: file lists name missing files")
     sources.append(os.path.join(DV, "tb", "mcq_tb.sv"))
+    if planes > 1:
+        sources.append(os.path.join(DV, "tb", "mcq_planes_tb.sv"))
     build_dir = os.path.join(build_root, f"p{size}" + ("_cov" if coverage else ""))
-    binary = os.path.join(build_dir, TOPLEVEL)
-    inputs = sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh"),
-                        os.path.join(DV, "tb", "mcq_tb.vlt"), os.path.join(DV, "tb", "mcq_hier.vlt")]
+    binary = os.path.join(build_dir, top)
+    inputs = sources + [os.path.join(ROOT, "rtl/include/mcq_defs.vh")] + harness
     newest = max(os.path.getmtime(path) for path in inputs)
     if os.path.exists(binary) and os.path.getmtime(binary) > newest:
         print(f"run: model for {describe(size)} is up to date in {build_dir}", flush=True)
@@ -102,8 +125,8 @@ def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=Fa
     os.makedirs(build_dir, exist_ok=True)
     verilate = [
         "verilator", "-cc", "--exe", "--hierarchical", "-Mdir", os.path.relpath(build_dir, ROOT),
-        "--top-module", TOPLEVEL,
-        "--vpi", "--prefix", "Vtop", "-o", TOPLEVEL,
+        "--top-module", top,
+        "--vpi", "--prefix", "Vtop", "-o", top,
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
         "--assert", "--x-assign", "unique", "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
@@ -112,8 +135,7 @@ def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=Fa
         f"+define+MCQ_NUM_PORTS={ports}",
     ] + macros + (["--coverage-line", "--coverage-user"] if coverage else []) + [
         f"+incdir+{os.path.relpath(path, ROOT)}" for path in includes] + [
-        os.path.relpath(os.path.join(DV, "tb", "mcq_tb.vlt"), ROOT),
-        os.path.relpath(os.path.join(DV, "tb", "mcq_hier.vlt"), ROOT),
+        os.path.relpath(path, ROOT) for path in harness] + [
         os.path.join(str(share), "lib", "verilator", "verilator.cpp"),
     ] + [os.path.relpath(path, ROOT) for path in sources]
     print(f"run: building the model for {describe(size)} in {build_dir}", flush=True)
@@ -146,6 +168,8 @@ def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=Fa
 
 
 def describe(size):
+    if plane_count(size) > 1:
+        return f"{plane_count(size)} planes of {port_count(size)} ports"
     return f"{size[:-1]} ports with the RAM macros" if size.endswith("m") else f"{size} ports"
 
 
@@ -174,14 +198,15 @@ def run_one(module, size, build_dir, seed, logs, folder, test_filter=None):
     sim = cocotb_runner.get_runner("verilator")
     sim.test(
         test_module=module,
-        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel=toplevel(size),
         hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=test_dir,
         results_xml=os.path.join(test_dir, "results.xml"),
         seed=seed,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={"MCQ_NUM_PORTS": size.rstrip("m")},
+        extra_env={"MCQ_NUM_PORTS": str(port_count(size)),
+                   "MCQ_NUM_PLANES": str(plane_count(size))},
         test_filter=test_filter,
     )
 
