@@ -22,6 +22,8 @@ SWITCH_CYCLES ?= 2000
 CLASS_CYCLES ?= 2000
 DRAIN_WINDOW ?= 4000
 DRAIN_WARMUP ?= 1000
+PLANE_FAULT_CYCLES ?= 1600
+export MCQ_PLANE_FAULT_CYCLES = $(PLANE_FAULT_CYCLES)
 export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
 export MCQ_LOSS_CYCLES = $(LOSS_CYCLES)
@@ -54,7 +56,10 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # eight gangs run as one test per layout, with two packets per input and
 # case. The gang smoke test of make gate also runs at 4 ports, where the
 # one group is ganged. The gang throughput and latency run at 32 ports under
-# make measure.
+# make measure. The plane tests run on two builds of several switches, 2
+# planes of 8 ports (8x2) and 4 planes of 4 ports (4x4). The throughput tests
+# run on both, the fault tests on 4 planes and the header, multicast and commit
+# tests on 2 planes.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -78,6 +83,10 @@ TOP_TESTS ?= \
 	test_gang_cases:8 \
 	test_gang_review:8 \
 	test_gang_settings:8 \
+	test_planes:8x2 \
+	test_planes:4x4 \
+	test_planes_faults:8x2 \
+	test_planes_faults:4x4 \
 	test_gang_smoke:4 \
 	test_classes:4 \
 	test_soak:4 \
@@ -113,7 +122,9 @@ MEASURE_TESTS ?= \
 	test_contain \
 	test_back_to_back \
 	test_gang_traffic \
-	test_gang_latency
+	test_gang_latency \
+	test_planes:8x2 \
+	test_planes:4x4
 
 # Coverage takes the unit benches and the 4-port and 8-port modules on
 # instrumented builds and runs the 32-port modules on the plain build, which

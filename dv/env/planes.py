@@ -9,6 +9,7 @@ from types import SimpleNamespace
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Lock, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -19,7 +20,8 @@ from fabric_env import (CORE_PERIOD_PS, DEFAULT_RUN_SEED, LINK_PERIOD_PS, Fabric
                         WatchdogError, knob)
 from mcq_defs import D, MODE_ONE, XP_DEPTH
 from mcq_regs import regs
-from model import (CHECKED_W, CRC_BITS, CRC_LSB, DELIVER, DROP_DISABLED, DROP_PROTOCOL,
+from model import (CHECKED_W, CRC_BITS, CRC_LSB, DELIVER, DELIVER_ERRORED, DROP_DISABLED,
+                   DROP_ERROR, DROP_PROTOCOL,
                    PLANE_BITS, PLANE_LSB, SEQ_BITS, SEQ_LSB, SOURCE_BITS, SOURCE_LSB,
                    FabricModel, OutputQueuedReference, build_packet, class_count, ident_of,
                    words_of)
@@ -59,7 +61,10 @@ IN_PLANE_OFFSET = register("REG_STAT_IN_PLANE_OFFSET")
 # runs its core clock 3% slow, so packets of one flow pass one another
 CREDIT_DELAYS = (72, 56, 64, 48)
 SLOW_PERMILLE = 30
-REORDER_TIMEOUT = 4000
+REORDER_TIMEOUT = knob("MCQ_REORDER_TIMEOUT", 4000)
+
+# Link cycles after a commit write within which a header may see either setting
+STAMP_RACE = 8
 
 # Testbench cover events, counted by the coverage report
 EVENTS_FILE = "testbench_events.txt"
@@ -106,6 +111,14 @@ class PlaneModel(FabricModel):
     def plane_mismatch(self, packet):
         field = getattr(packet, "field_plane", self.plane_id)
         return self.plane_check and field != self.plane_id
+
+    # An errored packet in a cut-through column under load is delivered errored if its
+    # crosspoint pushed it before it closed and is discarded otherwise, so the
+    # delivery seen decides
+    def outcome_at(self, packet, port):
+        if getattr(packet, "cut_either", False) and port in self.thresholds:
+            return DELIVER_ERRORED if port in packet.delivered else DROP_ERROR
+        return super().outcome_at(packet, port)
 
     def predict(self, packet):
         outcome = super().predict(packet)
@@ -157,6 +170,8 @@ class Plane:
         self.unpause_at = [None] * self.num_ports
         self.held = set()
         self.plane_drops = Counter()
+        self.stamp_window = None
+        self.stamp_seen = {}
 
         # Streams, with every sink ready before the reset
         self.sources, self.sinks, self.credit_sinks = [], [], []
@@ -252,6 +267,21 @@ class Plane:
         return (not any(self.inflight) and all(source.idle() for source in self.sources)
                 and self.scoreboard.outstanding() == 0)
 
+    async def commit_stamp(self, value):
+        """Write STAMP_CTRL and commit it under traffic, keeping the window of either setting."""
+        self.stamp_window = StampWindow(value, get_sim_time("ps"), STAMP_RACE)
+        await self.write_reg(REG_STAMP_CTRL, STAMP_SOURCE if value else 0)
+        await self.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        self.stamp_window.end_cycle = self.cycle
+        self.model.stamp_source = value
+
+    async def commit_plane(self, check):
+        """Write PLANE_ID with the check on or off and commit it under traffic."""
+        plane_id = (self.index & PLANE_ID_MASK) << PLANE_ID_SHIFT
+        await self.write_reg(REG_PLANE_ID, plane_id | (PLANE_CHECK if check else 0))
+        await self.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        self.model.plane_check = check
+
     async def program(self, check=True, stamp=True):
         """PLANE_ID with the check, STAMP_CTRL, then the global commit."""
         if not BUILT:
@@ -265,6 +295,25 @@ class Plane:
         self.model.stamp_source = stamp
 
 
+class StampWindow:
+    """Times of a STAMP_CTRL commit, outside which every header has one known setting."""
+
+    def __init__(self, value, start_ps, race_cycles):
+        self.value = value
+        self.start_ps = start_ps
+        self.end_cycle = None
+        self.race_cycles = race_cycles
+        self.either = 0
+
+    def setting(self, packet, first_ps):
+        """The setting a packet was stamped under, or None if it may be either."""
+        if first_ps < self.start_ps:
+            return not self.value
+        if self.end_cycle is not None and packet.sent_cycle > self.end_cycle + self.race_cycles:
+            return self.value
+        return None
+
+
 class Sprayer:
     """A port's adapter over every plane: one set of VOQs, credits kept per plane."""
 
@@ -276,7 +325,6 @@ class Sprayer:
         self.order = deque()
         self.last_plane = self.count - 1
         self.next_seq = Counter()
-        self.pinned = {}
         self.on_send = None
 
     def enqueue(self, packet):
@@ -300,7 +348,7 @@ class Sprayer:
     # Pick a plane that holds credit: the most free space, then round robin
     def choose(self, packet, idle):
         if popcount(packet.mask) > 1:
-            plane = self.pinned.get(packet.cls, self.multicast_plane(packet.cls))
+            plane = self.multicast_plane(packet.cls)
             candidates = [plane] if plane in idle else []
         else:
             candidates = list(idle)
@@ -373,6 +421,7 @@ class Reorder:
         self.holes = 0
         self.skipped = 0
         self.late = 0
+        self.longest_wait = 0
 
     def receive(self, plane, frame, cycle):
         words = list(frame.tdata)
@@ -384,6 +433,10 @@ class Reorder:
         source = (header >> SOURCE_LSB) & SOURCE_BITS
         if not BUILT:
             source = self.fabric.sent[ident_of(header)].src
+
+        # Each destination of a permutation has one source, so it is known unstamped
+        if self.fabric.sole_source is not None and source == 0:
+            source = self.fabric.sole_source[self.port]
         crc_ok = crc16(header & CHECKED_BITS, CHECKED_W) == (header >> CRC_LSB) & CRC_BITS
         ident = ident_of(header)
         if popcount(mask) > 1:
@@ -413,7 +466,8 @@ class Reorder:
 
     def release(self, source, cls, stream, cycle):
         while stream.expected in stream.held:
-            ident, _, kind = stream.held.pop(stream.expected)
+            ident, arrived, kind = stream.held.pop(stream.expected)
+            self.longest_wait = max(self.longest_wait, cycle - arrived)
             if kind is not None:
                 self.skipped += 1
             self.fabric.released(self.port, source, cls, stream.expected, ident, kind, cycle)
@@ -477,6 +531,7 @@ class PlaneFabric:
         self.multicast_seen = Counter()
         self.released_count = 0
         self.stamp_checked = 0
+        self.sole_source = None
 
     def error(self, text):
         if len(self.errors) < 50:
@@ -542,16 +597,25 @@ class PlaneFabric:
         self.generators[port] = generator
         self.next_arrival[port] = next(generator, None)
 
-    def stream(self, src, destinations, load, start, stop, classes=1, sizes="random"):
-        """Arrivals at `load` of P times the line rate, in word slots."""
+    def stream(self, src, destinations, load, start, stop, classes=1, sizes="random",
+               multicast=0.0):
+        """Arrivals at `load` of P times the line rate, in word slots.
+
+        A share `multicast` of the packets goes to two or three outputs, which
+        adds their copies to the load.
+        """
         time = float(start)
         while True:
             length = random_length(self.rng, sizes)
             arrival = int(time)
             if arrival >= stop:
                 return
-            packet = self.new_packet(src, 1 << self.rng.choice(destinations),
-                                     self.rng.randrange(classes), length, arrival=arrival)
+            mask = 1 << self.rng.choice(destinations)
+            if self.rng.random() < multicast:
+                outputs = self.rng.sample(range(self.num_ports), self.rng.randint(2, 3))
+                mask = sum(1 << port for port in outputs)
+            packet = self.new_packet(src, mask, self.rng.randrange(classes), length,
+                                     arrival=arrival)
             yield packet
             slots = words_of(length) / self.planes
             time += slots
@@ -618,22 +682,33 @@ class PlaneFabric:
                     self.error(f"plane {plane.index} output {port}: unknown packet, first word "
                                f"{header:#066x}")
                     continue
-                self.check_source(plane, port, packet, header)
+                self.check_source(plane, port, packet, header, frame.sim_time_start)
                 self.reorders[port].receive(plane.index, frame, self.cycle)
                 frame.tdata[0] = header & ~SOURCE_FIELD
                 plane.scoreboard.egress(port, frame, self.cycle)
 
-    def check_source(self, plane, port, packet, header):
+    def check_source(self, plane, port, packet, header, first_ps):
         source = (header >> SOURCE_LSB) & SOURCE_BITS
-        allowed = getattr(packet, "stamp_either", None)
-        want = packet.src if plane.model.stamp_source else 0
-        if allowed is not None:
-            if source not in (packet.src, 0):
-                self.error(f"plane {plane.index} output {port}: packet {packet.ident} has source "
-                           f"{source}, expected {packet.src} or 0 around the STAMP_CTRL commit")
-            packet.stamped = bool(source)
-            return
+        stamping = plane.model.stamp_source
         self.stamp_checked += 1
+
+        # Around a STAMP_CTRL commit the read command may fall either side
+        window = plane.stamp_window
+        if window is not None:
+            stamping = window.setting(packet, first_ps)
+            if stamping is None:
+                window.either += 1
+                stamping = bool(source)
+                if source not in (packet.src, 0):
+                    self.error(f"plane {plane.index} output {port}: packet {packet.ident} has "
+                               f"source {source}, expected {packet.src} or 0 around the "
+                               f"STAMP_CTRL commit")
+            if packet.src and plane.stamp_seen.get(port) == window.value != stamping:
+                self.error(f"plane {plane.index} output {port}: packet {packet.ident} stamped "
+                           f"under the old setting after one under the new")
+            if packet.src:
+                plane.stamp_seen[port] = stamping
+        want = packet.src if stamping and BUILT else 0
         if source != want:
             self.error(f"plane {plane.index} output {port}: packet {packet.ident} from input "
                        f"{packet.src} delivered with source field {source}, expected {want}")
@@ -797,19 +872,20 @@ class PlaneFabric:
         timeouts = sum(reorder.timeouts for reorder in self.reorders)
         holes = sum(reorder.holes for reorder in self.reorders)
         skipped = sum(reorder.skipped for reorder in self.reorders)
+        longest = max(reorder.longest_wait for reorder in self.reorders)
         sent = [sum(1 for packet in self.sent.values() if packet.plane == plane.index)
                 for plane in self.plane]
         self.log.info("planes: %d packets sent (%s by plane), %d unicast released in order, "
                       "%d out-of-order arrivals, %d reorder timeouts closing %d holes, %d errored "
-                      "skipped, %d lost in all, %d headers checked for their source, link "
-                      "cycles %d", len(self.sent), sent, self.released_count, out_of_order,
-                      timeouts, holes, skipped, sum(self.losses.values()), self.stamp_checked,
-                      self.cycle)
+                      "skipped, %d lost in all, longest wait in a reorder buffer %d link cycles, "
+                      "%d headers checked for their source, link cycles %d", len(self.sent), sent,
+                      self.released_count, out_of_order, timeouts, holes, skipped,
+                      sum(self.losses.values()), longest, self.stamp_checked, self.cycle)
         for text in self.errors[:20]:
             self.log.error("%s", text)
         assert not self.errors, f"{len(self.errors)} errors, first: {self.errors[0]}"
         return SimpleNamespace(out_of_order=out_of_order, timeouts=timeouts, holes=holes,
-                               skipped=skipped)
+                               skipped=skipped, longest=longest)
 
 
 __all__ = ["PlaneFabric", "PLANES", "REORDER_TIMEOUT", "knob", "stamp_header"]
