@@ -36,26 +36,13 @@ CHECKED_BITS = (1 << CHECKED_W) - 1
 SOURCE_FIELD = SOURCE_BITS << SOURCE_LSB
 
 # Registers of the plane feature
-TEMPORARY_FALLBACK = {"REG_PLANE_ID": 0x060, "PLANE_CHECK": 1 << 8, "REG_STAMP_CTRL": 0x064,
-                      "STAMP_SOURCE": 1, "REG_STAT_IN_PLANE_OFFSET": 0x0C4, "PLANE_ID_MASK": 3,
-                      "PLANE_ID_SHIFT": 0}
-
-
-def register(name):
-    try:
-        return regs[name]
-    except LookupError:
-        return TEMPORARY_FALLBACK[name]
-
-
-BUILT = "REG_STAMP_CTRL" in [name[4:] for name in regs.macros]
-REG_PLANE_ID = register("REG_PLANE_ID")
-PLANE_CHECK = register("PLANE_CHECK")
-PLANE_ID_MASK = register("PLANE_ID_MASK")
-PLANE_ID_SHIFT = register("PLANE_ID_SHIFT")
-REG_STAMP_CTRL = register("REG_STAMP_CTRL")
-STAMP_SOURCE = register("STAMP_SOURCE")
-IN_PLANE_OFFSET = register("REG_STAT_IN_PLANE_OFFSET")
+REG_PLANE_ID = regs.REG_PLANE_ID
+PLANE_CHECK = regs.PLANE_CHECK
+PLANE_ID_MASK = regs.PLANE_ID_MASK
+PLANE_ID_SHIFT = regs.PLANE_ID_SHIFT
+REG_STAMP_CTRL = regs.REG_STAMP_CTRL
+STAMP_SOURCE = regs.STAMP_SOURCE
+IN_PLANE_OFFSET = regs.REG_STAT_IN_PLANE_OFFSET
 
 # Each plane gets its own credit delay and core clock phase, and the last one
 # runs its core clock 3% slow, so packets of one flow pass one another
@@ -284,8 +271,6 @@ class Plane:
 
     async def program(self, check=True, stamp=True):
         """PLANE_ID with the check, STAMP_CTRL, then the global commit."""
-        if not BUILT:
-            return
         plane_id = (self.index & PLANE_ID_MASK) << PLANE_ID_SHIFT
         await self.write_reg(REG_PLANE_ID, plane_id | (PLANE_CHECK if check else 0))
         await self.write_reg(REG_STAMP_CTRL, STAMP_SOURCE if stamp else 0)
@@ -431,8 +416,6 @@ class Reorder:
         cls = (header >> D["HDR_CLASS_LSB"]) & ((1 << D["HDR_CLASS_W"]) - 1)
         seq = (header >> SEQ_LSB) & SEQ_BITS
         source = (header >> SOURCE_LSB) & SOURCE_BITS
-        if not BUILT:
-            source = self.fabric.sent[ident_of(header)].src
 
         # Each destination of a permutation has one source, so it is known unstamped
         if self.fabric.sole_source is not None and source == 0:
@@ -708,7 +691,7 @@ class PlaneFabric:
                            f"under the old setting after one under the new")
             if packet.src:
                 plane.stamp_seen[port] = stamping
-        want = packet.src if stamping and BUILT else 0
+        want = packet.src if stamping else 0
         if source != want:
             self.error(f"plane {plane.index} output {port}: packet {packet.ident} from input "
                        f"{packet.src} delivered with source field {source}, expected {want}")
@@ -829,9 +812,7 @@ class PlaneFabric:
                 self.error(f"plane {plane.index} input {port}: IN_PROTO and IN_DISABLED "
                            f"read {dropped}, {unwritten_packets[port]} packets were dropped "
                            f"unwritten")
-            in_plane = plane.plane_drops[port]
-            if BUILT:
-                in_plane = await plane.read_reg(stat_address(port, IN_PLANE_OFFSET))
+            in_plane = await plane.read_reg(stat_address(port, IN_PLANE_OFFSET))
             if in_plane != plane.plane_drops[port]:
                 self.error(f"plane {plane.index} input {port}: IN_PLANE reads {in_plane}, "
                            f"expected {plane.plane_drops[port]}")
