@@ -22,7 +22,9 @@ SWITCH_CYCLES ?= 2000
 CLASS_CYCLES ?= 2000
 DRAIN_WINDOW ?= 4000
 DRAIN_WARMUP ?= 1000
+PLANE_WINDOW ?= 6000
 PLANE_FAULT_CYCLES ?= 1600
+export MCQ_PLANE_WINDOW = $(PLANE_WINDOW)
 export MCQ_PLANE_FAULT_CYCLES = $(PLANE_FAULT_CYCLES)
 export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
@@ -165,7 +167,7 @@ measure:
 	  MCQ_BURST_PACKETS=128 \
 	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
-	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000
+	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000 PLANE_WINDOW=20000
 
 # Rerun the random modules at 4 ports on further seeds, one result line per seed and module
 seeds:

@@ -50,7 +50,7 @@ def fault_free(fabric, name, result):
 async def test_planes_one_flow(dut):
     """One source to one destination in one class at P times the line rate."""
     warmup = knob("MCQ_WARMUP", 2000)
-    window = knob("MCQ_WINDOW", 20000)
+    window = knob("MCQ_PLANE_WINDOW", 20000)
     fabric = PlaneFabric(dut, seed=3501, cycle_limit=warmup + window + 30000)
     await fabric.start()
     src, dst = fabric.rng.sample(range(fabric.num_ports), 2)
@@ -67,7 +67,7 @@ async def test_planes_one_flow(dut):
 async def test_planes_uniform(dut):
     """Uniform random unicast at 95% of P times the line rate in four classes."""
     warmup = knob("MCQ_WARMUP", 2000)
-    window = knob("MCQ_WINDOW", 20000)
+    window = knob("MCQ_PLANE_WINDOW", 20000)
     fabric = PlaneFabric(dut, seed=3502, mode=MODE_FOUR, cycle_limit=warmup + window + 40000)
     await fabric.start()
     everyone = list(range(fabric.num_ports))
