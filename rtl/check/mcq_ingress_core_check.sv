@@ -8,8 +8,8 @@ module mcq_ingress_core_check #(
     input wire                        core_clk,
     input wire                        core_rst,
     input wire                        cfg_row_gang,
-    input wire                        open_reg,
-    input wire                        drop_reg,
+    input wire                        open_next,
+    input wire                        drop_next,
     input wire [     NUM_PORTS/4-1:0] block_reg,
     input wire [                 1:0] cfg_lane,
     input wire                        hdr_load,
@@ -35,7 +35,7 @@ module mcq_ingress_core_check #(
   // A port row takes a new gang block vector only between packets
   a_block_at_boundary :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed)
-      !cfg_row_gang && (open_reg || drop_reg) |=> block_reg == $past(
+      !cfg_row_gang && (open_next || drop_next) |=> block_reg == $past(
       block_reg
   ));
 
@@ -76,8 +76,8 @@ bind mcq_ingress_core mcq_ingress_core_check #(
     .core_clk        (core_clk),
     .core_rst        (core_rst),
     .cfg_row_gang    (cfg_row_gang),
-    .open_reg        (open_reg),
-    .drop_reg        (drop_reg),
+    .open_next       (open_next),
+    .drop_next       (drop_next),
     .block_reg       (block_reg),
     .cfg_lane        (cfg_lane),
     .hdr_load        (hdr_load),

@@ -381,10 +381,14 @@ module mcq_ingress_core #(
   };
 
   // Take the gang block vector at a packet boundary
-  // The vector changes only between packets of the check stage, and a gang
-  // lane also keeps it while its head holds a header, so the header check
-  // always sees the vector in use when its packet starts.
-  assign block_take = cfg_row_gang ? gang_take : !open_reg && !drop_reg;
+  // A port row takes it whenever the check stage leaves no packet open, so
+  // the entry popped in that cycle, which is then a header, is judged under
+  // the newest vector. Taking it only once the check stage is idle would
+  // judge a header that follows a long packet back to back under a vector
+  // as old as that packet. A gang lane keeps the vector while its head holds
+  // a header, so the header check always sees the vector in use when its
+  // packet starts.
+  assign block_take = cfg_row_gang ? gang_take : !open_next && !drop_next;
   assign block_next = block_take ? cfg_gang_block : block_reg;
 
   // Take the plane setting with the gang block vector
