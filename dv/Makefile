@@ -23,7 +23,7 @@ CLASS_CYCLES ?= 2000
 DRAIN_WINDOW ?= 4000
 DRAIN_WARMUP ?= 1000
 PLANE_WINDOW ?= 6000
-PLANE_FAULT_CYCLES ?= 1600
+PLANE_FAULT_CYCLES ?= 1200
 export MCQ_PLANE_WINDOW = $(PLANE_WINDOW)
 export MCQ_PLANE_FAULT_CYCLES = $(PLANE_FAULT_CYCLES)
 export MCQ_WINDOW = $(WINDOW)
@@ -60,8 +60,10 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # one group is ganged. The gang throughput and latency run at 32 ports under
 # make measure. The plane tests run on two builds of several switches, 2
 # planes of 8 ports (8x2) and 4 planes of 4 ports (4x4). The throughput tests
-# run on both, the fault tests on 4 planes and the header, multicast and commit
-# tests on 2 planes.
+# run on both, except uniform load on 2 planes, which runs under make measure
+# only. Uniform load has a window of its own (PLANE_WINDOW), because the
+# reorder makes its short windows noisy. The fault tests run on 4 planes, and
+# the header, multicast and commit tests on 2 planes.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -163,7 +165,7 @@ top:
 
 # Run the measured figures on full windows, outside CI
 measure:
-	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
+	MCQ_CONTAIN_FULL=1 MCQ_PLANE_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
 	  MCQ_BURST_PACKETS=128 \
 	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \

@@ -20,12 +20,11 @@ from fabric_env import (CORE_PERIOD_PS, DEFAULT_RUN_SEED, LINK_PERIOD_PS, Fabric
                         WatchdogError, knob)
 from mcq_defs import D, MODE_ONE, XP_DEPTH
 from mcq_regs import regs
-from model import (CHECKED_W, CRC_BITS, CRC_LSB, DELIVER, DELIVER_ERRORED, DROP_DISABLED,
-                   DROP_ERROR, DROP_PROTOCOL,
-                   PLANE_BITS, PLANE_LSB, SEQ_BITS, SEQ_LSB, SOURCE_BITS, SOURCE_LSB,
-                   FabricModel, OutputQueuedReference, build_packet, class_count, ident_of,
-                   words_of)
-from scoreboard import DELIVERED, Scoreboard
+from model import (CHECKED_W, CRC_BITS, CRC_LSB, DELIVER_ERRORED, DROP_DISABLED, DROP_ERROR,
+                   DROP_PROTOCOL, PLANE_BITS, PLANE_LSB, SEQ_BITS, SEQ_LSB, SOURCE_BITS,
+                   SOURCE_LSB, FabricModel, OutputQueuedReference, build_packet, class_count,
+                   ident_of, words_of)
+from scoreboard import Scoreboard
 from stats_model import REASON_OFFSET, SETTLE, StatsModel, stat_address
 from traffic import random_length
 

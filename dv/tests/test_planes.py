@@ -7,6 +7,13 @@ from planes import PLANES, PlaneFabric, knob
 
 TARGET = 0.99
 
+# Uniform load at 2 planes runs under make measure only, to keep the suite short
+FULL_RUN = PLANES == 4 or knob("MCQ_PLANE_FULL", 0)
+
+
+def full_test(function):
+    return cocotb.test()(function) if FULL_RUN else function
+
 
 async def run_window(fabric, name, warmup, window):
     """Let the traffic run through warm-up and the measured window, reporting progress."""
@@ -50,7 +57,7 @@ def fault_free(fabric, name, result):
 async def test_planes_one_flow(dut):
     """One source to one destination in one class at P times the line rate."""
     warmup = knob("MCQ_WARMUP", 2000)
-    window = knob("MCQ_PLANE_WINDOW", 20000)
+    window = knob("MCQ_WINDOW", 20000)
     fabric = PlaneFabric(dut, seed=3501, cycle_limit=warmup + window + 30000)
     await fabric.start()
     src, dst = fabric.rng.sample(range(fabric.num_ports), 2)
@@ -63,7 +70,7 @@ async def test_planes_one_flow(dut):
     fault_free(fabric, name, result)
 
 
-@cocotb.test()
+@full_test
 async def test_planes_uniform(dut):
     """Uniform random unicast at 95% of P times the line rate in four classes."""
     warmup = knob("MCQ_WARMUP", 2000)

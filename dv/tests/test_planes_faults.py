@@ -4,13 +4,13 @@ import cocotb
 
 from contain import ENABLE_RACE, classify_disable, write_enable
 from latency import set_columns
-from mcq_defs import D, MAX_BYTES, MODE_FOUR
+from mcq_defs import D, MODE_FOUR
 from mcq_regs import regs
 from planes import PLANES, PlaneFabric, knob, stamp_header
 
 CUT_THRESHOLD = 2
 LANE_W = D["LANE_W"]
-FAULT_TIMEOUT = 2000
+FAULT_TIMEOUT = 1500
 
 # Link cycles around a commit in which no packet is sent with a wrong plane
 COMMIT_MARGIN = 64
