@@ -14,7 +14,8 @@ LEFT_OUT = ("rtl/check/", "rtl/common/fakeregfile_128x64.v")
 LIMIT = 90.0
 
 # Testbench events with no RTL signal, counted by the testbench
-TESTBENCH_POINTS = ("tb_credit_word_dropped", "tb_credit_word_corrupted", "tb_plane_out_of_order")
+TESTBENCH_POINTS = ("tb_credit_word_dropped", "tb_credit_word_corrupted",
+                    "tb_plane_out_of_order")
 
 
 def fail(message):

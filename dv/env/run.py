@@ -93,8 +93,9 @@ def build(size, build_root, jobs, coverage=False, runtime=None, verilate_only=Fa
     top = toplevel(size)
     macros = ["+define+MCQ_RAM_MACROS"] if size.endswith("m") else []
     harness = [os.path.join(DV, "tb", "mcq_tb.vlt"), os.path.join(DV, "tb", "mcq_hier.vlt")]
+    if planes not in (1, 2, 4):
+        raise SystemExit(f"run: size {size} names {planes} planes, the harness has 2 or 4")
     if planes > 1:
-        macros.append(f"+define+MCQ_NUM_PLANES={planes}")
         if planes == 4:
             macros.append("+define+MCQ_PLANES_4")
         harness.append(os.path.join(DV, "tb", "mcq_planes_tb.vlt"))
