@@ -22,6 +22,10 @@ SWITCH_CYCLES ?= 2000
 CLASS_CYCLES ?= 2000
 DRAIN_WINDOW ?= 4000
 DRAIN_WARMUP ?= 1000
+PLANE_WINDOW ?= 6000
+PLANE_FAULT_CYCLES ?= 1200
+export MCQ_PLANE_WINDOW = $(PLANE_WINDOW)
+export MCQ_PLANE_FAULT_CYCLES = $(PLANE_FAULT_CYCLES)
 export MCQ_WINDOW = $(WINDOW)
 export MCQ_WARMUP = $(WARMUP)
 export MCQ_LOSS_CYCLES = $(LOSS_CYCLES)
@@ -57,7 +61,13 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # make measure. The plane check and source stamping run at 4 ports, and at 8
 # ports with group 1 ganged beside four ports, and the traffic set and the
 # cut-through pairs run with both on at 32 ports, one packet per input and
-# case here and ten under make measure.
+# case here and ten under make measure. The plane tests run on two builds of
+# several switches, 2 planes of 8 ports (8x2) and 4 planes of 4 ports (4x4).
+# The throughput tests run on both, except uniform load on 2 planes, which
+# runs under make measure only. Uniform load has a window of its own
+# (PLANE_WINDOW), because the reorder makes its short windows noisy. The
+# fault tests run on 4 planes, and the header, multicast and commit tests on
+# 2 planes.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -74,6 +84,10 @@ TOP_TESTS ?= \
 	test_smoke \
 	test_gang_set \
 	test_gang_traffic:8 \
+	test_planes:8x2 \
+	test_planes:4x4 \
+	test_planes_faults:8x2 \
+	test_planes_faults:4x4 \
 	test_gang_contain:8 \
 	test_gang_commit:8 \
 	test_gang_lanes:8 \
@@ -121,7 +135,9 @@ MEASURE_TESTS ?= \
 	test_back_to_back \
 	test_gang_traffic \
 	test_gang_latency \
-	test_plane_set
+	test_plane_set \
+	test_planes:8x2 \
+	test_planes:4x4
 
 # Coverage takes the unit benches and the 4-port and 8-port modules on
 # instrumented builds and runs the 32-port modules on the plain build, which
@@ -158,11 +174,11 @@ top:
 
 # Run the measured figures on full windows, outside CI
 measure:
-	MCQ_CONTAIN_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
+	MCQ_CONTAIN_FULL=1 MCQ_PLANE_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
 	  MCQ_BURST_PACKETS=128 MCQ_PLANE_SET_PACKETS=10 \
 	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
-	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000
+	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000 PLANE_WINDOW=20000
 
 # Rerun the random modules at 4 ports on further seeds, one result line per seed and module
 seeds:
