@@ -376,7 +376,20 @@ architecture*. The crosspoint RAMs are ``fakeregfile_128x64`` macros, and
 delays of the gang ports between the ports and between the columns of a group,
 and their reason, are in ``syn/constraint.sdc``.
 
-The tables are from a whole run on commit ef4bc51, which took 18 minutes with
+A whole run on commit ed63ca5, which registers the settings that
+``mcq_cfg`` selects for a gang member and the head-of-line timeout flag of the
+crosspoint, took 48 minutes with two jobs beside simulations and the proofs.
+Every unit and the top meet both clocks at both corners with at least a tenth
+of the period as core setup slack: ``mcq_xpoint`` 937 ps, ``mcq_osched`` 285
+ps, ``mcq_colread`` 1,231 ps, ``mcq_ingress`` 940 ps, ``mcq_credit`` 1,402 ps,
+``mcq_cfg`` 943 ps (43,623 cells, 9,740 flops), ``mcq_contain`` 1,028 ps,
+``mcq_stats`` 1,107 ps, ``mcq_column`` 373 ps, ``mcq_port`` 940 ps and
+``mcq_top`` 376 ps. The top's worst path now runs from the row discard
+register of ``mcq_contain`` into the columns, and the column's from its
+quanta input into the scheduler's class pick. The plane check and source
+stamping were merged after this run and have not been synthesized.
+
+The tables below are from a whole run on commit ef4bc51, which took 18 minutes with
 three jobs on an 8-core machine that was also running the layout of the drain
 unit, ``make gate`` and 8-port simulations. Every unit and the top meet both
 clocks at both corners. The top's core setup slack (44 ps) and the column's

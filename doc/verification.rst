@@ -1383,7 +1383,7 @@ Three directed tests check less than the rule that they cover.
   sideband, whose delay is bounded by the switch share of the credit loop. It
   checks that no count arrives later than that bound after the commit of 0,
   that no head is discarded at a later tick and that ``OUT_DISC_TIMEOUT``
-  equals the heads discarded. It cannot tell a discard in the second core
+  equals the heads discarded. It cannot tell a discard in the third core
   cycle after the commit from one a few cycles later.
 - ``test_sideband_rate`` checks one word in every link cycle, the sweep order
   and the gap of every group, but not the round-robin order among changed
@@ -1712,12 +1712,53 @@ such a probe itself. ``test_gang_commit_no_stranded`` checks that no charge is
 stranded, but only for probes whose outcome is fixed.
 
 When a test ends a gang, the testbench (``_dissolve_gang`` in
-``dv/env/fabric_env.py``) restores every lane's row and column settings to
-those from before the gang. For a leader or member row committed while ganged
-this is not what the specification gives, so no test commits a row setting to
-a gang and then splits it. A row commit made to a member while ganged stays
-pending in the RTL until that row's next drain after the split, and the
-specification does not yet say when such a commit applies.
+``dv/env/fabric_env.py``) resets each lane's adapter to the settings that the
+specification gives after a split, from the row commits it has seen written
+while the row was a member. It does not yet follow a member row's commit that
+was pending before the gang formed (the adapter is reset to the row's earlier
+settings although the row applies that commit at the split), nor a commit
+written through the timed bus of ``test_gang_contain``. ``test_gang_split``
+sets its adapters itself and is not affected.
+
+Plane tests
+~~~~~~~~~~~
+
+The plane check and source stamping are tested on one switch by
+``test_plane_check`` at 4 ports, and at 8 ports with group 1 ganged beside
+four ports, and by ``test_plane_set`` at 32 ports, which runs the traffic set
+and the cut-through pairs with both on. The model judges every header that
+reaches the check inside the window of a ``PLANE_ID`` commit, and every header
+word read inside the window of a ``STAMP_CTRL`` commit, under either setting,
+and settles each packet once its outcome is seen.
+
+The fabric of several planes runs on two harness builds of
+``dv/tb/mcq_planes_tb.sv``: 2 planes of 8 ports (``8x2``) and 4 planes of 4
+ports (``4x4``). Each plane has its own core clock, the clocks are phases
+apart and the last plane runs 3% slow, and the credit delays are 72, 56, 64
+and 48 link cycles. The adapter model in ``dv/env/planes.py`` sprays unicast
+over the planes that hold credit, pins multicast of a source and class to one
+plane, and reorders per source and class at each destination, taking the
+source from the stamped header. ``test_planes`` measures one flow and uniform
+load, and ``test_planes_faults`` runs an output disabled and an input link lost
+on one plane (cut-through and store-and-forward), wrong planes, header bit
+errors and ECC errors in word 0, pinned multicast and commits under traffic.
+The losses of every run are balanced per output copy against the plane's
+counters. The cover event ``tb_plane_out_of_order`` counts out-of-order
+arrivals.
+
+The plane tests leave these out:
+
+- A group ganged on every plane of a multi-plane fabric is not tested, because
+  the multi-plane model does not yet drive gang lanes.
+- The commit test of ``test_planes_faults`` sends no wrong-plane header within
+  64 link cycles of the commit, so the window of the header check is tested by
+  ``test_plane_check`` alone.
+- Drops on a disabled input are not part of any balanced run, and the
+  balance in ``test_plane_check`` sees no output disable or timeout.
+- ECC errors injected into lane 2 of word 0 are left out, because that lane
+  carries the testbench's packet identity.
+- Uniform load on 2 planes runs under ``make measure`` only, because the
+  reorder makes the short windows of ``make test`` too noisy for its target.
 
 Full statistics read
 ~~~~~~~~~~~~~~~~~~~~

@@ -100,6 +100,7 @@ concern port ganging. None of them is a known data corruption or hang.
 | Core and link resets, each alone and together, in mid-traffic | Built and tested |
 | ASAP7 register-file macros behind the RAM wrapper | Built, simulated in the unit tests and one top-level test, and synthesized |
 | Port ganging: four aligned ports as one 400 Gb/s port, with lanes, pads, lane errors, per-lane egress credit, the two-step gang commit, gang drains and statistics at the leader | Built and tested at 8 ports (one gang and four ports, and two gangs) in nine top-level modules and the unit benches, at 4 ports in `test_gang_smoke`, and at 32 ports (four gangs and sixteen ports, and eight gangs) in the traffic set, multicast, throughput and latency tests. Bounded proofs at 4 ports, two of them also by induction. Meets both clocks in `make synth` at 32 ports. Every leaf unit laid out at 4 ports in `make pnr` |
+| Plane spraying, the switch's part: the 128-bit fabric header, `PLANE_ID` with the plane check as a header rule 2 case and its `IN_PLANE` counter, and source stamping in the column reader (`STAMP_CTRL`), all off after reset | Built and tested at 4 and 8 ports (`test_plane_check`), at 32 ports with the traffic set and the cut-through pairs (`test_plane_set`), and end to end on 2 planes of 8 ports and 4 planes of 4 ports with spraying and reorder in the adapter model (`test_planes`, `test_planes_faults`). A group ganged on every plane is not tested yet |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 4 for the small build, 8 for most gang tests).
@@ -192,6 +193,11 @@ runs* in *Memmingen-CICQ results*).
 | The same, random sizes | at least 99% of the ideal switch at every gang output, in beats | 100.0% at every gang output (20,000 of 20,000 beats, 78.8% to 79.2% of the word slots) | `test_gang_permutation_random` | `make measure` | f8e7510 |
 | Four gangs, each fed by four ports at full load and sending to those four ports at full load, random sizes, one class | at least 99% of the ideal switch at every output | 100.0% at every gang (20,000 of 20,000 beats), worst port 99.90% (15,481 of 15,497 words) | `test_gang_fan_in_out` | `make measure` | f8e7510 |
 | Four gangs and sixteen ports, uniform random unicast at 95% load, four classes, 96-link-cycle round trip, a gang drawn as often as four ports | at least 99% of the ideal switch at every output | 100.0% at every gang (20,000 of 20,000 beats), worst port 99.92% (16,515 of 16,529 words) | `test_gang_mixed_uniform` | `make measure` | f8e7510 |
+| Plane check and source stamping on, unloaded cut-through latency, every one of the 1,024 pairs | at most 30 core cycles | worst 25.3 core cycles | `test_plane_cut_through_pairs` | `make test` | RTL of 3b1d26e |
+| One flow, random sizes, offered at P x line rate, 4 planes of 4 ports | at least 99% of P x line rate, in order | 99.99% | `test_planes_one_flow` | `make measure` (plane modules only) | RTL of 9a59113 |
+| The same, 2 planes of 8 ports | at least 99% of P x line rate, in order | 99.98% | `test_planes_one_flow` | `make measure` (plane modules only) | RTL of 9a59113 |
+| Uniform random unicast at 95% of P x line rate, four classes, worst destination, 4 planes of 4 ports | at least 99% of offered load, in order | 99.91%, mean 99.99%, no reorder timeout | `test_planes_uniform` | `make measure` (plane modules only) | RTL of 9a59113 |
+| The same, 2 planes of 8 ports | at least 99% of offered load, in order | 99.89%, mean 99.98%, no reorder timeout | `test_planes_uniform` | `make measure` (plane modules only) | RTL of 9a59113 |
 
 ## Verification and implementation
 
@@ -208,7 +214,7 @@ results* gives the runs and the tables behind each row below.
 | Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | f8e7510 | `make formal` |
 | Mutants, 40 rows | 32 killed, 6 proved equivalent, 2 waived, none survived | RTL of 54b12b0 | `make mutants` |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
-| Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks, with 44 ps of core setup slack at the top and 212 ps in the column. 13,592,062 cells, 1,901,383 flops and 6,144 macros in 3.50 mm2 | ef4bc51 | `make synth` |
+| Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 285 ps in the scheduler, the least | ed63ca5 | `make synth` |
 | Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
 | Synthesized 4-port netlist in Icarus Verilog | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets and 132 counters as the model expects | ef4bc51 | `make gate` |
 | Murphi models of the credit protocol and the column pipeline | no violation in 2,867,696, 414,119 and 231,986 states | scheduler rules before the column copied the timeout limit | `make model` |
@@ -223,14 +229,19 @@ reading. The last column names the section that gives the detail.
 | Issue | Reason | Detail |
 |---|---|---|
 | Port ganging is tested at 8 ports in nine top-level modules, at 4 ports in one and at 32 ports in three, and only two gang proofs are unbounded | Closing the other gang proofs needs the column's exactly-once ledger and the egress numbering through the data path | *Gang proofs* in *Memmingen-CICQ verification* |
-| In `make synth` at 32 ports the top has 44 ps of core setup slack and the column 212 ps, below a tenth of the period (222 ps) | The top's worst path runs from the leader's row settings that `mcq_cfg` keeps for a member row into the columns, and the column's from its copy of the timeout limit through the class pick | *Synthesis and timing* in *Memmingen-CICQ results* |
+| `make synth` at 32 ports ran on the registered gang settings (ed63ca5) and not on the plane check and source stamping, and `make pnr` has not been run on `mcq_cfg`, `mcq_xpoint`, `mcq_ingress`, `mcq_colread` and `mcq_stats` since their last rows | The plane logic was merged after that synthesis, and a layout takes up to an hour a unit | *Synthesis and timing* in *Memmingen-CICQ results* |
 | Three gang checks are weaker than the port's: the progress bound in an output gang's columns, the words held across an output gang, and the queue checker after slice mode | A column sees only its own lane's `tready`, and a checker bound to `mcq_top` cannot reach into the columns | *Gang proofs* in *Memmingen-CICQ verification* |
 | `c_gang_store_forward` carries a coverage exclusion and is hit by the scheduler bench only | No port row pushes an incomplete packet to an output gang, so it cannot be reached at the ports | *Test plan and cover points* in *Memmingen-CICQ verification* |
 | The tests check the link-reset hold of a gang switch, not the lane race that it prevents, and its margin against the markers comes from reading the RTL | The four synchronizers of a group are alike in simulation, so the race cannot be shown | *Link reset at a gang switch* in *Memmingen-CICQ verification* |
 | Three tests with link reset pulses below the minimum width fail and stay in as expected failures | A pulse that ends before the synchronized reset starts lets a word move that the reset then cuts, and no RTL change can remove that | *Short link reset pulses* in *Memmingen-CICQ verification* |
 | Three gang tests take part of their expected outcome from the design | The specification does not fix the cycle at which a header or command meets the new gang state | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | A probe whose outcome at a gang switch is free, and a split racing it, are checked only by `test_gang_commit_under_load` | `test_gang_commit_no_stranded` sends only probes whose outcome is fixed | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
-| No test commits a row setting to a gang and then splits it | The testbench restores the settings from before the gang, and the specification does not yet say when such a commit applies | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
+| The testbench's gang teardown does not follow a member row commit that was pending before the gang formed, nor one written through the timed bus of `test_gang_contain` | It records only commits written while the row is a member, through the shared register write; `test_gang_split` sets its adapters itself | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
+| Residence stamping and congestion marking are not built, and their header fields are reserved | They are later items of the work, planned on the 128-bit header and the column reader's rewrite stage | *Fabric header* in *Memmingen-CICQ interface* |
+| A group ganged on every plane of a multi-plane fabric is not tested | The multi-plane model does not yet drive gang lanes | *Plane tests* in *Memmingen-CICQ verification* |
+| The plane suite adds about 10 minutes of test time to `make test`, and uniform load on 2 planes runs under `make measure` only | The reorder makes short windows noisy, so the throughput tests need long ones | *Plane tests* in *Memmingen-CICQ verification* |
+| The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
+| The loss balance per output copy leaves out a copy refused for lack of room, the packets left in a crosspoint stopped by a descriptor error, and a packet cut at egress by a link reset | Those are counted in `CREDIT_VIOL`, nowhere, or as sent, as the specification states | *Losses per output copy* in *Memmingen-CICQ interface* |
 | At 32 ports `make test` runs the gang traffic set with two packets per input and case, so full load there is a short burst | Sustained full load into and out of gangs runs at 8 ports in `make test` and at 32 ports in `make measure` | *Gang tests* in *Memmingen-CICQ verification* |
 | `.ci/run` was timed on 8 cores only (21 minutes 22 seconds, within its aim of 30 minutes), and one failure on another machine was not reproduced | The likeliest cause of the failure is a full disk, and CI now reports the free disk and frees each mutant's models | *Continuous integration* in *Memmingen-CICQ results* |
 | One branch of `mcq_ingress_gang.v` and the line it guards (286 and 287) are not hit | Reading the ingress finds them unreachable, and they stay as a guard | *Coverage and proofs* in *Memmingen-CICQ results* |
