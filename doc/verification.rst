@@ -2028,6 +2028,19 @@ The ten rows are split by the units' changed code lines:
 
 Five of the ten are in control logic, so 20 of the 40 rows are.
 
+The plane check, source stamping and the registered gang settings were drawn
+on with ``--since 492e525 --total 10 --seed 6``. The script found 234 changed
+code lines in the ingress, 94 in the register block, 36 in the column reader,
+27 in the crosspoint, 23 in the top and 9 in the statistics unit. Of the ten
+rows it shared out, it drew 8 (m48 to m55): five in the ingress and one each
+in the register block, the column reader and the crosspoint, five of them in
+control logic. The register block's second row and the top's row were not
+drawn. Row m40 left the table,
+because the ingress line it changed was rewritten to take the plane setting
+with the gang block vector. m49 changes the reset value of the gang
+acknowledge register, whose first cycle after reset no one reads, and is
+proved equivalent (``dv/mutants/eqy/m49.eqy``).
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 

@@ -35,7 +35,8 @@ module mcq_ingress_core_view #(
     output wire [`MCQ_CLASS_W-1:0] m_evt_in_class,
     output wire [  `MCQ_LEN_W-1:0] m_evt_in_bytes,
     output wire                    m_evt_disabled,
-    output wire                    m_idle
+    output wire                    m_idle,
+    output wire                    m_gang_ack
 );
 
   wire                    row_valid;
@@ -49,6 +50,7 @@ module mcq_ingress_core_view #(
   wire                    row_mark;
   wire                    row_error;
   wire [`MCQ_STAMP_W-1:0] row_stamp;
+  wire                    gang_ack;
 
   mcq_ingress_core #(
       .NUM_PORTS(NUM_PORTS)
@@ -62,7 +64,9 @@ module mcq_ingress_core_view #(
       .cfg_lane       (2'd0),
       .cfg_gang_active({(NUM_PORTS / 4) {1'b0}}),
       .cfg_gang_block ({(NUM_PORTS / 4) {1'b0}}),
-      .m_gang_ack     (),
+      .cfg_plane_id   ({`MCQ_PLANE_ID_W{1'b0}}),
+      .cfg_plane_check(1'b0),
+      .m_gang_ack     (gang_ack),
       .s_fifo_ready   (s_fifo_ready),
       .s_fifo_empty   (s_fifo_empty),
       .s_fifo_data    (s_fifo_data),
@@ -91,6 +95,7 @@ module mcq_ingress_core_view #(
       .m_evt_in_class (m_evt_in_class),
       .m_evt_in_bytes (m_evt_in_bytes),
       .m_evt_disabled (m_evt_disabled),
+      .m_evt_plane    (),
       .m_idle         (m_idle),
       .m_gang_ready   (),
       .m_gang_seen    (),
@@ -144,5 +149,21 @@ module mcq_ingress_core_view #(
   assign m_row_mark  = row_write && row_mark;
   assign m_row_error = row_valid && row_error;
   assign m_row_stamp = row_stamp & {`MCQ_STAMP_W{row_write}};
+
+  // Show the gang acknowledge from the second cycle after reset
+  // mcq_contain reads it only while a gang change is pending, and a change
+  // needs a GLOBAL_COMMIT write, which cannot complete in the first cycle
+  // after a core reset.
+  reg started_reg;
+
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      started_reg <= 1'b0;
+    end else begin
+      started_reg <= 1'b1;
+    end
+  end
+
+  assign m_gang_ack = started_reg && gang_ack;
 
 endmodule
