@@ -13,11 +13,13 @@ from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from adapter import Adapter
+from adapter import Adapter, GangAdapter, SetTracker
 from crc16 import crc16
 from drain import set_row_modes
-from fabric_env import (CORE_PERIOD_PS, DEFAULT_RUN_SEED, LINK_PERIOD_PS, FabricEnv,
-                        WatchdogError, knob)
+from fabric_env import (CORE_PERIOD_PS, DEFAULT_RUN_SEED, GANG_POLL_CYCLES, LINK_PERIOD_PS,
+                        FabricEnv, WatchdogError, knob)
+from gang import (LANES, REG_GANG, REG_GANG_STATUS, STATUS_ACTIVE_MASK, STATUS_PENDING_SHIFT,
+                  GangEgress, beats_of, split_packet)
 from mcq_defs import D, MODE_ONE, XP_DEPTH
 from mcq_regs import regs
 from model import (CHECKED_W, CRC_BITS, CRC_LSB, DELIVER_ERRORED, DROP_DISABLED, DROP_ERROR,
@@ -32,7 +34,6 @@ PLANES = int(os.environ.get("MCQ_NUM_PLANES", "1"))
 SEQ_MOD = SEQ_BITS + 1
 HEADER_LOW = (1 << (CRC_LSB + D["HDR_CRC_W"])) - 1
 CHECKED_BITS = (1 << CHECKED_W) - 1
-SOURCE_FIELD = SOURCE_BITS << SOURCE_LSB
 
 # Registers of the plane feature
 REG_PLANE_ID = regs.REG_PLANE_ID
@@ -94,9 +95,14 @@ class PlaneModel(FabricModel):
         self.plane_check = False
         self.stamp_source = False
 
+    # The header's plane field, which a test may set apart from the plane that carries it
+    def wrong_plane(self, packet, plane_id=None, check=None):
+        plane_id = self.plane_id if plane_id is None else plane_id
+        check = self.plane_check if check is None else check
+        return check and getattr(packet, "field_plane", plane_id) != plane_id
+
     def plane_mismatch(self, packet):
-        field = getattr(packet, "field_plane", self.plane_id)
-        return self.plane_check and field != self.plane_id
+        return self.wrong_plane(packet)
 
     # An errored packet in a cut-through column under load is delivered errored if its
     # crosspoint pushed it before it closed and is discarded otherwise, so the
@@ -159,6 +165,15 @@ class Plane:
         self.stamp_window = None
         self.stamp_seen = {}
 
+        # Gangs, each lane sent after a fixed skew, and the four counts of a set followed
+        self.gang_adapters = {}
+        self.gang_egress = {}
+        self.lane_skews = {}
+        self.delayed = deque()
+        self.tracker = SetTracker(self.model, 4 * (self.num_ports // LANES) + 64)
+        for adapter in self.adapters:
+            adapter.tracker = self.tracker
+
         # Streams, with every sink ready before the reset
         self.sources, self.sinks, self.credit_sinks = [], [], []
         for port in range(self.num_ports):
@@ -189,7 +204,14 @@ class Plane:
         self.fabric.error(f"plane {self.index}: {text}")
 
     def sender(self, port):
-        return self.adapters[port]
+        """The adapter that charges for a port: its gang's adapter while it is ganged."""
+        gang = self.gang_adapters.get(port // LANES)
+        return self.adapters[port] if gang is None else gang
+
+    def gang_rows(self, port):
+        if port // LANES in self.gang_adapters:
+            return range(port, port + LANES)
+        return range(port, port + 1)
 
     async def read_reg(self, address):
         async with self.apb_lock:
@@ -203,6 +225,7 @@ class Plane:
 
     # Per-cycle work on the link clock
     def monitor_ingress(self):
+        self.send_delayed()
         for port, when in enumerate(self.unpause_at):
             if when is not None and self.cycle >= when:
                 self.sources[port].pause = False
@@ -239,19 +262,92 @@ class Plane:
             if adapter.delay_line:
                 adapter.tick(self.cycle)
 
+    # Pace a gang by lane 0, which has no skew. Each skewed lane follows it a
+    # fixed number of link cycles later, so one frame may wait on it.
     def link_idle(self, port):
-        return not self.sources[port].count() and port not in self.held
+        return (not self.sources[port].count()
+                and all(self.sources[row].count() <= 1 for row in self.gang_rows(port))
+                and port not in self.held)
 
     def send(self, port, packet):
         packet.sent_cycle = self.cycle
         self.scoreboard.expect(packet)
-        self.inflight[port].append(packet)
-        self.sources[port].send_nowait(AxiStreamFrame(tdata=list(packet.words),
-                                                      tuser=list(packet.tuser)))
+        if port // LANES not in self.gang_adapters:
+            self.inflight[port].append(packet)
+            self.sources[port].send_nowait(AxiStreamFrame(tdata=list(packet.words),
+                                                          tuser=list(packet.tuser)))
+            return
+
+        # Send a gang packet as four lane packets, each lane after its own skew
+        packet.lanes_open = LANES
+        skews = self.lane_skews[port // LANES]
+        for row, (data, user), skew in zip(self.gang_rows(port), split_packet(packet), skews):
+            self.inflight[row].append(packet)
+            frame = AxiStreamFrame(tdata=list(data), tuser=list(user))
+            if skew:
+                self.delayed.append((self.cycle + skew, row, frame))
+            else:
+                self.sources[row].send_nowait(frame)
+
+    # A lane's skew is fixed, so its frames leave the delay line in the order sent
+    def send_delayed(self):
+        if not self.delayed:
+            return
+        waiting = deque()
+        for due, row, frame in self.delayed:
+            if due <= self.cycle:
+                self.sources[row].send_nowait(frame)
+            else:
+                waiting.append((due, row, frame))
+        self.delayed = waiting
 
     def quiet(self):
         return (not any(self.inflight) and all(source.idle() for source in self.sources)
-                and self.scoreboard.outstanding() == 0)
+                and not self.delayed and self.scoreboard.outstanding() == 0
+                and not any(monitor.pending() for monitor in self.gang_egress.values()))
+
+    async def gang(self, group, skews, limit=20000):
+        """Gang one idle group by the procedure of the gang commit, with its lanes skewed."""
+        bits = 0xF << (LANES * group)
+        leader = LANES * group
+        inputs = self.model.in_enable & ~bits
+        outputs = self.model.out_enable & ~bits
+        await self.write_reg(regs.REG_IN_ENABLE, inputs)
+        await self.write_reg(regs.REG_OUT_ENABLE, outputs)
+        await self.write_reg(REG_GANG, 1 << group)
+        await self.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        start = self.cycle
+        while True:
+            status = await self.read_reg(REG_GANG_STATUS)
+            pending = (status >> STATUS_PENDING_SHIFT) & STATUS_ACTIVE_MASK
+            if (status & STATUS_ACTIVE_MASK) == 1 << group and not pending:
+                break
+            if self.cycle - start > limit:
+                raise WatchdogError(f"plane {self.index}: GANG_STATUS reads {status:#06x} "
+                                    f"{limit} link cycles after the gang commit")
+            await self.cycles(GANG_POLL_CYCLES)
+
+        # Reset the lanes with the leader's mode, regions and epoch
+        epoch = (await self.read_reg(regs.REG_ROW_EPOCH) >> leader) & 1
+        lanes = [self.adapters[row] for row in range(leader, leader + LANES)]
+        for lane in lanes:
+            lane.reconfigure(lanes[0].mode, lanes[0].region_sizes, epoch)
+        self.gang_adapters[group] = GangAdapter(group, lanes, self.model)
+        self.lane_skews[group] = list(skews)
+        self.model.gangs = set(self.gang_adapters)
+        self.tracker.clear()
+        monitor = GangEgress(GangDelivery(self.fabric, self), group, LINK_PERIOD_PS)
+        self.gang_egress[group] = monitor
+
+        # Enable the gang at its leader's bits
+        inputs |= 1 << leader
+        outputs |= 1 << leader
+        await self.write_reg(regs.REG_IN_ENABLE, inputs)
+        await self.write_reg(regs.REG_OUT_ENABLE, outputs)
+        self.model.in_enable = inputs
+        self.model.out_enable = outputs
+        self.log.info("plane %d: group %d ganged %d link cycles after the commit, epoch %d, "
+                      "lane skews %s", self.index, group, self.cycle - start, epoch, skews)
 
     async def commit_stamp(self, value):
         """Write STAMP_CTRL and commit it under traffic, keeping the window of either setting."""
@@ -277,6 +373,23 @@ class Plane:
         self.model.plane_id = self.index
         self.model.plane_check = check
         self.model.stamp_source = stamp
+
+
+class GangDelivery:
+    """Passes each packet that a plane's output gang monitor reassembles to the fabric checks."""
+
+    def __init__(self, fabric, plane):
+        self.fabric = fabric
+        self.plane = plane
+        self.scoreboard = self
+        self.packets = plane.scoreboard.packets
+        self.before_reset = {}
+
+    def error(self, text):
+        self.plane.error(text)
+
+    def egress(self, port, frame, cycle):
+        self.fabric.deliver(self.plane, port, frame, cycle)
 
 
 class StampWindow:
@@ -325,7 +438,7 @@ class Sprayer:
         return (self.port + cls) % self.count
 
     def credit(self, plane, packet):
-        adapter = plane.adapters[self.port]
+        adapter = plane.sender(self.port)
         words = plane.model.charge(packet)
         return words, adapter.has_credit(packet, words)
 
@@ -375,7 +488,7 @@ class Sprayer:
                 self.next_seq[key] = (self.next_seq[key] + 1) % SEQ_MOD
             if self.on_send is not None:
                 self.on_send(packet, plane)
-            adapter = self.planes[plane].adapters[self.port]
+            adapter = self.planes[plane].sender(self.port)
             words = self.planes[plane].model.charge(packet)
             adapter.charge(packet, words)
             self.last_plane = plane
@@ -513,7 +626,9 @@ class PlaneFabric:
         self.multicast_seen = Counter()
         self.released_count = 0
         self.stamp_checked = 0
+        self.gang_stamps = 0
         self.sole_source = None
+        self.gangs = set()
 
     def error(self, text):
         if len(self.errors) < 50:
@@ -569,10 +684,45 @@ class PlaneFabric:
         self.next_ident += 1
         return packet
 
+    # Gangs, counted in beats as ports are counted in words
+    def is_ganged(self, port):
+        return port // LANES in self.gangs
+
+    def endpoints(self):
+        """Inputs and outputs as masks name them: the gang leaders and the ports."""
+        return [port for port in range(self.num_ports)
+                if not self.is_ganged(port) or port % LANES == 0]
+
+    def input_slots(self, src, words):
+        return beats_of(words) if self.is_ganged(src) else words
+
+    def output_slots(self, packet, port):
+        return self.input_slots(port, packet.declared_words)
+
+    async def gang(self, group):
+        """Gang one group on every plane, each plane with its own fixed lane skews of 0 to 4."""
+        skews = [[0] + [self.rng.randint(0, 4) for _ in range(LANES - 1)] for _ in self.plane]
+        for plane, lanes in zip(self.plane, skews):
+            await plane.gang(group, lanes)
+        self.gangs.add(group)
+        self.log.info("planes: ports %d to %d ganged on every plane, endpoints %s",
+                      LANES * group, LANES * group + LANES - 1, self.endpoints())
+
+    def flush(self, ports):
+        """Stop the arrivals of the inputs and forget the packets not yet sent."""
+        for port in ports:
+            self.generators[port] = None
+            self.next_arrival[port] = None
+            sprayer = self.sprayers[port]
+            dropped = sprayer.pending()
+            sprayer.voqs = {}
+            sprayer.order = deque()
+            self.log.info("planes: input %d stopped with %d packets never sent", port, dropped)
+
     def offer(self, packet):
         if popcount(packet.mask) == 1:
             self.reference.arrive(packet, self.num_ports,
-                                  lambda item, port: item.declared_words / self.planes)
+                                  lambda item, port: self.output_slots(item, port) / self.planes)
         self.sprayers[packet.src].enqueue(packet)
 
     def attach(self, port, generator):
@@ -580,11 +730,12 @@ class PlaneFabric:
         self.next_arrival[port] = next(generator, None)
 
     def stream(self, src, destinations, load, start, stop, classes=1, sizes="random",
-               multicast=0.0):
-        """Arrivals at `load` of P times the line rate, in word slots.
+               multicast=0.0, weights=None):
+        """Arrivals at `load` of P times the line rate, in word slots, or beat slots at a gang.
 
         A share `multicast` of the packets goes to two or three outputs, which
-        adds their copies to the load.
+        adds their copies to the load. `weights` gives the share of each
+        destination, which is otherwise drawn uniformly.
         """
         time = float(start)
         while True:
@@ -592,14 +743,17 @@ class PlaneFabric:
             arrival = int(time)
             if arrival >= stop:
                 return
-            mask = 1 << self.rng.choice(destinations)
+            if weights is None:
+                mask = 1 << self.rng.choice(destinations)
+            else:
+                mask = 1 << self.rng.choices(destinations, weights)[0]
             if self.rng.random() < multicast:
-                outputs = self.rng.sample(range(self.num_ports), self.rng.randint(2, 3))
+                outputs = self.rng.sample(self.endpoints(), self.rng.randint(2, 3))
                 mask = sum(1 << port for port in outputs)
             packet = self.new_packet(src, mask, self.rng.randrange(classes), length,
                                      arrival=arrival)
             yield packet
-            slots = words_of(length) / self.planes
+            slots = self.input_slots(src, words_of(length)) / self.planes
             time += slots
             if load < 1.0:
                 time += self.rng.expovariate(1.0 / (slots * (1.0 / load - 1.0)))
@@ -653,22 +807,36 @@ class PlaneFabric:
             self._arrivals()
             self._feed()
 
-    # Check the switch fields of every header, then hand the frame to both checks
+    # Pair the lanes of an output gang, and pass every other frame on at once
     def _collect_egress(self, plane):
         for port, sink in enumerate(plane.sinks):
+            monitor = plane.gang_egress.get(port // LANES)
             while not sink.empty():
                 frame = sink.recv_nowait(compact=False)
-                header = frame.tdata[0]
-                packet = self.sent.get(ident_of(header))
-                if packet is None:
-                    self.error(f"plane {plane.index} output {port}: unknown packet, first word "
-                               f"{header:#066x}")
-                    continue
-                self.check_source(plane, port, packet, header, frame.sim_time_start)
-                self.reorders[port].receive(plane.index, frame, self.cycle)
-                frame.tdata[0] = header & ~SOURCE_FIELD
-                plane.scoreboard.egress(port, frame, self.cycle)
+                if monitor is not None:
+                    monitor.receive(port % LANES, frame, self.cycle)
+                else:
+                    self.deliver(plane, port, frame, self.cycle)
 
+    # Check the switch fields of every header, then hand the packet to both checks
+    def deliver(self, plane, port, frame, cycle):
+        header = frame.tdata[0]
+        packet = self.sent.get(ident_of(header))
+        if packet is None:
+            self.error(f"plane {plane.index} output {port}: unknown packet, first word "
+                       f"{header:#066x}")
+            return
+        # A packet that a gang monitor reassembled has no start time of its own, so
+        # it takes the current time, which is late by at most the packet's beats
+        first_ps = getattr(frame, "sim_time_start", None)
+        if first_ps is None:
+            first_ps = get_sim_time("ps")
+        packet.stamp[port] = self.check_source(plane, port, packet, header, first_ps)
+        self.reorders[port].receive(plane.index, frame, cycle)
+        plane.scoreboard.egress(port, frame, cycle)
+
+    # Check the source field, and return whether the copy was stamped, so the
+    # scoreboard expects that header whatever the model held when it was sent
     def check_source(self, plane, port, packet, header, first_ps):
         source = (header >> SOURCE_LSB) & SOURCE_BITS
         stamping = plane.model.stamp_source
@@ -691,9 +859,12 @@ class PlaneFabric:
             if packet.src:
                 plane.stamp_seen[port] = stamping
         want = packet.src if stamping else 0
+        if self.is_ganged(packet.src):
+            self.gang_stamps += 1
         if source != want:
             self.error(f"plane {plane.index} output {port}: packet {packet.ident} from input "
                        f"{packet.src} delivered with source field {source}, expected {want}")
+        return stamping
 
     # Follow each stream as the reorder releases it
     def released(self, port, source, cls, seq, ident, kind, cycle):
@@ -709,7 +880,7 @@ class PlaneFabric:
                            f"carries packet {ident}, sent as packet {packet.ident}")
             self.released_count += 1
             if self.window and self.window[0] <= cycle < self.window[1]:
-                self.window_words[port] += packet.declared_words
+                self.window_words[port] += self.output_slots(packet, port)
             return
         if port in packet.delivered and port not in packet.poisoned:
             self.error(f"output {port}: packet {packet.ident} delivered good on plane "
@@ -848,6 +1019,14 @@ class PlaneFabric:
             self.errors.extend(f"plane {plane.index}: {text}" for text in plane.scoreboard.errors)
             for adapter in plane.adapters:
                 self.errors.extend(adapter.errors)
+            self.errors.extend(f"plane {plane.index}: {text}" for text in plane.tracker.errors)
+            for key, counts in plane.tracker.open_sets().items():
+                self.errors.append(f"plane {plane.index}: set {key} lanes saw {counts} "
+                                   f"departures more than the slowest lane")
+            if plane.tracker.checked:
+                self.log.info("plane %d: %d departures of gang sets seen on all four lanes, "
+                              "widest spread %d link cycles", plane.index, plane.tracker.checked,
+                              plane.tracker.worst)
         out_of_order = self.write_events()
         timeouts = sum(reorder.timeouts for reorder in self.reorders)
         holes = sum(reorder.holes for reorder in self.reorders)
