@@ -67,7 +67,9 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # runs under make measure only. Uniform load has a window of its own
 # (PLANE_WINDOW), because the reorder makes its short windows noisy. The
 # fault tests run on 4 planes, and the header, multicast and commit tests on
-# 2 planes.
+# 2 planes. The planes with a gang run on 2 planes of 8 ports, ports 4 to 7
+# ganged on both beside four ports, with the flows on WINDOW and uniform load
+# on PLANE_WINDOW.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -87,6 +89,7 @@ TOP_TESTS ?= \
 	test_planes:8x2 \
 	test_planes:4x4 \
 	test_planes_faults:8x2 \
+	test_planes_gang:8x2 \
 	test_planes_faults:4x4 \
 	test_gang_contain:8 \
 	test_gang_commit:8 \
@@ -137,7 +140,8 @@ MEASURE_TESTS ?= \
 	test_gang_latency \
 	test_plane_set \
 	test_planes:8x2 \
-	test_planes:4x4
+	test_planes:4x4 \
+	test_planes_gang:8x2
 
 # Coverage takes the unit benches and the 4-port and 8-port modules on
 # instrumented builds and runs the 32-port modules on the plain build, which
