@@ -1746,10 +1746,21 @@ The losses of every run are balanced per output copy against the plane's
 counters. The cover event ``tb_plane_out_of_order`` counts out-of-order
 arrivals.
 
+``test_planes_gang`` runs on 2 planes of 8 ports with group 1 ganged on both
+planes beside ports 0 to 3, each gang lane sent after a fixed skew of 0 to 4
+link cycles per lane and plane. The gang's adapter sprays its unicast over both
+planes, and the four lanes of each output gang are paired before the reorder.
+It runs one flow from port 3 into the gang and one from the gang into port 2,
+each at twice the sender's line rate, uniform unicast at 95% load in four
+classes, multicast of a source and class pinned to a plane, and the gang's
+output disabled on one plane under load with the losses balanced per output
+copy. Uniform load sends every input a share of 0.441 to the gang, so that the
+gang in beats and each port in words carry the same load. Every case checks
+each packet once and in order against the model and the source field of every
+packet from the gang against the leader's row 4.
+
 The plane tests leave these out:
 
-- A group ganged on every plane of a multi-plane fabric is not tested, because
-  the multi-plane model does not yet drive gang lanes.
 - The commit test of ``test_planes_faults`` sends no wrong-plane header within
   64 link cycles of the commit, so the window of the header check is tested by
   ``test_plane_check`` alone.
