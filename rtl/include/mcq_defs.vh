@@ -28,6 +28,8 @@
 `define MCQ_SIDE_STAMP_W                16
 `define MCQ_SIDE_ERROR                  16
 `define MCQ_SIDE_PARITY                 17
+`define MCQ_SIDE_STAMPED                25
+`define MCQ_SIDE_AGED                   27
 
 // Crosspoint geometry
 `define MCQ_XP_DEPTH                    128
@@ -114,6 +116,9 @@
 `define MCQ_WIN_CREDIT_W                4
 `define MCQ_TAG_W                       4
 `define MCQ_STAMP_W                     16
+`define MCQ_TIME_W                      24
+`define MCQ_AGE_BIT                     22
+`define MCQ_RES_SATURATED               16'hFFFF
 
 // Ingress FIFO entry kinds
 `define MCQ_KIND_W                      1
@@ -253,6 +258,7 @@
 `define MCQ_PLANE_ID_W                  2
 `define MCQ_PLANE_CHECK                 8
 `define MCQ_STAMP_SOURCE                0
+`define MCQ_STAMP_RESIDENCE             1
 
 // Interrupt causes
 `define MCQ_INT_W                       8
