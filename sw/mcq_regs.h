@@ -154,6 +154,7 @@
 
 /* STAMP_CTRL fields */
 #define MCQ_STAMP_SOURCE (1u << 0)
+#define MCQ_STAMP_RESIDENCE (1u << 1)
 
 /* ROW_REGION fields, size of class k in words */
 #define MCQ_ROW_REGION_SIZE_W 8u

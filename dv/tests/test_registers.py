@@ -50,7 +50,7 @@ GLOBALS = {
     "GANG": (0x058, SH, 0, None),
     "GANG_STATUS": (0x05C, RO, 0, None),
     "PLANE_ID": (0x060, SH, 0, 0x0000_0103),
-    "STAMP_CTRL": (0x064, SH, 0, 0x0000_0001),
+    "STAMP_CTRL": (0x064, SH, 0, 0x0000_0003),
     "ECC_CORR": (0x800, RO, 0, ALL_ONES),
     "ECC_UNCORR": (0x804, RO, 0, ALL_ONES),
     "CREDIT_VIOL": (0x808, RO, 0, ALL_ONES),
@@ -107,7 +107,7 @@ FLAGS = {
     "COMMIT_GO": 1 << 31, "DRAIN_DISCARD": 1 << 8, "DRAIN_RESUME": 1 << 30, "DRAIN_GO": 1 << 31,
     "INJECT_DOUBLE": 1 << 24, "INJECT_ARM": 1 << 31, "STAT_BYTES_HI_MASK": 0x0000_FFFF,
     "INT_MASK": 0x0000_00FF, "GLOBAL_PENDING_GANG": 1 << 1, "PLANE_CHECK": 1 << 8,
-    "STAMP_SOURCE": 1 << 0,
+    "STAMP_SOURCE": 1 << 0, "STAMP_RESIDENCE": 1 << 1,
 }
 CAUSES = ("PROTOCOL", "CREDIT_VIOL", "DESC_UNCORR", "DATA_UNCORR", "CORRECTED", "DRAIN_DONE",
           "TIMEOUT", "LINK_LOSS")
@@ -590,7 +590,8 @@ async def check_commands(check):
     check.group = "plane commit"
     plane = check.register("PLANE_ID")
     stamp = check.register("STAMP_CTRL")
-    for plane_value, stamp_value in ((0x0000_0102, 1), (0x0000_0003, 0), (0, 0)):
+    for plane_value, stamp_value in ((0x0000_0102, 1), (0x0000_0003, 2), (0x0000_0101, 3),
+                                     (0, 0)):
         await check.put(plane, plane_value)
         await check.put(stamp, stamp_value)
         await global_commit(check)
@@ -865,7 +866,7 @@ async def check_core_reset(check):
     await check.put(check.register("IN_ENABLE"), 0x5)
     await check.put(check.register("GANG"), (1 << (ports // GANG_LANES)) - 1)
     await check.put(check.register("PLANE_ID"), 0x0000_0103)
-    await check.put(check.register("STAMP_CTRL"), 1)
+    await check.put(check.register("STAMP_CTRL"), 3)
     state = {name: await check.read(regs[f"REG_{name}"])
              for name in ("DRAIN_STATUS", "ROW_PENDING", "ROW_EPOCH", "INT_STATUS", "ECC_INJECT",
                           "GANG")}

@@ -385,7 +385,7 @@ class PlaneRegisters:
 
     FIELDS = {
         regs.REG_PLANE_ID: regs.PLANE_ID_MASK << regs.PLANE_ID_SHIFT | regs.PLANE_CHECK,
-        regs.REG_STAMP_CTRL: regs.STAMP_SOURCE,
+        regs.REG_STAMP_CTRL: regs.STAMP_SOURCE | regs.STAMP_RESIDENCE,
     }
 
     def __init__(self):
@@ -408,7 +408,13 @@ class PlaneRegisters:
         plane = self.active[regs.REG_PLANE_ID]
         stamp = self.active[regs.REG_STAMP_CTRL]
         return ((plane & regs.PLANE_ID_MASK) >> regs.PLANE_ID_SHIFT,
-                int(bool(plane & regs.PLANE_CHECK)), int(bool(stamp & regs.STAMP_SOURCE)))
+                int(bool(plane & regs.PLANE_CHECK)), int(bool(stamp & regs.STAMP_SOURCE)),
+                int(bool(stamp & regs.STAMP_RESIDENCE)))
+
+
+def plane_outputs(dut):
+    return (get(dut.cfg_plane_id), get(dut.cfg_plane_check), get(dut.cfg_stamp_source),
+            get(dut.cfg_stamp_residence))
 
 
 @cocotb.test()
@@ -425,9 +431,9 @@ async def test_plane_registers(dut):
             if value != model.shadow[address]:
                 bench.error(f"{what}: {address:#05x} reads {value:#x}, expected "
                             f"{model.shadow[address]:#x}")
-        seen = (get(dut.cfg_plane_id), get(dut.cfg_plane_check), get(dut.cfg_stamp_source))
+        seen = plane_outputs(dut)
         if seen != model.outputs():
-            bench.error(f"{what}: plane id, check and stamp {seen}, expected {model.outputs()}")
+            bench.error(f"{what}: plane id, check and stamps {seen}, expected {model.outputs()}")
         pending = await bench.read(regs.REG_GLOBAL_PENDING)
         if pending & 1:
             bench.error(f"{what}: GLOBAL_PENDING bit 0 reads 1")
@@ -467,16 +473,76 @@ async def test_plane_registers(dut):
 
     # The active settings change on the edge of the commit write
     await bench.write(regs.REG_PLANE_ID, 2 | regs.PLANE_CHECK)
-    await bench.write(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE)
+    await bench.write(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE | regs.STAMP_RESIDENCE)
     model.write(regs.REG_PLANE_ID, 2 | regs.PLANE_CHECK, 0xF)
-    model.write(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE, 0xF)
+    model.write(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE | regs.STAMP_RESIDENCE, 0xF)
     before = model.outputs()
     await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
     model.commit()
-    seen = (get(dut.cfg_plane_id), get(dut.cfg_plane_check), get(dut.cfg_stamp_source))
+    seen = plane_outputs(dut)
     if seen != model.outputs() or seen == before:
         bench.error(f"first cycle after the commit: {seen}, expected {model.outputs()}")
     await check("final commit")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_residence_commit(dut):
+    """STAMP_CTRL bit 1 is a shadow that only GLOBAL_COMMIT with go makes active."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED, 20000)
+    await bench.start()
+    await bench.reset()
+    model = PlaneRegisters()
+
+    async def check(what, idle=0):
+        shadow = await bench.read(regs.REG_STAMP_CTRL)
+        pending = await bench.read(regs.REG_GLOBAL_PENDING)
+        for _ in range(idle):
+            await bench.tick()
+            if plane_outputs(dut) != model.outputs():
+                break
+        seen = plane_outputs(dut)
+        if shadow != model.shadow[regs.REG_STAMP_CTRL] or seen != model.outputs():
+            bench.error(f"{what}: STAMP_CTRL reads {shadow:#x} and drives {seen}, expected "
+                        f"{model.shadow[regs.REG_STAMP_CTRL]:#x} and {model.outputs()}")
+        if pending & 1:
+            bench.error(f"{what}: GLOBAL_PENDING bit 0 reads 1")
+        bench.log.info("residence: %s, shadow %#x, residence output %d", what, shadow, seen[3])
+
+    await check("reset")
+
+    # Write each bit alone, then with byte strobes that miss it
+    steps = (
+        ("residence written", regs.STAMP_RESIDENCE, 0xF),
+        ("source written", regs.STAMP_SOURCE, 0xF),
+        ("both written", regs.STAMP_SOURCE | regs.STAMP_RESIDENCE, 0xF),
+        ("cleared without strobes", 0, 0x0),
+        ("cleared with the upper strobes", 0, 0xE),
+        ("residence cleared", regs.STAMP_SOURCE, 0x1),
+        ("reserved bits written", 0xFFFF_FFFC, 0xF),
+        ("residence set again", regs.STAMP_RESIDENCE, 0x1),
+    )
+    for what, value, strobe in steps:
+        before = plane_outputs(dut)
+        await bench.write(regs.REG_STAMP_CTRL, value, strobe)
+        model.write(regs.REG_STAMP_CTRL, value, strobe)
+        await check(what + ", no commit", idle=20)
+        if plane_outputs(dut) != before:
+            bench.error(f"{what}: outputs moved from {before} without a commit")
+        await bench.write(regs.REG_GLOBAL_COMMIT, bench.rng.getrandbits(31))
+        await check(what + ", commit word without go")
+        await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        model.commit()
+        await check(what + ", committed")
+
+    # Leave the active bit alone while the shadow changes twice
+    await bench.write(regs.REG_STAMP_CTRL, 0)
+    model.write(regs.REG_STAMP_CTRL, 0, 0xF)
+    await bench.write(regs.REG_STAMP_CTRL, regs.STAMP_RESIDENCE)
+    model.write(regs.REG_STAMP_CTRL, regs.STAMP_RESIDENCE, 0xF)
+    await check("shadow rewritten before the commit", idle=10)
+    bench.finish()
+
 
 @cocotb.test()
 async def test_gang_split_commit(dut):

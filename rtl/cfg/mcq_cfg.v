@@ -40,6 +40,7 @@ module mcq_cfg #(
     output wire [                      `MCQ_PLANE_ID_W-1:0] cfg_plane_id,
     output wire                                             cfg_plane_check,
     output wire                                             cfg_stamp_source,
+    output wire                                             cfg_stamp_residence,
     output wire                                             m_fwd_valid,
     output wire [                      `MCQ_APB_ADDR_W-1:0] m_fwd_addr,
     output wire                                             m_fwd_write,
@@ -176,9 +177,11 @@ module mcq_cfg #(
   reg [`MCQ_PLANE_ID_W-1:0] plane_id_shadow_reg;
   reg plane_check_shadow_reg;
   reg stamp_source_shadow_reg;
+  reg stamp_residence_shadow_reg;
   reg [`MCQ_PLANE_ID_W-1:0] plane_id_reg;
   reg plane_check_reg;
   reg stamp_source_reg;
+  reg stamp_residence_reg;
   reg [NUM_PORTS-1:0] row_pending_reg;
   reg [NUM_PORTS-1:0] commit_error_reg;
   reg [NUM_PORTS*`MCQ_MODE_W-1:0] row_mode_shadow_reg;
@@ -265,7 +268,10 @@ module mcq_cfg #(
           read_value[`MCQ_PLANE_ID_LSB+:`MCQ_PLANE_ID_W] = plane_id_shadow_reg;
           read_value[`MCQ_PLANE_CHECK] = plane_check_shadow_reg;
         end
-        `MCQ_REG_STAMP_CTRL: read_value[`MCQ_STAMP_SOURCE] = stamp_source_shadow_reg;
+        `MCQ_REG_STAMP_CTRL: begin
+          read_value[`MCQ_STAMP_SOURCE]    = stamp_source_shadow_reg;
+          read_value[`MCQ_STAMP_RESIDENCE] = stamp_residence_shadow_reg;
+        end
         `MCQ_REG_GANG_STATUS: begin
           read_value[`MCQ_GANG_STATUS_ACTIVE_LSB+:GROUPS]  = gang_active_reg;
           read_value[`MCQ_GANG_STATUS_PENDING_LSB+:GROUPS] = gang_pending_reg;
@@ -394,12 +400,14 @@ module mcq_cfg #(
   // Write the plane and stamp settings
   always @(posedge clk) begin
     if (rst) begin
-      plane_id_shadow_reg     <= {`MCQ_PLANE_ID_W{1'b0}};
-      plane_check_shadow_reg  <= 1'b0;
-      stamp_source_shadow_reg <= 1'b0;
-      plane_id_reg            <= {`MCQ_PLANE_ID_W{1'b0}};
-      plane_check_reg         <= 1'b0;
-      stamp_source_reg        <= 1'b0;
+      plane_id_shadow_reg        <= {`MCQ_PLANE_ID_W{1'b0}};
+      plane_check_shadow_reg     <= 1'b0;
+      stamp_source_shadow_reg    <= 1'b0;
+      stamp_residence_shadow_reg <= 1'b0;
+      plane_id_reg               <= {`MCQ_PLANE_ID_W{1'b0}};
+      plane_check_reg            <= 1'b0;
+      stamp_source_reg           <= 1'b0;
+      stamp_residence_reg        <= 1'b0;
     end else begin
       if (write_plane_id) begin
         plane_id_shadow_reg <= (plane_id_shadow_reg &
@@ -412,17 +420,22 @@ module mcq_cfg #(
       if (write_stamp_ctrl && write_mask[`MCQ_STAMP_SOURCE]) begin
         stamp_source_shadow_reg <= s_apb_pwdata[`MCQ_STAMP_SOURCE];
       end
+      if (write_stamp_ctrl && write_mask[`MCQ_STAMP_RESIDENCE]) begin
+        stamp_residence_shadow_reg <= s_apb_pwdata[`MCQ_STAMP_RESIDENCE];
+      end
       if (write_global_commit) begin
-        plane_id_reg     <= plane_id_shadow_reg;
-        plane_check_reg  <= plane_check_shadow_reg;
-        stamp_source_reg <= stamp_source_shadow_reg;
+        plane_id_reg        <= plane_id_shadow_reg;
+        plane_check_reg     <= plane_check_shadow_reg;
+        stamp_source_reg    <= stamp_source_shadow_reg;
+        stamp_residence_reg <= stamp_residence_shadow_reg;
       end
     end
   end
 
-  assign cfg_plane_id     = plane_id_reg;
-  assign cfg_plane_check  = plane_check_reg;
-  assign cfg_stamp_source = stamp_source_reg;
+  assign cfg_plane_id        = plane_id_reg;
+  assign cfg_plane_check     = plane_check_reg;
+  assign cfg_stamp_source    = stamp_source_reg;
+  assign cfg_stamp_residence = stamp_residence_reg;
 
   // Find the group named by a drain command in its setup phase
   wire drain_setup = s_apb_psel && !captured_reg && s_apb_pwrite &&

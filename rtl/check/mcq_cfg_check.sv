@@ -32,7 +32,8 @@ module mcq_cfg_check #(
     input wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     input wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
     input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
-    input wire [                            NUM_PORTS-1:0] row_pending_reg
+    input wire [                            NUM_PORTS-1:0] row_pending_reg,
+    input wire                                             cfg_stamp_residence
 );
 
   localparam LANES = `MCQ_GANG_LANES;
@@ -76,13 +77,20 @@ module mcq_cfg_check #(
   logic [GANGS-1:0] block_last_reg;
   logic [GANGS-1:0] switch_last_reg;
   logic             commit_last_reg;
+  logic             residence_last_reg;
 
   always_ff @(posedge clk) begin
-    active_last_reg <= cfg_gang_active;
-    block_last_reg  <= cfg_gang_block;
-    switch_last_reg <= ctl_gang_switch;
-    commit_last_reg <= write_global_commit;
+    active_last_reg    <= cfg_gang_active;
+    block_last_reg     <= cfg_gang_block;
+    switch_last_reg    <= ctl_gang_switch;
+    commit_last_reg    <= write_global_commit;
+    residence_last_reg <= cfg_stamp_residence;
   end
+
+  // Residence stamping changes only with a global commit
+  a_residence_commit :
+  assert property (@(posedge clk) disable iff (rst || !armed)
+      cfg_stamp_residence != residence_last_reg |-> commit_last_reg);
 
   genvar gang;
   genvar lane;
@@ -190,5 +198,6 @@ bind mcq_cfg mcq_cfg_check #(
     .cfg_col_ct_enable   (cfg_col_ct_enable),
     .cfg_col_ct_threshold(cfg_col_ct_threshold),
     .cfg_col_quanta      (cfg_col_quanta),
-    .row_pending_reg     (row_pending_reg)
+    .row_pending_reg     (row_pending_reg),
+    .cfg_stamp_residence (cfg_stamp_residence)
 );

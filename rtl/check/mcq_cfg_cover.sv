@@ -19,7 +19,9 @@ module mcq_cfg_cover #(
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
     input wire [NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
     input wire                                 stamp_source_shadow_reg,
-    input wire                                 cfg_stamp_source
+    input wire                                 cfg_stamp_source,
+    input wire                                 stamp_residence_shadow_reg,
+    input wire                                 cfg_stamp_residence
 );
 
   localparam integer PORTS_VALUE = NUM_PORTS;
@@ -82,24 +84,31 @@ module mcq_cfg_cover #(
   cover property (@(posedge clk) disable iff (rst || !armed)
       write_global_commit && stamp_source_shadow_reg != cfg_stamp_source);
 
+  // A commit that turns residence stamping on or off
+  c_residence_commit :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      write_global_commit && stamp_residence_shadow_reg != cfg_stamp_residence);
+
 endmodule
 
 bind mcq_cfg mcq_cfg_cover #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_cfg_cover (
-    .clk                    (clk),
-    .rst                    (rst),
-    .s_apb_paddr            (s_apb_paddr),
-    .s_apb_psel             (s_apb_psel),
-    .s_apb_penable          (s_apb_penable),
-    .s_apb_pwrite           (s_apb_pwrite),
-    .s_apb_pready           (s_apb_pready),
-    .s_apb_pslverr          (s_apb_pslverr),
-    .ctl_drain_row          (ctl_drain_row),
-    .commit_error_reg       (commit_error_reg),
-    .write_global_commit    (write_global_commit),
-    .cfg_gang_active        (cfg_gang_active),
-    .cfg_gang_block         (cfg_gang_block),
-    .stamp_source_shadow_reg(stamp_source_shadow_reg),
-    .cfg_stamp_source       (cfg_stamp_source)
+    .clk                       (clk),
+    .rst                       (rst),
+    .s_apb_paddr               (s_apb_paddr),
+    .s_apb_psel                (s_apb_psel),
+    .s_apb_penable             (s_apb_penable),
+    .s_apb_pwrite              (s_apb_pwrite),
+    .s_apb_pready              (s_apb_pready),
+    .s_apb_pslverr             (s_apb_pslverr),
+    .ctl_drain_row             (ctl_drain_row),
+    .commit_error_reg          (commit_error_reg),
+    .write_global_commit       (write_global_commit),
+    .cfg_gang_active           (cfg_gang_active),
+    .cfg_gang_block            (cfg_gang_block),
+    .stamp_source_shadow_reg   (stamp_source_shadow_reg),
+    .cfg_stamp_source          (cfg_stamp_source),
+    .stamp_residence_shadow_reg(stamp_residence_shadow_reg),
+    .cfg_stamp_residence       (cfg_stamp_residence)
 );
