@@ -24,7 +24,8 @@ module mcq_ingress_check #(
     input wire [`MCQ_CLASS_W-1:0] m_row_class,
     input wire [`MCQ_WORDS_W-1:0] m_row_words,
     input wire [`MCQ_UNITS_W-1:0] m_row_units,
-    input wire                    m_row_mark
+    input wire                    m_row_mark,
+    input wire                    m_row_stamped
 );
 
   // Arm the checks after the first reset
@@ -49,6 +50,7 @@ module mcq_ingress_check #(
   logic [`MCQ_UNITS_W-1:0] units_reg;
   logic [`MCQ_WORDS_W-1:0] slice_reg;
   logic                    mark_reg;
+  logic                    stamped_reg;
   logic [`MCQ_WORDS_W-1:0] beat_count;
   logic [`MCQ_WORDS_W-1:0] declared;
   logic [   NUM_PORTS-1:0] gang_bits;
@@ -86,12 +88,13 @@ module mcq_ingress_check #(
       open_reg  <= !m_row_last;
       beats_reg <= beat_count;
       if (m_row_first) begin
-        mask_reg  <= m_row_mask;
-        class_reg <= m_row_class;
-        words_reg <= m_row_words;
-        units_reg <= m_row_units;
-        slice_reg <= m_row_beats;
-        mark_reg  <= m_row_mark;
+        mask_reg    <= m_row_mask;
+        class_reg   <= m_row_class;
+        words_reg   <= m_row_words;
+        units_reg   <= m_row_units;
+        slice_reg   <= m_row_beats;
+        mark_reg    <= m_row_mark;
+        stamped_reg <= m_row_stamped;
       end
     end
   end
@@ -153,11 +156,12 @@ module mcq_ingress_check #(
       m_row_valid |-> (m_row_mask & gang_bits) == expected_gang_mask);
 
   // Packet fields hold for the whole packet
+  // The stamped flag is among them, so a commit never splits a packet.
   a_fields_stable :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed)
       m_row_valid && !m_row_first |-> (m_row_mask & ~gang_bits) == (mask_reg & ~gang_bits)
       && m_row_class == class_reg && m_row_words == words_reg && m_row_units == units_reg
-      && m_row_mark == mark_reg && m_row_beats == slice_reg);
+      && m_row_mark == mark_reg && m_row_beats == slice_reg && m_row_stamped == stamped_reg);
 
   c_packet_short :
   cover property (@(posedge core_clk) disable iff (core_rst || !armed)
@@ -187,5 +191,6 @@ bind mcq_ingress mcq_ingress_check #(
     .m_row_class     (m_row_class),
     .m_row_words     (m_row_words),
     .m_row_units     (m_row_units),
-    .m_row_mark      (m_row_mark)
+    .m_row_mark      (m_row_mark),
+    .m_row_stamped   (m_row_stamped)
 );

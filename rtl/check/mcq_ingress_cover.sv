@@ -20,7 +20,17 @@ module mcq_ingress_cover #(
     input wire                       start_kept,
     input wire [   `MCQ_CLASS_W-1:0] in_class,
     input wire                       length_error,
-    input wire                       evt_plane_reg
+    input wire                       evt_plane_reg,
+    input wire                       cfg_row_gang,
+    input wire                       cfg_stamp_residence,
+    input wire                       hdr_stamped_reg,
+    input wire                       pkt_stamped_reg,
+    input wire                       gang_emit,
+    input wire                       gang_first,
+    input wire                       gang_last,
+    input wire                       gang_stamped,
+    input wire                       emit,
+    input wire                       emit_last
 );
 
   localparam [`MCQ_HDR_MASK_W-1:0] PORT_BITS = {`MCQ_HDR_MASK_W{1'b1}} >> (`MCQ_HDR_MASK_W - NUM_PORTS);
@@ -133,25 +143,56 @@ module mcq_ingress_cover #(
   c_plane_drop :
   cover property (@(posedge core_clk) disable iff (core_rst || !armed) evt_plane_reg);
 
+  // Stamped packets of a port row and of a gang lane
+  c_stamped_port :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed)
+      start_kept && hdr_stamped_reg);
+
+  c_stamped_gang :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed)
+      cfg_row_gang && gang_emit && gang_first && gang_stamped);
+
+  // A packet that ends under an enable other than its own
+  // The enable was committed while the packet was open, and the packet
+  // kept the decision of its header.
+  c_residence_mid_packet_port :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed)
+      !cfg_row_gang && emit && emit_last && !start && pkt_stamped_reg != cfg_stamp_residence);
+
+  c_residence_mid_packet_gang :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed)
+      cfg_row_gang && gang_emit && gang_last && !gang_first
+      && gang_stamped != cfg_stamp_residence);
+
 endmodule
 
 bind mcq_ingress_core mcq_ingress_cover #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_ingress_cover (
-    .core_clk      (core_clk),
-    .core_rst      (core_rst),
-    .hdr_mask      (hdr_mask),
-    .hdr_len       (hdr_len),
-    .hdr_class     (hdr_class),
-    .hdr_crc       (hdr_crc),
-    .cfg_mode      (cfg_mode),
-    .cfg_out_enable(cfg_out_enable),
-    .reject_bits   (reject_bits),
-    .crc_calc      (crc_calc),
-    .class_count   (class_count),
-    .start         (start),
-    .start_kept    (start_kept),
-    .in_class      (in_class),
-    .length_error  (length_error),
-    .evt_plane_reg (evt_plane_reg)
+    .core_clk           (core_clk),
+    .core_rst           (core_rst),
+    .hdr_mask           (hdr_mask),
+    .hdr_len            (hdr_len),
+    .hdr_class          (hdr_class),
+    .hdr_crc            (hdr_crc),
+    .cfg_mode           (cfg_mode),
+    .cfg_out_enable     (cfg_out_enable),
+    .reject_bits        (reject_bits),
+    .crc_calc           (crc_calc),
+    .class_count        (class_count),
+    .start              (start),
+    .start_kept         (start_kept),
+    .in_class           (in_class),
+    .length_error       (length_error),
+    .evt_plane_reg      (evt_plane_reg),
+    .cfg_row_gang       (cfg_row_gang),
+    .cfg_stamp_residence(cfg_stamp_residence),
+    .hdr_stamped_reg    (hdr_stamped_reg),
+    .pkt_stamped_reg    (pkt_stamped_reg),
+    .gang_emit          (gang_emit),
+    .gang_first         (gang_first),
+    .gang_last          (gang_last),
+    .gang_stamped       (gang_stamped),
+    .emit               (emit),
+    .emit_last          (emit_last)
 );

@@ -18,7 +18,9 @@ module mcq_ingress_gang_check #(
     input wire [NUM_PORTS*`MCQ_UNITS_W-1:0] row_units,
     input wire [NUM_PORTS*`MCQ_CLASS_W-1:0] row_class,
     input wire [             NUM_PORTS-1:0] row_mark,
-    input wire [             NUM_PORTS-1:0] row_error
+    input wire [             NUM_PORTS-1:0] row_error,
+    input wire [ NUM_PORTS*`MCQ_TIME_W-1:0] row_stamp,
+    input wire [             NUM_PORTS-1:0] row_stamped
 );
 
   localparam GANG_LANES = 4;
@@ -84,6 +86,13 @@ module mcq_ingress_gang_check #(
             && row_class[MEMBER*`MCQ_CLASS_W+:`MCQ_CLASS_W] == row_class[LEADER*`MCQ_CLASS_W+:`MCQ_CLASS_W]
             && row_mark[MEMBER] == row_mark[LEADER]);
 
+        // Every slice of a packet carries the leader's stamp and decision
+        a_lane_stamp :
+        assert property (@(posedge core_clk) disable iff (core_rst || !armed)
+            cfg_gang_active[group] && row_valid[LEADER] |->
+            row_stamped[MEMBER] == row_stamped[LEADER] && (!row_first[LEADER] ||
+            row_stamp[MEMBER*`MCQ_TIME_W+:`MCQ_TIME_W] == row_stamp[LEADER*`MCQ_TIME_W+:`MCQ_TIME_W]));
+
         // The last word of every slice carries one error flag
         a_lane_error :
         assert property (@(posedge core_clk) disable iff (core_rst || !armed)
@@ -123,5 +132,7 @@ bind mcq_top mcq_ingress_gang_check #(
     .row_units      (row_units),
     .row_class      (row_class),
     .row_mark       (row_mark),
-    .row_error      (row_error)
+    .row_error      (row_error),
+    .row_stamp      (row_stamp),
+    .row_stamped    (row_stamped)
 );

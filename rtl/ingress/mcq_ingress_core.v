@@ -16,6 +16,7 @@ module mcq_ingress_core #(
     input  wire [    NUM_PORTS/4-1:0] cfg_gang_block,
     input  wire [`MCQ_PLANE_ID_W-1:0] cfg_plane_id,
     input  wire                       cfg_plane_check,
+    input  wire                       cfg_stamp_residence,
     output wire                       m_gang_ack,
     output wire                       s_fifo_ready,
     input  wire                       s_fifo_empty,
@@ -36,7 +37,8 @@ module mcq_ingress_core #(
     output wire [   `MCQ_UNITS_W-1:0] m_row_units,
     output wire                       m_row_mark,
     output wire                       m_row_error,
-    output wire [   `MCQ_STAMP_W-1:0] m_row_stamp,
+    output wire [    `MCQ_TIME_W-1:0] m_row_stamp,
+    output wire                       m_row_stamped,
     output wire                       m_evt_protocol,
     output wire                       m_evt_marked,
     output wire                       m_evt_link_loss,
@@ -61,6 +63,7 @@ module mcq_ingress_core #(
     output wire [   `MCQ_WORDS_W-1:0] m_gang_words,
     output wire [   `MCQ_UNITS_W-1:0] m_gang_units,
     output wire [   `MCQ_WORDS_W-1:0] m_gang_beats,
+    output wire                       m_gang_stamped,
     input  wire [                3:0] s_gang_ready,
     input  wire [                3:0] s_gang_seen,
     input  wire [                3:0] s_gang_error,
@@ -74,7 +77,8 @@ module mcq_ingress_core #(
     input  wire [   `MCQ_CLASS_W-1:0] s_gang_class,
     input  wire [   `MCQ_WORDS_W-1:0] s_gang_words,
     input  wire [   `MCQ_UNITS_W-1:0] s_gang_units,
-    input  wire [   `MCQ_WORDS_W-1:0] s_gang_beats
+    input  wire [   `MCQ_WORDS_W-1:0] s_gang_beats,
+    input  wire                       s_gang_stamped
 );
 
   // Size the length arithmetic
@@ -90,8 +94,8 @@ module mcq_ingress_core #(
   localparam BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam LANE_W = $clog2(GANG_LANES);
   localparam [`MCQ_HDR_MASK_W-1:0] PORT_BITS = {`MCQ_HDR_MASK_W{1'b1}} >> (`MCQ_HDR_MASK_W - NUM_PORTS);
-  localparam ROW_FLAG_W = 6;
-  localparam ROW_W = ROW_FLAG_W + `MCQ_CODE_W + NUM_PORTS + `MCQ_CLASS_W + 2 * `MCQ_WORDS_W + `MCQ_UNITS_W + `MCQ_STAMP_W;
+  localparam ROW_FLAG_W = 7;
+  localparam ROW_W = ROW_FLAG_W + `MCQ_CODE_W + NUM_PORTS + `MCQ_CLASS_W + 2 * `MCQ_WORDS_W + `MCQ_UNITS_W + `MCQ_TIME_W;
 
   // Spread the gang outputs of a mask over their lanes
   // Port columns keep their bit. An active output gang named by bit 4m takes
@@ -155,6 +159,7 @@ module mcq_ingress_core #(
   reg                         hdr_plane_reg;
   reg                         hdr_mark_reg;
   reg                         hdr_enable_reg;
+  reg                         hdr_stamped_reg;
   reg  [    `MCQ_WORDS_W-1:0] hdr_words_reg;
   reg  [    `MCQ_UNITS_W-1:0] hdr_units_reg;
   reg  [    `MCQ_WORDS_W-1:0] hdr_beats_reg;
@@ -167,6 +172,8 @@ module mcq_ingress_core #(
   wire [ `MCQ_PLANE_ID_W-1:0] plane_id_next;
   reg                         plane_check_reg;
   wire                        plane_check_next;
+  reg                         residence_reg;
+  wire                        residence_next;
   reg                         ack_reg;
   reg                         enable_reg;
   wire [       NUM_PORTS-1:0] in_mask;
@@ -188,7 +195,8 @@ module mcq_ingress_core #(
   reg                         pkt_mark_reg;
   reg                         pkt_error_reg;
   reg                         pkt_error_next;
-  reg  [    `MCQ_STAMP_W-1:0] stamp_reg;
+  reg                         pkt_stamped_reg;
+  reg  [     `MCQ_TIME_W-1:0] time_reg;
 
   // Check stage outputs
   wire                        is_word;
@@ -232,6 +240,7 @@ module mcq_ingress_core #(
   wire [    `MCQ_UNITS_W-1:0] gang_units;
   wire [    `MCQ_WORDS_W-1:0] gang_beats;
   wire                        gang_mark;
+  wire                        gang_stamped;
   wire                        gang_evt_protocol;
   wire                        gang_evt_marked;
   wire                        gang_evt_link_loss;
@@ -254,7 +263,8 @@ module mcq_ingress_core #(
   reg  [    `MCQ_UNITS_W-1:0] out_units_reg;
   reg                         out_mark_reg;
   reg                         out_error_reg;
-  reg  [    `MCQ_STAMP_W-1:0] out_stamp_reg;
+  reg  [     `MCQ_TIME_W-1:0] out_stamp_reg;
+  reg                         out_stamped_reg;
 
   reg                         evt_protocol_reg;
   reg                         evt_marked_reg;
@@ -332,6 +342,7 @@ module mcq_ingress_core #(
       .s_gang_words   (s_gang_words),
       .s_gang_units   (s_gang_units),
       .s_gang_beats   (s_gang_beats),
+      .s_gang_stamped (s_gang_stamped),
       .s_head_plane   (hdr_plane_reg),
       .m_emit         (gang_emit),
       .m_first        (gang_first),
@@ -344,6 +355,7 @@ module mcq_ingress_core #(
       .m_units        (gang_units),
       .m_beats        (gang_beats),
       .m_mark         (gang_mark),
+      .m_stamped      (gang_stamped),
       .m_evt_protocol (gang_evt_protocol),
       .m_evt_marked   (gang_evt_marked),
       .m_evt_link_loss(gang_evt_link_loss),
@@ -391,21 +403,24 @@ module mcq_ingress_core #(
   assign block_take = cfg_row_gang ? gang_take : !open_next && !drop_next;
   assign block_next = block_take ? cfg_gang_block : block_reg;
 
-  // Take the plane setting with the gang block vector
+  // Take the plane and residence settings with the gang block vector
   assign plane_id_next = block_take ? cfg_plane_id : plane_id_reg;
   assign plane_check_next = block_take ? cfg_plane_check : plane_check_reg;
+  assign residence_next = block_take ? cfg_stamp_residence : residence_reg;
 
   always @(posedge core_clk) begin
     if (core_rst) begin
       block_reg       <= {GROUPS{1'b0}};
       plane_id_reg    <= {`MCQ_PLANE_ID_W{1'b0}};
       plane_check_reg <= 1'b0;
+      residence_reg   <= 1'b0;
       ack_reg         <= 1'b0;
       enable_reg      <= 1'b0;
     end else begin
       block_reg       <= block_next;
       plane_id_reg    <= plane_id_next;
       plane_check_reg <= plane_check_next;
+      residence_reg   <= residence_next;
       ack_reg         <= block_next == cfg_gang_block;
       enable_reg      <= cfg_in_enable;
     end
@@ -459,13 +474,14 @@ module mcq_ingress_core #(
 
   always @(posedge core_clk) begin
     if (hdr_load) begin
-      hdr_drop_reg   <= hdr_drop;
-      hdr_plane_reg  <= hdr_plane_drop;
-      hdr_mark_reg   <= hdr_mark;
-      hdr_enable_reg <= cfg_in_enable;
-      hdr_words_reg  <= hdr_words;
-      hdr_units_reg  <= hdr_units;
-      hdr_beats_reg  <= hdr_beats;
+      hdr_drop_reg    <= hdr_drop;
+      hdr_plane_reg   <= hdr_plane_drop;
+      hdr_mark_reg    <= hdr_mark;
+      hdr_enable_reg  <= cfg_in_enable;
+      hdr_stamped_reg <= residence_next;
+      hdr_words_reg   <= hdr_words;
+      hdr_units_reg   <= hdr_units;
+      hdr_beats_reg   <= hdr_beats;
     end
   end
 
@@ -554,13 +570,13 @@ module mcq_ingress_core #(
       drop_reg      <= 1'b0;
       beats_reg     <= {`MCQ_WORDS_W{1'b0}};
       pkt_error_reg <= 1'b0;
-      stamp_reg     <= {`MCQ_STAMP_W{1'b0}};
+      time_reg      <= {`MCQ_TIME_W{1'b0}};
     end else begin
       open_reg      <= open_next;
       drop_reg      <= drop_next;
       beats_reg     <= beats_next;
       pkt_error_reg <= pkt_error_next;
-      stamp_reg     <= stamp_reg + 1'b1;
+      time_reg      <= time_reg + 1'b1;
     end
   end
 
@@ -579,6 +595,15 @@ module mcq_ingress_core #(
       pkt_units_reg <= hdr_units_reg;
       pkt_beats_reg <= hdr_beats_reg;
       pkt_mark_reg  <= hdr_mark_reg;
+    end
+  end
+
+  // Keep the residence decision of the open packet
+  always @(posedge core_clk) begin
+    if (core_rst) begin
+      pkt_stamped_reg <= 1'b0;
+    end else if (start_kept) begin
+      pkt_stamped_reg <= hdr_stamped_reg;
     end
   end
 
@@ -631,7 +656,7 @@ module mcq_ingress_core #(
   // columns and writes the pads of its last beat with its last word.
   always @(posedge core_clk) begin
     out_code_reg  <= code;
-    out_stamp_reg <= stamp_reg;
+    out_stamp_reg <= time_reg;
     if (cfg_row_gang) begin
       out_first_reg      <= gang_first;
       out_last_reg       <= gang_last;
@@ -644,6 +669,7 @@ module mcq_ingress_core #(
       out_units_reg      <= gang_units;
       out_beats_reg      <= gang_beats;
       out_mark_reg       <= gang_mark;
+      out_stamped_reg    <= gang_stamped;
     end else begin
       out_first_reg <= start;
       out_last_reg <= emit_last;
@@ -655,15 +681,17 @@ module mcq_ingress_core #(
       );
       out_beats_reg <= cur_beats;
       if (start) begin
-        out_class_reg <= in_class;
-        out_words_reg <= hdr_words_reg;
-        out_units_reg <= hdr_units_reg;
-        out_mark_reg  <= hdr_mark_reg;
+        out_class_reg   <= in_class;
+        out_words_reg   <= hdr_words_reg;
+        out_units_reg   <= hdr_units_reg;
+        out_mark_reg    <= hdr_mark_reg;
+        out_stamped_reg <= hdr_stamped_reg;
       end else begin
-        out_class_reg <= pkt_class_reg;
-        out_words_reg <= pkt_words_reg;
-        out_units_reg <= pkt_units_reg;
-        out_mark_reg  <= pkt_mark_reg;
+        out_class_reg   <= pkt_class_reg;
+        out_words_reg   <= pkt_words_reg;
+        out_units_reg   <= pkt_units_reg;
+        out_mark_reg    <= pkt_mark_reg;
+        out_stamped_reg <= pkt_stamped_reg;
       end
     end
   end
@@ -682,6 +710,7 @@ module mcq_ingress_core #(
     out_units_reg,
     out_mark_reg,
     out_error_reg,
+    out_stamped_reg,
     out_stamp_reg
   };
 
@@ -709,6 +738,7 @@ module mcq_ingress_core #(
           m_row_units,
           m_row_mark,
           m_row_error,
+          m_row_stamped,
           m_row_stamp} = row_out;
 
   // Drive the events
@@ -734,5 +764,6 @@ module mcq_ingress_core #(
   assign m_gang_words = hdr_words_reg;
   assign m_gang_units = hdr_units_reg;
   assign m_gang_beats = hdr_beats_reg;
+  assign m_gang_stamped = hdr_stamped_reg;
 
 endmodule

@@ -38,6 +38,7 @@ module mcq_ingress_gang #(
     input  wire [`MCQ_WORDS_W-1:0] s_gang_words,
     input  wire [`MCQ_UNITS_W-1:0] s_gang_units,
     input  wire [`MCQ_WORDS_W-1:0] s_gang_beats,
+    input  wire                    s_gang_stamped,
     input  wire                    s_head_plane,
     output wire                    m_emit,
     output wire                    m_first,
@@ -50,6 +51,7 @@ module mcq_ingress_gang #(
     output wire [`MCQ_UNITS_W-1:0] m_units,
     output wire [`MCQ_WORDS_W-1:0] m_beats,
     output wire                    m_mark,
+    output wire                    m_stamped,
     output wire                    m_evt_protocol,
     output wire                    m_evt_marked,
     output wire                    m_evt_link_loss,
@@ -145,6 +147,7 @@ module mcq_ingress_gang #(
   reg  [`MCQ_UNITS_W-1:0] pkt_units_reg;
   reg  [`MCQ_WORDS_W-1:0] pkt_beats_reg;
   reg                     pkt_mark_reg;
+  reg                     pkt_stamped_reg;
   reg                     acc_error_reg;
   reg                     acc_loss_reg;
   reg                     acc_length_reg;
@@ -393,12 +396,13 @@ module mcq_ingress_gang #(
   // Take the leader's header result
   always @(posedge core_clk) begin
     if (step_start) begin
-      pkt_mask_reg  <= s_gang_mask;
-      pkt_class_reg <= s_gang_class;
-      pkt_words_reg <= s_gang_words;
-      pkt_units_reg <= s_gang_units;
-      pkt_beats_reg <= s_gang_beats;
-      pkt_mark_reg  <= s_gang_mark;
+      pkt_mask_reg    <= s_gang_mask;
+      pkt_class_reg   <= s_gang_class;
+      pkt_words_reg   <= s_gang_words;
+      pkt_units_reg   <= s_gang_units;
+      pkt_beats_reg   <= s_gang_beats;
+      pkt_mark_reg    <= s_gang_mark;
+      pkt_stamped_reg <= s_gang_stamped;
     end
   end
 
@@ -433,6 +437,7 @@ module mcq_ingress_gang #(
   assign m_units         = pkt_units_reg;
   assign m_beats         = pkt_beats_reg;
   assign m_mark          = pkt_mark_reg;
+  assign m_stamped       = pkt_stamped_reg;
 
   // Count each gang packet once, at the leader
   // A packet cut by link loss or a disable counts as link loss only, even

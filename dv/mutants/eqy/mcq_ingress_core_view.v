@@ -10,6 +10,7 @@ module mcq_ingress_core_view #(
     input  wire [ `MCQ_MODE_W-1:0] cfg_mode,
     input  wire [   NUM_PORTS-1:0] cfg_out_enable,
     input  wire                    cfg_in_enable,
+    input  wire                    cfg_stamp_residence,
     output wire                    s_fifo_ready,
     input  wire                    s_fifo_empty,
     input  wire [ `MCQ_WORD_W-1:0] s_fifo_data,
@@ -26,7 +27,8 @@ module mcq_ingress_core_view #(
     output wire [`MCQ_UNITS_W-1:0] m_row_units,
     output wire                    m_row_mark,
     output wire                    m_row_error,
-    output wire [`MCQ_STAMP_W-1:0] m_row_stamp,
+    output wire [ `MCQ_TIME_W-1:0] m_row_stamp,
+    output wire                    m_row_stamped,
     output wire                    m_evt_protocol,
     output wire                    m_evt_marked,
     output wire                    m_evt_link_loss,
@@ -49,7 +51,8 @@ module mcq_ingress_core_view #(
   wire [`MCQ_UNITS_W-1:0] row_units;
   wire                    row_mark;
   wire                    row_error;
-  wire [`MCQ_STAMP_W-1:0] row_stamp;
+  wire [ `MCQ_TIME_W-1:0] row_stamp;
+  wire                    row_stamped;
   wire                    gang_ack;
 
   mcq_ingress_core #(
@@ -66,6 +69,7 @@ module mcq_ingress_core_view #(
       .cfg_gang_block ({(NUM_PORTS / 4) {1'b0}}),
       .cfg_plane_id   ({`MCQ_PLANE_ID_W{1'b0}}),
       .cfg_plane_check(1'b0),
+      .cfg_stamp_residence(cfg_stamp_residence),
       .m_gang_ack     (gang_ack),
       .s_fifo_ready   (s_fifo_ready),
       .s_fifo_empty   (s_fifo_empty),
@@ -87,6 +91,7 @@ module mcq_ingress_core_view #(
       .m_row_mark     (row_mark),
       .m_row_error    (row_error),
       .m_row_stamp    (row_stamp),
+      .m_row_stamped  (row_stamped),
       .m_evt_protocol (m_evt_protocol),
       .m_evt_marked   (m_evt_marked),
       .m_evt_link_loss(m_evt_link_loss),
@@ -111,6 +116,7 @@ module mcq_ingress_core_view #(
       .m_gang_words   (),
       .m_gang_units   (),
       .m_gang_beats   (),
+      .m_gang_stamped (),
       .s_gang_ready   (4'd0),
       .s_gang_seen    (4'd0),
       .s_gang_error   (4'd0),
@@ -124,11 +130,12 @@ module mcq_ingress_core_view #(
       .s_gang_class   ({`MCQ_CLASS_W{1'b0}}),
       .s_gang_words   ({`MCQ_WORDS_W{1'b0}}),
       .s_gang_units   ({`MCQ_UNITS_W{1'b0}}),
-      .s_gang_beats   ({`MCQ_WORDS_W{1'b0}})
+      .s_gang_beats   ({`MCQ_WORDS_W{1'b0}}),
+      .s_gang_stamped (1'b0)
   );
 
   // Show the written fields only for a word that selects a crosspoint
-  // A crosspoint takes the data, class, words, units, mark and stamp of a row
+  // A crosspoint takes the data, class, words, units, mark and stamps of a row
   // word only when its select bit is set, while the framing bits and the
   // error also count on a word that selects no crosspoint.
   wire row_write;
@@ -148,7 +155,8 @@ module mcq_ingress_core_view #(
   assign m_row_units = row_units & {`MCQ_UNITS_W{row_write}};
   assign m_row_mark  = row_write && row_mark;
   assign m_row_error = row_valid && row_error;
-  assign m_row_stamp = row_stamp & {`MCQ_STAMP_W{row_write}};
+  assign m_row_stamp = row_stamp & {`MCQ_TIME_W{row_write}};
+  assign m_row_stamped = row_write && row_stamped;
 
   // Show the gang acknowledge from the second cycle after reset
   // mcq_contain reads it only while a gang change is pending, and a change
