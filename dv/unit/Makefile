@@ -1,5 +1,5 @@
-# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain, mcq_cfg, mcq_colread and
-# the RAM wrapper
+# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain, mcq_cfg, mcq_colread,
+# mcq_ingress and the RAM wrapper
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
@@ -27,7 +27,7 @@ endif
 
 ifeq ($(BENCH),)
 
-BENCHES := xpoint xpoint_macros osched stats stats4 contain contain8 cfg colread ram_data ram_desc ram_data_macros ram_desc_macros
+BENCHES := xpoint xpoint_macros osched stats stats4 contain contain8 cfg colread ingress ram_data ram_desc ram_data_macros ram_desc_macros
 
 .PHONY: test list $(BENCHES) clean
 
@@ -80,6 +80,17 @@ CHECKERS_colread := mcq_check_arm.sv mcq_async_fifo_check.sv mcq_colread_check.s
 	mcq_egress_gap_check.sv
 PORTS_colread := 4
 
+# The ingress runs as one group of four lanes in a harness, which gangs them
+# or leaves them four ports, at 4 ports
+SOURCES_ingress := $(call flist,$(REPO)/rtl/common/common.f) \
+	$(call flist,$(REPO)/rtl/ingress/ingress.f) $(REPO)/rtl/top/mcq_reset.v \
+	$(UNIT_DIR)/mcq_ingress_tb.sv
+CHECKERS_ingress := mcq_check_arm.sv mcq_async_fifo_check.sv mcq_ingress_check.sv \
+	mcq_ingress_core_check.sv mcq_ingress_link_check.sv mcq_ingress_cover.sv \
+	mcq_ingress_gang_cover.sv
+DEFINES_ingress := +define+MCQ_NUM_PORTS=4
+TOPLEVEL_ingress := mcq_ingress_tb
+
 # The statistics bench runs at the full size and at the small one, where
 # the index refusals of ECC_INJECT can be reached
 UNIT_stats4 := stats
@@ -126,7 +137,7 @@ CHECK_SOURCES := $(addprefix $(REPO)/rtl/check/,$(CHECKERS_$(UNIT)))
 
 SIM := verilator
 TOPLEVEL_LANG := verilog
-COCOTB_TOPLEVEL := mcq_$(UNIT)
+COCOTB_TOPLEVEL := $(or $(TOPLEVEL_$(UNIT)),mcq_$(UNIT))
 COCOTB_TEST_MODULES := test_$(UNIT)
 COCOTB_RANDOM_SEED := $(SEED)
 VERILOG_SOURCES := $(SOURCES_$(UNIT)) $(CHECK_SOURCES)
