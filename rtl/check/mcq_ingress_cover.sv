@@ -22,6 +22,7 @@ module mcq_ingress_cover #(
     input wire                       length_error,
     input wire                       evt_plane_reg,
     input wire                       cfg_row_gang,
+    input wire [                1:0] cfg_lane,
     input wire                       cfg_stamp_residence,
     input wire                       hdr_stamped_reg,
     input wire                       pkt_stamped_reg,
@@ -161,7 +162,7 @@ module mcq_ingress_cover #(
 
   c_residence_mid_packet_gang :
   cover property (@(posedge core_clk) disable iff (core_rst || !armed)
-      cfg_row_gang && gang_emit && gang_last && !gang_first
+      cfg_row_gang && cfg_lane == 2'd0 && gang_emit && gang_last && !gang_first
       && gang_stamped != cfg_stamp_residence);
 
 endmodule
@@ -186,6 +187,7 @@ bind mcq_ingress_core mcq_ingress_cover #(
     .length_error       (length_error),
     .evt_plane_reg      (evt_plane_reg),
     .cfg_row_gang       (cfg_row_gang),
+    .cfg_lane           (cfg_lane),
     .cfg_stamp_residence(cfg_stamp_residence),
     .hdr_stamped_reg    (hdr_stamped_reg),
     .pkt_stamped_reg    (pkt_stamped_reg),
