@@ -170,9 +170,10 @@ Packets
 
 A packet is 32 to 320 bytes long in steps of 4 bytes and takes
 ``ceil(length / 32)`` words, 1 to 10. The switch never segments a packet and
-delivers every word unchanged, the header word included. The one exception
-is the source field of the header, which the switch writes while source
-stamping is on (see *Source stamping*).
+delivers every word unchanged, the header word included. The exceptions are
+the source and residence fields of the header, which the switch writes while
+source or residence stamping is on (see *Source stamping* and *Residence
+stamping*).
 
 Fabric header
 ~~~~~~~~~~~~~
@@ -231,8 +232,9 @@ field and what the switch delivers in it.
      - Unchanged
    * - ``[103:88]``
      - residence
-     - Zero. Reserved for a later feature
-     - Unchanged
+     - Zero
+     - For a packet stamped at ingress, its residence in core cycles,
+       saturating at 0xFFFF (see *Residence stamping*). Otherwise unchanged
    * - ``[127:104]``
      - reserved
      - Zero
@@ -465,13 +467,17 @@ inject errors by flipping bits of a stored word in the RAM wrapper's array.
      - Contents
    * - ``[72l+71:72l]``
      - Lane ``l`` (0 to 3): ``{check[7:0], data[64l+63:64l]}``
-   * - ``[303:288]``
-     - Arrival timestamp, first words only (core-cycle counter)
-   * - ``[304]``
+   * - ``[311:288]``
+     - Arrival stamp, first words only (24-bit core-cycle count, see
+       *Residence stamping*)
+   * - ``[312]``
      - Packet error flag, last words only
-   * - ``[305]``
-     - XOR of bits ``[304:288]``
-   * - ``[319:306]``
+   * - ``[313]``
+     - Stamped flag, first words only: the ingress decided to stamp the
+       packet's residence
+   * - ``[314]``
+     - XOR of bits ``[313:288]``
+   * - ``[319:315]``
      - Zero
 
 A corrected word is delivered corrected and counted in ``ECC_CORR``, and the
@@ -835,7 +841,8 @@ effect only after a commit, and reads back the last value written).
      - ``STAMP_CTRL``
      - SH
      - 0
-     - ``[0]`` source stamping enable. Global commit
+     - ``[0]`` source stamping enable, ``[1]`` residence stamping
+       enable. Global commit
    * - 0x100 + 8r
      - ``ROW_MODE``
      - SH
@@ -972,11 +979,11 @@ low word is read between the two.
        reset cuts at the port is still counted
    * - 0xB0
      - ``MAX_RES``
-     - ``[15:0]`` largest residence time on output ``p`` since the last
-       read, in core cycles from the first word's arrival at the core to the
-       core cycle of its read command, modulo 65,536. The arrival is the
-       first word's stamp as read, so a first word with a side parity
-       failure can give a wrong residence. Cleared by a read
+     - ``[15:0]`` largest residence on output ``p`` since the last read,
+       taken for every packet whose first word the output reads, stamped or
+       not, and saturating at 0xFFFF (see *Residence stamping*). The
+       arrival is the first word's stamp as read, so a first word with a
+       side parity failure can give a wrong residence. Cleared by a read
    * - 0xB4
      - ``ECC_DATA_CORR``
      - Corrected data words read in column ``p``
@@ -1119,10 +1126,14 @@ because its target is the shadow value at the commit (see *Gang commit*).
      - Global
      - By each ingress at its next packet boundary, so a packet is judged
        under one setting (see *Requests that meet*)
-   * - ``STAMP_CTRL``
+   * - ``STAMP_CTRL`` bit 0
      - Global
      - By each column at the read command of a header word (see *Requests
        that meet*)
+   * - ``STAMP_CTRL`` bit 1
+     - Global
+     - By each ingress at its next packet boundary, and decided per packet
+       at the header check, as ``PLANE_ID`` (see *Requests that meet*)
    * - ``GANG``
      - Global
      - In two steps, once the group is empty (see *Gang commit*)
@@ -1744,6 +1755,143 @@ P x line rate is P times the line rate of a port.
        losses of each destination balance per output copy against that
        plane's counters (see *Losses per output copy*)
 
+Residence stamping
+------------------
+
+While residence stamping is on, the switch writes into the residence field
+``tdata[103:88]`` of a packet's header word the number of core cycles that
+the packet waited inside the switch before its output began to read it. You
+turn it on with ``STAMP_CTRL`` bit 1 and a ``GLOBAL_COMMIT``. It is off after
+a core reset, and while it is off nothing seen at the ports changes.
+
+Residence
+~~~~~~~~~
+
+The residence R of a packet at an output is the number of core cycles from
+its arrival to the read command of its first word at that output.
+
+- The arrival is the core cycle in which the first word is taken out of the
+  16-word ingress FIFO. For a packet from an input gang it is the core cycle
+  in which the first beat is taken out of the four lanes together, which
+  waits for the latest lane.
+- The read command is issued by the output's scheduler once it has chosen
+  the packet, the word has been written and the egress FIFO has room for
+  it.
+
+R therefore contains the wait in the crosspoint and, in a store-and-forward
+column, the wait for the last word, but not the time that the word then
+spends in the egress FIFO. ``MAX_RES`` takes the same R for every packet
+whose first word the output reads, stamped or not.
+
+The field holds R when R is below 65,536 and 0xFFFF otherwise, however long
+the packet was held, also for holds of 2^24 core cycles (about 37 ms) and
+more. A field of 0xFFFF therefore means 65,535 core cycles or more.
+``MAX_RES`` saturates in the same way.
+
+Decision and field
+~~~~~~~~~~~~~~~~~~
+
+Each packet is decided once, at the ingress header check, under the setting
+that its ingress holds then. The ingress takes the committed setting at its
+packet boundaries together with ``PLANE_ID``, so a commit never splits a
+packet (see *Requests that meet*), and the leader of an input gang decides
+for every lane. A packet decided as stamped has the field written at every
+output of its mask, even if stamping is turned off before the packet is
+read. A packet decided as not stamped leaves with bits ``[103:88]`` as you
+sent them, even if stamping is turned on in the meantime. Stamping changes
+no other bit of the header word and no other word of the packet.
+
+The column writes the field after ECC correction, so the field is exact even
+when the stored header word had an error there, whether corrected or not.
+Each copy of a multicast packet is read by its own output and carries its
+own residence. For an output gang the header is lane 0's first word, and R is
+taken at the read command of the beat that carries it.
+
+The stored first word keeps the arrival and the decision in its side bits
+(see *Data protection*). A first word whose side bits fail their parity is
+delivered errored, and both are used as read, so its field can be wrong, or
+written or left against the decision, and so can its ``MAX_RES`` value. An
+``ECC_INJECT`` of the side bits flips bit 0 of the stored arrival, so a
+stamped packet below saturation then reads one more or one less than its
+residence.
+
+Port-to-port time
+~~~~~~~~~~~~~~~~~
+
+The time from port to port is the residence, plus a fixed offset D, plus the
+egress wait E of the first word, plus a crossing term of at most U. With T_c
+the core clock period and T_l the link clock period, the terms are these:
+
+- T is the time in link cycles from the link cycle in which the first word is
+  accepted at the ingress port to the link cycle in which it moves at the
+  egress port. For an input gang the count starts at the link cycle in which
+  the last word of the first beat is accepted, on whichever lane is latest.
+  For an output gang it ends when the first word of lane 0 moves.
+- D is 9 T_c + 3 T_l plus the rows of the table below that apply.
+- E is the egress wait in link cycles, measured as described below.
+- U is 2 T_l.
+
+For every stamped packet whose field F is below 0xFFFF, T x T_l - F x T_c - D
+lies between zero and E x T_l + U. For a field of 0xFFFF only the lower
+bound applies, with F taken as 65,535.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 72 28
+
+   * - Part of the path
+     - Offset
+   * - Ingress FIFO synchronizer and pop, from the first core clock edge
+       after the accepting link edge
+     - 2 T_c
+   * - Read command to the egress FIFO write (RAM read, read tree, ECC
+       decode, egress entry)
+     - 7 T_c
+   * - Egress FIFO synchronizer, start and port register, from the first
+       link clock edge after the write
+     - 3 T_l
+   * - The start waits for a second word, because the first word is not the
+       last one on its port or lane (a packet of two or more words at a
+       port, or of five or more words at an output gang)
+     - T_c
+   * - The packet comes from an input gang, whose lanes are popped in lock
+       step
+     - T_c
+
+With the clocks of the testbench (T_c = 2,222 ps, T_l = 2,560 ps) D is
+27,678 ps for a one-word packet between two ports, and U is 5,120 ps.
+
+The crossing term is the time from the accepting link edge to the next core
+edge (up to one core cycle) plus the time from the egress FIFO write to the
+next link edge (up to one link cycle). A cut-through packet can add one core
+cycle to it when its first word is read before its second word is written
+and the second word is written two core cycles after the first. That only
+happens when the first term is below T_l - T_c, so the sum stays within
+2 T_l. These figures hold for the RTL in simulation. In silicon a
+synchronizer that resolves late adds up to one cycle of its own clock at
+each crossing.
+
+The egress wait E is the time that the first word waits behind earlier words
+and for ``m_axis_tready``. When the read command of the first word is
+issued, at most 16 earlier words (a full egress FIFO and the port register)
+can still be waiting to leave that port. You measure E at the egress port, or
+at lane 0 of an output gang, as follows:
+
+1. Start at the link cycle before the one in which the first word moves,
+   and go back one link cycle at a time.
+2. Count every cycle in which ``m_axis_tvalid`` is high, whether the word
+   shown moved or was held by ``m_axis_tready`` low, and whether it is an
+   earlier word or the first word itself.
+3. Stop at the first cycle in which ``m_axis_tvalid`` is low, or at the
+   cycle in which the 17th earlier word moved, and do not count that cycle.
+
+E is therefore 0 when ``m_axis_tvalid`` was low in the link cycle before the
+first word was offered and ``m_axis_tready`` was high when it was offered.
+The first packet that a port or lane sends after a core or link reset can
+take one link cycle more, so add T_l to its upper bound. The bound does not
+apply to a packet closed by a filler word, or to a first word held at the
+egress port through a link reset.
+
 Requests that meet
 ------------------
 
@@ -1879,7 +2027,8 @@ Requests that meet
        once, under one setting, on every lane of an input gang. A packet
        whose first word is accepted at its port 8 or more core cycles after
        the write completes is therefore judged under the new setting
-   * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` and the read of a header word
+   * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` bit 0 and the read of a header
+       word
      - A header word whose read command is issued before the write
        completes is stamped under the old setting, one issued within 8 core
        cycles after under either, and every later one under the new. A
@@ -1887,6 +2036,31 @@ Requests that meet
        has the old stamping, and a packet whose first word is accepted at
        its input 8 or more core cycles after has the new one. The copies of
        a multicast packet in that window can differ
+   * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` bit 1 and a header check
+     - A header that reaches the check before the write completes is
+       decided under the old setting, one that reaches it within 8 core
+       cycles after under either, and every later one under the new. A
+       packet whose first word is accepted at its port 8 or more core
+       cycles after the write completes is therefore decided under the new
+       setting. The decision holds for every copy, whatever the setting when
+       the copy is read, so either every copy of a multicast packet is
+       stamped or none is
+   * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` bit 1 and the first beat of an
+       input gang
+     - The leader decides for every lane when its header reaches the check
+       on lane 0, with the same window as for a port. The other lanes do
+       not take part, so a packet whose header is accepted on lane 0 8 or
+       more core cycles after the write completes is decided under the new
+       setting even if its first beat waits for a late lane. Its arrival is
+       still the core cycle of that first beat
+   * - One ``GLOBAL_COMMIT`` that changes ``STAMP_CTRL`` bits 0 and 1
+     - Each bit follows its own rule. Bit 1 is decided at the header check
+       and bit 0 at the read command of the header word, so a packet that
+       is inside the switch at the commit can be stamped under the new
+       setting of one bit and the old setting of the other. A packet whose
+       first word is accepted at its input 8 or more core cycles after the
+       write completes has both new settings, and one whose header word
+       leaves its port before the write completes has both old ones
    * - Row or column commit naming a member of an active gang
      - Accepted, and the gang keeps the leader's settings. A column commit
        loads the member column's own settings at once. A row commit is held
@@ -1949,7 +2123,8 @@ its filler is not sent, because the link layer outside restarts at a packet
 boundary and would take a filler as a stray one-word errored packet. A filler
 that left first has already ended the packet the receiver was in. The ingress
 framing is cleared, so the first word accepted after the reset starts a
-packet.
+packet. The core-cycle time base of residence stamping restarts at zero with
+the reset, which no packet outlives.
 
 The adapters and their link transmit paths must be flushed with a core reset.
 Each adapter restarts at a packet boundary with full free space and every
