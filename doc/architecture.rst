@@ -85,8 +85,8 @@ Units
        command issue, egress credit
    * - ``mcq_colread``
      - N
-     - Three-stage read tree, SECDED decode, poison marking, source stamp,
-       16-word core-to-link egress FIFO, egress port
+     - Three-stage read tree, SECDED decode, poison marking, source and
+       residence stamps, 16-word core-to-link egress FIFO, egress port
    * - ``mcq_credit``
      - N
      - Cumulative counts, changed-first pick, refresh sweep, word packing,
@@ -155,8 +155,8 @@ Buses
      - Ingress to every crosspoint of the row
      - Encoded word (288 bits), write mask of the word, first, last, beat
        first, beat last, beats, class, declared words and 4-byte units,
-       discard mark, error (last word), arrival stamp (first word). Four
-       register stages, never stalls
+       discard mark, error (last word), 24-bit arrival stamp and stamped
+       flag (first word). Four register stages, never stalls
    * - Push
      - Crosspoint to scheduler
      - One descriptor per cycle: class, tag, words, units, mark, errored,
@@ -171,8 +171,9 @@ Buses
        first, last, words to free. One command per core cycle
    * - Read data
      - Crosspoints to the reader
-     - 320-bit RAM word of the selected crosspoint, zero from all others,
-       two cycles after the command
+     - 320-bit RAM word of the selected crosspoint, with the aged side bit
+       set on an old first word, zero from all others, two cycles after the
+       command
    * - Departures
      - Crosspoints to the row's credit unit
      - One pulse with the class per freed packet, four register stages
@@ -328,7 +329,7 @@ Crosspoint
      - Size
      - Mapping on ASAP7
    * - Data RAM
-     - 128 x 320: code, stamp, error flag, side parity
+     - 128 x 320: code, stamp, error flag, stamped flag, side parity
      - Five 128 x 64 fakeregfile macros (1R1W)
    * - Descriptor RAM
      - 128 x 21: units, error, mark, tag, SECDED check
@@ -336,7 +337,8 @@ Crosspoint
    * - Registers
      - Per class: write, read, descriptor write and push indexes, used
        words, complete-unpushed count, window credit, head age, the tags of
-       up to 8 pushed packets. One open-packet record
+       up to 8 pushed packets, the two counts of the age guard. One
+       open-packet record
      - Flops
 
 Each class owns a circular region of the data RAM, given per row by base and
@@ -588,10 +590,7 @@ to the FIFO. The filler entry has zero data with last and error set. The
 column reader reports one output event per packet whose last word enters the
 FIFO, with the class, the header length from ``tdata[47:32]`` of the first
 word and the poison flag. A filler entry reports none. For each first word it
-also reports the residence time, taken as its own core-cycle counter minus
-the word's stamp minus the 5 cycles from the read command to the tree
-output. The counter starts at zero with the core reset and advances every
-cycle, exactly as the ingress stamp counter does, so the two agree.
+also reports the saturated residence (see *Residence stamping*).
 
 Credit return
 ~~~~~~~~~~~~~
@@ -1044,6 +1043,149 @@ the 5-bit row and the stamp bit through its five metadata stages (30 flops at
 ``mcq_stats`` adds 32 counter bits per port, and ``mcq_cfg`` eight register
 bits. No cycle is added to the cut-through path, because the compare and the
 multiplexer sit inside existing stages.
+
+Residence stamping
+------------------
+
+Residence stamping keeps the two points at which the switch already timed
+``MAX_RES``: the arrival stamp that the ingress puts on every first word,
+and the read command of that word at the column. The stamp is widened to 24
+bits, a side flag records the ingress decision, and each crosspoint guards
+against a difference that has wrapped. The column reader writes the
+saturated residence into the header word in the stage that already writes
+the source field, so no cycle is added to the cut-through path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cfg_stamp_residence``
+     - Cfg to ingress, through the top and the port
+     - Registered active value of ``STAMP_CTRL`` bit 1
+   * - ``m_row_stamp``, ``m_row_stamped``
+     - Row bus
+     - 24-bit arrival stamp and the ingress decision, with the first word
+   * - ``s_age_tick``
+     - Column to its crosspoints
+     - One-cycle pulse at every toggle of bit 22 of the column's time base,
+       registered once in the column
+   * - Side bit 27 (aged)
+     - Crosspoint read data to the reader
+     - The first word read belongs to a packet held at the tick before
+       last
+   * - ``m_evt_res_time``
+     - Column reader to stats
+     - Saturated 16-bit residence of every first word read
+
+Time base
+~~~~~~~~~
+
+Every ingress and every column reader keeps a 24-bit core-cycle counter,
+cleared by the core reset and advanced in every cycle, so all of them hold
+the same value. The ingress decides stamping in its check stage, under the
+setting that it takes at a packet boundary with the gang block vector and
+the plane setting. An input gang is decided by its leader, whose slice
+holds the header word. The row bus carries the counter value of the check
+stage and the decision with the first word. The check stage comes one cycle
+after the pop (for an input gang, after the lock-step pop of the first
+beat), and the column reader's residence is its own
+counter at the tree output, less the stamp, less the 5 cycles from the read
+command to the tree output. The difference is therefore the count of core
+cycles from the pop to the read command that the interface specification
+defines.
+
+Side bits
+~~~~~~~~~
+
+The 32 side bits above the 288 code bits of a crosspoint word are laid out
+as follows. The parity covers the stamp and the stamped flag, so a flipped
+bit of either makes the word uncorrectable rather than silently changing a
+residence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Side bits
+     - Contents
+   * - ``[23:0]``
+     - Arrival stamp, on first words only, zero on every other word
+   * - ``[24]``
+     - Packet error flag, on last words
+   * - ``[25]``
+     - Stamped: the ingress decided to stamp the packet, on first words
+       only
+   * - ``[26]``
+     - Even parity, so the XOR of bits ``[26:0]`` is zero on every stored
+       word
+   * - ``[27]``
+     - Aged. Stored as zero, and set by the crosspoint on its read data
+       only, outside the parity
+   * - ``[31:28]``
+     - Zero
+
+Age guard
+~~~~~~~~~
+
+A difference of 24 bits wraps after 2^24 core cycles (about 37 ms). An
+egress held inside a packet that long leaves the packets behind it waiting
+with no timeout, and without a guard one of them would read a small
+residence when the hold ends. Each column therefore pulses ``s_age_tick``
+at every toggle of bit 22 of its time base, once every 2^22 core cycles
+(about 9.3 ms), with the same delay to every crosspoint of the column.
+
+At every tick a crosspoint records, for each class, how many of its packets
+were held at the previous tick and how many are held now. It keeps two
+counts per class: the packets still held that were held at the last tick,
+and those still held that were held at the tick before last. A tick moves
+the first count into the second and loads the first with the packets held
+now. Every free of the class (the last word read, or a discard) takes one
+from each count that is not zero. When the crosspoint reads the first word
+of a packet while the second count of its class is not zero, it sets the
+aged bit on the read data.
+
+The guard needs no search of the RAM, because a class frees its packets in
+arrival order without exception. The packets held at a tick are therefore
+always the oldest ones of their class, and a count says exactly which they
+are. The packet whose first word is read is the oldest one not yet freed,
+so it is one of them exactly when the count is not zero. Discards, drains
+with discard and stuck-egress frees all keep that order. A row apply, which
+comes only while the crosspoint is empty, and the clear of a stopped
+crosspoint, which drops every packet it holds, zero both counts. The reader
+looks at the aged bit only on a header word, and in a set only the
+crosspoint that holds word 0 is read for it, so the aged bits of member
+crosspoints are never used.
+
+A packet with the aged bit was held at the tick before last, so it has
+waited at least one tick period, 2^22 core cycles, far above 65,535. A
+packet without it was written after the tick before last, so it is read
+less than two tick periods after that write, and its arrival came only the
+few cycles of the row bus before the write. It is therefore younger than
+2^23 plus a few core cycles, well below 2^24, so its 24-bit difference is
+exact and the compare against 65,536 decides its saturation.
+
+Column reader
+~~~~~~~~~~~~~
+
+The column reader forms the 24-bit difference beside the ECC decode of the
+tree output. The residence is 0xFFFF when the aged bit is set or the
+difference is 65,536 or more, and the low 16 bits of the difference
+otherwise. In the stage that builds the egress entry from the corrected
+word, a first word whose stamped side bit is set takes this value in bits
+``[103:88]``, with the source field when that is stamped too. A member
+column of an output gang never writes it, because only lane 0 reads a header
+word. The value goes to ``MAX_RES`` for every first word read, stamped or
+not, and ``mcq_stats`` keeps the largest, so the register saturates as its
+inputs do.
+
+The stamped flag carries the ingress decision to every output. Every copy
+of a multicast packet therefore follows one decision, and a commit that
+lands while a packet waits changes nothing for it, so a packet that was not
+stamped keeps the bits that its adapter sent and no output writes a time
+over them.
 
 Budgets
 -------

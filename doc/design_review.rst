@@ -572,8 +572,9 @@ one-cycle loop at 450 MHz.
 
 Rows 49 to 53 came from a review of plane spraying, residence stamping and
 congestion marking before their RTL was written, by a reader given only the
-requirements and the architecture plan. Residence stamping and congestion
-marking are not built yet, so their header fields are only reserved.
+requirements and the architecture plan. Rows 50 and 51 concern residence
+stamping. Congestion marking is not built yet, so its header bit is only
+reserved.
 
 .. list-table::
    :header-rows: 1
@@ -609,21 +610,30 @@ marking are not built yet, so their header fields are only reserved.
        move the offset by 0 to 17 core cycles.
      - Target miss, unverifiable
      - Residence runs from arrival to the first word's read command, as
-       ``MAX_RES`` does. The test checks a bound: the port-to-port time less
-       the stated offset less the residence lies between zero and the
-       egress wait plus the crossing uncertainty.
-     - Not yet built: residence stamping is a later feature
+       ``MAX_RES`` does. The specification states the fixed offset (9 core
+       cycles and 3 link cycles, plus one core cycle for a start on two
+       words and one for an input gang), the crossing uncertainty (2 link
+       cycles) and how a testbench measures the egress wait at the port. The
+       test checks a bound: the port-to-port time less the offset less the
+       residence lies between zero and the egress wait plus the
+       uncertainty.
+     - ``test_residence`` (the bound on every stamped packet unloaded, at
+       full load, behind a held egress, and at input gangs with skewed
+       lanes)
    * - 51
      - A 24-bit stamp wraps. An egress held inside a packet for
        2^24 + 5,000 core cycles (37 ms) leaves the packet behind it unable to
        time out, and on release it reads about 5,000 instead of 0xFFFF in
        the header and in ``MAX_RES``.
      - Wrong reported value
-     - Each crosspoint latches its newest packet tag at every toggle of stamp
-       bit 22. A packet at or before the tag latched two toggles earlier
-       reads 0xFFFF, and every younger packet's 24-bit difference is exact.
-       ``MAX_RES`` saturates too.
-     - Not yet built: residence stamping is a later feature
+     - Each crosspoint records its packets at every toggle of bit 22 of the
+       24-bit time base, as a count per class, because a class frees in
+       arrival order. A packet held at the tick before last reads 0xFFFF,
+       and every younger packet is under 2^23 cycles plus a few old, so its
+       24-bit difference is exact. ``MAX_RES`` saturates too.
+     - A unit bench of the crosspoint and the column reader that holds a
+       packet past 2^24 core cycles at the real stamp width, and a
+       top-level hold that saturates (``test_residence``)
    * - 52
      - A column threshold in words marks nothing on rows whose class region
        is smaller. A threshold of 48 words marks a two-class row's 64-word
