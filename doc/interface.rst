@@ -1873,8 +1873,8 @@ each crossing.
 
 The egress wait E is the time that the first word waits behind earlier words
 and for ``m_axis_tready``. When the read command of the first word is
-issued, at most 16 earlier words (a full egress FIFO and the port register)
-can still be waiting to leave that port. You measure E at the egress port, or
+issued, at most 16 earlier words (the other 15 entries of the egress FIFO
+and the port register) can still be waiting to leave that port. You measure E at the egress port, or
 at lane 0 of an output gang, as follows:
 
 1. Start at the link cycle before the one in which the first word moves,
