@@ -27,6 +27,10 @@ CORE_PERIOD_PS = 2222
 LINK_PERIOD_PS = 2560
 COUNTER_BITS = (1 << D["STAT_W"]) - 1
 
+# Residence enable in STAMP_CTRL, from the software header once it names it
+STAMP_RESIDENCE = (regs.STAMP_RESIDENCE if "STAMP_RESIDENCE" in regs
+                   else 1 << D["STAMP_RESIDENCE"])
+
 # Run seed that leaves every test on its own fixed seed
 DEFAULT_RUN_SEED = 1
 
@@ -114,6 +118,7 @@ class FabricEnv:
         self.credit_open = True
         self.in_reset = True
         self.credit_held = {}
+        self.residence = None
 
         # Statistics and interrupt model
         self.stats = StatsModel(self.num_ports)
@@ -365,6 +370,8 @@ class FabricEnv:
             self.in_words[port] += 1
             self.in_packet[port] = True
             packet = self.inflight[port][0] if self.inflight[port] else None
+            if self.residence is not None and self.in_words[port] == 1 and packet is not None:
+                self.residence.first_word_in(port, packet)
             if (last >> port) & 1:
                 self.in_packet[port] = False
                 self.in_words[port] = 0
@@ -834,13 +841,35 @@ class FabricEnv:
         value = (plane_id << regs.PLANE_ID_SHIFT) & regs.PLANE_ID_MASK
         value |= regs.PLANE_CHECK if check else 0
         await self.write_reg(regs.REG_PLANE_ID, value)
-        await self.write_reg(regs.REG_STAMP_CTRL, regs.STAMP_SOURCE if stamp_source else 0)
+        await self.write_reg(regs.REG_STAMP_CTRL, self.stamp_value(stamp_source,
+                                                                  self.model.stamp_residence))
         start = get_sim_time("ps")
         await self.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
         end = get_sim_time("ps")
         self.model.set_plane(plane_id, check, stamp_source)
         self.log.info("plane: PLANE_ID %#05x and STAMP_CTRL %d committed at link cycle %d",
                       value, int(stamp_source), self.cycle)
+        return start, end
+
+    @staticmethod
+    def stamp_value(source, residence):
+        return (regs.STAMP_SOURCE if source else 0) | (STAMP_RESIDENCE if residence else 0)
+
+    async def commit_stamping(self, residence, source=None):
+        """Write STAMP_CTRL and commit it, and return the commit write in ps.
+
+        Source stamping keeps its setting unless given. The model follows at
+        once, as for commit_plane.
+        """
+        source = self.model.stamp_source if source is None else source
+        await self.write_reg(regs.REG_STAMP_CTRL, self.stamp_value(source, residence))
+        start = get_sim_time("ps")
+        await self.write_reg(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        end = get_sim_time("ps")
+        self.model.stamp_source = source
+        self.model.stamp_residence = residence
+        self.log.info("stamping: STAMP_CTRL source %d residence %d committed at link cycle %d",
+                      int(source), int(residence), self.cycle)
         return start, end
 
     # Registers

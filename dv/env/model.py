@@ -1,6 +1,7 @@
 """Transaction model of the fabric: packets, header checks and outcomes."""
 
 from dataclasses import dataclass, field
+from typing import NamedTuple
 
 from crc16 import crc16
 from gang import LANES, beats_of, group_of, reassemble, split_packet
@@ -38,7 +39,18 @@ SEQ_LSB = D["HDR_SEQ_LSB"]
 SEQ_BITS = (1 << D["HDR_SEQ_W"]) - 1
 SOURCE_LSB = D["HDR_SOURCE_LSB"]
 SOURCE_BITS = (1 << D["HDR_SOURCE_W"]) - 1
+RES_LSB = D["HDR_RES_LSB"]
+RES_BITS = (1 << D["HDR_RES_W"]) - 1
+RES_SATURATED = D["RES_SATURATED"]
 HEADER_W = D["HDR_W"]
+
+# Residence bound: the fixed offset in core and link cycles, each with one core
+# cycle more for a start on two words and for an input gang, the crossing term
+# in link cycles, and the earlier words that an egress wait can cover
+OFFSET_CORE_CYCLES = 9
+OFFSET_LINK_CYCLES = 3
+UNCERTAINTY_LINK_CYCLES = 2
+EARLIER_WORDS = D["EG_FIFO_DEPTH"]
 
 # Packet identity sits at the start of the payload, above the 128-bit header,
 # whose bits from the CRC up are sent as zero
@@ -96,6 +108,10 @@ class Packet:
     plane_drop: bool = False
     stamp: dict = field(default_factory=dict)
     stamped_seen: dict = field(default_factory=dict)
+    residence: bool = False
+    residence_seen: dict = field(default_factory=dict)
+    residence_timing: dict = field(default_factory=dict)
+    lane_in: dict = field(default_factory=dict)
 
     @property
     def declared_words(self):
@@ -148,6 +164,69 @@ def stamped_header(word, row):
     """Header word as the switch delivers it with source stamping on."""
     field_bits = SOURCE_BITS << SOURCE_LSB
     return (word & ~field_bits) | ((row & SOURCE_BITS) << SOURCE_LSB)
+
+
+def residence_of(word):
+    return (word >> RES_LSB) & RES_BITS
+
+
+def with_residence(word, value):
+    return (word & ~(RES_BITS << RES_LSB)) | ((value & RES_BITS) << RES_LSB)
+
+
+class ResidenceTiming(NamedTuple):
+    """Times of one copy in ps: port to port less the fixed offset, and the allowance.
+
+    The allowance is the egress wait plus the crossing term, and a residence
+    of `core` ps per core cycle must leave between zero and the allowance of
+    the base.
+    """
+    base: int
+    allowance: int
+    core: int
+
+
+def residence_offset(packet, output_gang):
+    """Core and link cycles of the fixed offset for a copy of the packet at an output."""
+    words = beats_of(packet.declared_words) if output_gang else packet.declared_words
+    core = OFFSET_CORE_CYCLES + (1 if words > 1 else 0) + (1 if packet.src_gang else 0)
+    return core, OFFSET_LINK_CYCLES
+
+
+def residence_fits(value, timing):
+    """Whether a residence read in a header agrees with the times the testbench saw.
+
+    A saturated value stands for any residence from 0xFFFF up, so only its
+    lower side is checked.
+    """
+    slack = timing.base - value * timing.core
+    if value == RES_SATURATED:
+        return slack >= 0
+    return 0 <= slack <= timing.allowance
+
+
+def residence_range(timing):
+    """Lowest and highest residence, saturated, that the times allow."""
+    high = timing.base // timing.core
+    low = -((timing.allowance - timing.base) // timing.core)
+    return min(max(low, 0), RES_SATURATED), min(max(high, 0), RES_SATURATED)
+
+
+def copy_residence(packet, port):
+    """Lowest and highest residence of a copy as MAX_RES takes it, or None if untimed.
+
+    A stamped header carries the value that MAX_RES is given, so a copy that
+    was stamped gives it exactly.
+    """
+    timing = packet.residence_timing.get(port)
+    if timing is None:
+        return None
+    seen = packet.residence_seen.get(port)
+    sent = residence_of(packet.words[0])
+    if seen is not None and residence_fits(seen, timing) and (
+            packet.residence is True or (packet.residence is None and seen != sent)):
+        return seen, seen
+    return residence_range(timing)
 
 
 def header_variants(packet, port, expected):
@@ -243,6 +322,8 @@ class FabricModel:
         # The other (plane id, check) that a header may meet while a commit is open
         self.plane_window = None
         self.stamp_window = None
+        self.stamp_residence = False
+        self.residence_window = None
 
     # Gang state
     def is_ganged(self, port):
@@ -267,6 +348,10 @@ class FabricModel:
         if self.stamp_window is not None and self.stamp_window != stamp:
             stamp = None
         packet.stamp = {None: stamp}
+        residence = self.stamp_residence
+        if self.residence_window is not None and self.residence_window != residence:
+            residence = None
+        packet.residence = residence
 
     # Plane check, a case of header rule 2
     def wrong_plane(self, packet, plane_id=None, check=None):

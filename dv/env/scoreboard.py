@@ -3,7 +3,8 @@
 from collections import Counter, defaultdict, deque
 
 from model import (DELIVER, DELIVER_ERRORED, DROP_DISABLED, DROP_PROTOCOL, MAYBE, OPTIONAL,
-                   errored_frame, header_variants, ident_of, stamped_header)
+                   errored_frame, header_variants, ident_of, residence_of, stamped_header,
+                   with_residence)
 
 DELIVERED = (DELIVER, DELIVER_ERRORED)
 
@@ -109,7 +110,14 @@ class Scoreboard:
 
     # Choose the stamped or the sent header, as the copy's stamp decision allows
     def _pick(self, packet, port, words, expected):
-        variants = header_variants(packet, port, list(expected))
+        # Take the residence field as delivered where stamping may be on, for the
+        # residence checker to hold against the port times
+        expected = list(expected)
+        if expected and words:
+            packet.residence_seen[port] = residence_of(words[0])
+            if packet.residence is not False:
+                expected[0] = with_residence(expected[0], residence_of(words[0]))
+        variants = header_variants(packet, port, expected)
         chosen = variants[-1]
         for variant in variants:
             if variant[:1] == list(words[:1]):

@@ -6,7 +6,7 @@ from mcq_defs import D
 from mcq_regs import bit_index, regs
 from gang import split_packet
 from model import (CREDIT_REFUSED, DRAIN_DISCARD, DROP_DISABLED, DROP_ERROR, DROP_MARKED,
-                   DROP_PROTOCOL, gang_length_error, gang_link_loss, gap_inside)
+                   DROP_PROTOCOL, copy_residence, gang_length_error, gang_link_loss, gap_inside)
 
 CORE_PER_LINK = 450.0 / 390.625
 STAT_BITS = (1 << D["STAT_W"]) - 1
@@ -273,20 +273,31 @@ class StatsModel:
 
 
     def residence_bounds(self, packets, port):
-        """Bounds of MAX_RES on one output from the packets delivered since the last read."""
+        """Bounds of MAX_RES on one output from the packets delivered since the last read.
+
+        A copy timed at the ports gives its residence within the bound of the
+        residence stamp, saturated. Any other copy gives a loose upper bound
+        from its send and delivery, and the read is skipped if that passes 16 bits.
+        """
         read_at = self.res_read_at[port]
         upper = 0
         lower = 0
+        loose = 0
         for packet in packets:
             cycle = packet.delivered.get(port)
-            if cycle is None or not self.counted(packet) or cycle < read_at:
+            if cycle is None or not self.counted(packet) or cycle <= read_at:
                 continue
-            upper = max(upper, int((cycle - packet.sent_cycle + 2) * CORE_PER_LINK) + 8)
+            timed = copy_residence(packet, port)
+            if timed is not None:
+                lower = max(lower, timed[0])
+                upper = max(upper, timed[1])
+                continue
+            loose = max(loose, int((cycle - packet.sent_cycle + 2) * CORE_PER_LINK) + 8)
             if packet.sent_cycle > read_at:
-                lower = 1
-        if upper > RES_BITS:
+                lower = max(lower, 1)
+        if loose > RES_BITS:
             return None
-        return lower, upper
+        return lower, max(upper, loose)
 
     def all_addresses(self, port, classes):
         """Every counter of one port, byte counters low word only."""
