@@ -15,7 +15,8 @@ LIMIT = 90.0
 
 # Testbench events with no RTL signal, counted by the testbench
 TESTBENCH_POINTS = ("tb_credit_word_dropped", "tb_credit_word_corrupted", "tb_header_stamped",
-                    "tb_plane_drop_counted", "tb_plane_out_of_order")
+                    "tb_plane_drop_counted", "tb_plane_out_of_order", "tb_residence_stamped",
+                    "tb_residence_saturated", "tb_residence_commit")
 
 
 def fail(message):
