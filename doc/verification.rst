@@ -163,6 +163,11 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
      - testbench (``credit_tap.py``)
      - ``test_classes`` and ``test_credit`` at 4 ports, ``test_credit`` at 32
        ports
+   * - ``tb_residence_stamped``, ``tb_residence_saturated``,
+       ``tb_residence_commit``: a stamped residence delivered, a saturated
+       one, and a commit of the enable under traffic
+     - testbench (``residence.py``)
+     - ``test_residence`` at 4 ports
    * - Register map: every register at its reset value after the power-on
        reset, a link reset alone and a core reset alone, walking ones and
        zeros and byte strobes on every writable field, reserved bits, ignored
@@ -1759,6 +1764,82 @@ The plane tests leave these out:
   carries the testbench's packet identity.
 - Uniform load on 2 planes runs under ``make measure`` only, because the
   reorder makes the short windows of ``make test`` too noisy for its target.
+
+Residence tests
+~~~~~~~~~~~~~~~
+
+Residence stamping is tested by ``test_residence``, whose pair sweep runs at
+32 ports, its gang case at 8 ports and its other cases at 4 ports. The
+monitor in ``dv/env/residence.py`` times every copy at the ports as
+*Port-to-port time* in the interface defines it: from the link cycle in which
+the first word is accepted (the latest lane of the first beat at an input
+gang) to the link cycle in which it moves (lane 0 at an output gang), with
+the egress wait counted back over the cycles with ``m_axis_tvalid`` high up
+to the move of the 17th earlier word. Every stamped copy is held to that
+bound, with the fixed offset, the crossing term and the extra link cycle of
+the first packet of a port after a reset as stated there. A copy that reads
+0xFFFF needs only the lower side, so a copy whose residence is certainly
+65,535 core cycles or more fails unless it reads 0xFFFF. An unstamped copy
+must carry bits ``[103:88]`` exactly as sent, and most tests send random bits
+there so that a stamp cannot pass for them. The model takes ``MAX_RES`` of an
+output as the largest residence of its copies since the last read, exact for
+a stamped copy and within the bound for an unstamped one, saturated at
+0xFFFF.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Test
+     - Ports
+     - Case
+   * - ``test_unloaded_pairs``
+     - 32
+     - Every input to every output, one permutation of the outputs at a time
+       at threshold 1, with the 30-cycle target checked as well. Under
+       ``make measure`` each pair is sent alone, at threshold 1 and in
+       store-and-forward
+   * - ``test_uniform_load``
+     - 4, 32
+     - Uniform random unicast at 95% load in four classes with a 96-link-cycle
+       round trip (32 ports under ``make measure`` only)
+   * - ``test_held_egress``
+     - 4
+     - Two outputs held for 58,000 link cycles (66,816 core cycles), one queue
+       stamped and one not. The packets left in the crosspoints read 0xFFFF,
+       two late packets wait about 9,000 and 60,000 core cycles, and
+       ``MAX_RES`` of both outputs reads 0xFFFF and then 0
+   * - ``test_column_modes``
+     - 4
+     - Thresholds 1 and 4 beside store-and-forward columns, 80% load with
+       multicast and egress ready 80% of link cycles
+   * - ``test_commit_mid_traffic``
+     - 4
+     - Stamping turned on and off eight times under 85% load. A packet whose
+       header reaches the check within the window of a commit may go either
+       way, but every copy of it the same way
+   * - ``test_max_res``
+     - 4
+     - ``MAX_RES`` of every output read after bursts with stamping on and off
+       in turn, under egress backpressure
+   * - ``test_source_and_residence``
+     - 4
+     - Plane check, source and residence stamping on together, with random
+       bits above the CRC
+   * - ``test_gangs``
+     - 8
+     - Group 0 ganged beside four ports, then both groups, lanes skewed at
+       random by up to 4 link cycles. Every pair is timed alone, then run at
+       50% load with multicast and egress ready 80% of link cycles. Gang 0
+       stores and forwards, gang 1 and two ports cut through
+
+The cover events ``tb_residence_stamped`` (a stamped copy within the bound),
+``tb_residence_saturated`` (a stamped copy reading 0xFFFF) and
+``tb_residence_commit`` (commits of the enable with a header inside their
+window) are counted by the testbench. The top-level tests leave the age
+guard of residences past 2^22 core cycles to the unit bench of the crosspoint
+and the column reader, and run no reset, ECC error or link loss with
+stamping on.
 
 Full statistics read
 ~~~~~~~~~~~~~~~~~~~~
