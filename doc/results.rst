@@ -376,6 +376,20 @@ architecture*. The crosspoint RAMs are ``fakeregfile_128x64`` macros, and
 delays of the gang ports between the ports and between the columns of a group,
 and their reason, are in ``syn/constraint.sdc``.
 
+A whole run on commit 9adf3c1, which adds the plane check, its ``IN_PLANE``
+counter and source stamping to the registered gang settings, took 33 minutes
+with two jobs beside a layout, the proofs and simulations. Every unit and the
+top meet both clocks at both corners with at least a tenth of the period as
+core setup slack: ``mcq_xpoint`` 937 ps (6,852 cells, 600 flops),
+``mcq_osched`` 285 ps, ``mcq_colread`` 1,231 ps (28,095 cells, 8,239 flops),
+``mcq_ingress`` 1,023 ps (25,141 cells, 6,723 flops), ``mcq_credit`` 1,402 ps,
+``mcq_cfg`` 872 ps (43,627 cells, 9,748 flops), ``mcq_contain`` 1,028 ps,
+``mcq_stats`` 1,091 ps (330,314 cells, 47,858 flops), ``mcq_column`` 373 ps,
+``mcq_port`` 1,023 ps and ``mcq_top`` 376 ps. The least hold slack is 20 ps in
+the crosspoint at the fast corner, and the least crossing slack 1,134 ps in
+the ingress. The whole design has 13,950,763 cells, 1,910,575 flops and 6,144
+macros in 3,539,472 um2.
+
 A whole run on commit ed63ca5, which registers the settings that
 ``mcq_cfg`` selects for a gang member and the head-of-line timeout flag of the
 crosspoint, took 48 minutes with two jobs beside simulations and the proofs.
@@ -386,8 +400,7 @@ ps, ``mcq_colread`` 1,231 ps, ``mcq_ingress`` 940 ps, ``mcq_credit`` 1,402 ps,
 ``mcq_stats`` 1,107 ps, ``mcq_column`` 373 ps, ``mcq_port`` 940 ps and
 ``mcq_top`` 376 ps. The top's worst path now runs from the row discard
 register of ``mcq_contain`` into the columns, and the column's from its
-quanta input into the scheduler's class pick. The plane check and source
-stamping were merged after this run and have not been synthesized.
+quanta input into the scheduler's class pick.
 
 The tables below are from a whole run on commit ef4bc51, which took 18 minutes with
 three jobs on an 8-core machine that was also running the layout of the drain
