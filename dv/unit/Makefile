@@ -55,7 +55,7 @@ flist = $(addprefix $(REPO)/,$(filter %.v %.sv,$(shell cat $(1))))
 SOURCES_xpoint := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/xpoint/xpoint.f)
 CHECKERS_xpoint := mcq_check_arm.sv mcq_ram_1r1w_check.sv mcq_xpoint_check.sv mcq_xpoint_queue_check.sv \
-	mcq_xpoint_cover.sv
+	mcq_xpoint_guard_check.sv mcq_xpoint_cover.sv
 SOURCES_osched := $(call flist,$(REPO)/rtl/common/common.f) \
 	$(call flist,$(REPO)/rtl/osched/osched.f)
 CHECKERS_osched := mcq_check_arm.sv mcq_osched_check.sv mcq_osched_side_check.sv \

@@ -39,6 +39,7 @@ class RowPacket:
         self.units = units
         self.mark = mark
         self.stamp = stamp
+        self.stamped = 0
         self.words = words
 
 
@@ -87,7 +88,9 @@ class RowSource:
             if last and filler:
                 code = ZERO_CODE
             words.append((index == 0, last, code, error if last else rng.getrandbits(1)))
-        return RowPacket(cls, declared, units, mark, rng.getrandbits(D["STAMP_W"]), words)
+        packet = RowPacket(cls, declared, units, mark, rng.getrandbits(D["TIME_W"]), words)
+        packet.stamped = rng.getrandbits(1)
+        return packet
 
     def refill(self):
         while self.returns and self.returns[0][0] <= self.bench.cycle:
@@ -237,6 +240,11 @@ class XpointBench(Bench):
         self.inject_done = []
         self.gang = (0, 0, 0, 0)
         self.export_hold = 0
+        # Age ticks come at random, far more often than every 2^22 cycles, so that
+        # packets are held across zero, one, two or more of them
+        self.age_tick_level = 0.06
+        self.age_ticks = 0
+        self.age_rng = random.Random(seed + 2)
         window = os.environ.get("UNIT_TRACE", "")
         self.trace_window = tuple(int(x) for x in window.split(":")) if window else (0, -1)
 
@@ -254,6 +262,7 @@ class XpointBench(Bench):
         dut.s_apply.value = 0
         dut.s_drain_discard.value = 0
         dut.s_hol_tick.value = 0
+        dut.s_age_tick.value = 0
         dut.cfg_hol_timeout.value = self.model.hol_timeout
         dut.s_inject_arm.value = 0
         dut.s_inject_target.value = 0
@@ -281,7 +290,8 @@ class XpointBench(Bench):
         dut.s_row_units.value = rng.getrandbits(D["UNITS_W"])
         dut.s_row_mark.value = rng.getrandbits(1)
         dut.s_row_error.value = rng.getrandbits(1)
-        dut.s_row_stamp.value = rng.getrandbits(D["STAMP_W"])
+        dut.s_row_stamp.value = rng.getrandbits(D["TIME_W"])
+        dut.s_row_stamped.value = rng.getrandbits(1)
         dut.s_row_beat_first.value = rng.getrandbits(1)
         dut.s_row_beat_last.value = rng.getrandbits(1)
         dut.s_row_beats.value = rng.getrandbits(2)
@@ -305,7 +315,8 @@ class XpointBench(Bench):
         dut.s_row_units.value = packet.units
         dut.s_row_mark.value = packet.mark
         dut.s_row_error.value = error
-        dut.s_row_stamp.value = packet.stamp if first else self.rng.getrandbits(D["STAMP_W"])
+        dut.s_row_stamp.value = packet.stamp if first else self.rng.getrandbits(D["TIME_W"])
+        dut.s_row_stamped.value = packet.stamped if first else self.rng.getrandbits(1)
         # A port crosspoint ignores the beat flags
         dut.s_row_beat_first.value = self.rng.getrandbits(1)
         dut.s_row_beat_last.value = self.rng.getrandbits(1)
@@ -322,6 +333,7 @@ class XpointBench(Bench):
                 packet.mark,
                 error,
                 packet.stamp,
+                packet.stamped,
             )
         return None
 
@@ -344,6 +356,7 @@ class XpointBench(Bench):
         dut.s_row_mark.value = packet.mark
         dut.s_row_error.value = error
         dut.s_row_stamp.value = packet.stamp
+        dut.s_row_stamped.value = packet.stamped
         dut.s_row_beat_first.value = beat_first
         dut.s_row_beat_last.value = beat_last
         dut.s_row_beats.value = packet.beats
@@ -351,7 +364,7 @@ class XpointBench(Bench):
             return None
         slice_packet = self.model.slice_word(
             self.cycle, taken, beat_first, beat_last, row_last, code, packet.cls, packet.beats,
-            packet.units, packet.mark, error, packet.stamp
+            packet.units, packet.mark, error, packet.stamp, packet.stamped
         )
         if slice_packet is not None and slice_packet.open_cycle == self.cycle:
             if isinstance(self.column, SliceColumn):
@@ -391,6 +404,7 @@ class XpointBench(Bench):
     async def reset(self, cycles=4):
         self.in_reset = True
         self.dut.rst.value = 1
+        self.dut.s_age_tick.value = 0
         for _ in range(cycles):
             self.drive_row_idle()
             self.drive_command(None)
@@ -477,6 +491,11 @@ class XpointBench(Bench):
             else:
                 tick = self.tick_rng.getrandbits(1)
             self.dut.s_hol_tick.value = int(tick)
+            age_tick = self.age_rng.random() < self.age_tick_level
+            self.dut.s_age_tick.value = int(age_tick)
+            if age_tick and not self.in_reset:
+                self.model.age_tick()
+                self.age_ticks += 1
             self.source.enabled = source_on
             if self.extra_row is not None:
                 item, self.extra_row = self.extra_row, None
@@ -510,6 +529,10 @@ class XpointBench(Bench):
             self.error("expected reads, departures or violations left over")
         if not get(self.dut.m_empty):
             self.error("m_empty low after drain")
+        self.log.info(
+            "drained at cycle %d: %d age ticks, %d first words read, %d of them aged",
+            self.cycle, self.age_ticks, model.first_reads, model.aged_reads,
+        )
 
 
 async def start_bench(dut, seed, max_cycles, mode, bases, sizes, **options):
@@ -1062,6 +1085,51 @@ async def xp_rebase_on_apply(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def xp_age_guard(dut):
+    bench = await start_bench(dut, 1002, 20000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    bench.age_tick_level = 0.0
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3])
+    bench.column = TbColumn(bench, p_command=0.0)
+    model = bench.model
+    clean = RowSource(bench, [10**6] * 4, [0], p_mark=0, p_error=0, p_short=0)
+    marked = RowSource(bench, [10**6] * 4, [0], p_mark=1.0, p_error=0, p_short=0)
+
+    async def tick():
+        bench.age_tick_level = 1.0
+        await bench.run(1, source_on=False)
+        bench.age_tick_level = 0.0
+
+    # Hold packets across two, one and no ticks in every class. The oldest
+    # packet of class 1 is marked, so it is discarded unread, and the one
+    # behind it must not take its place as aged.
+    bench.log.info("holding packets of every class across two, one and no age ticks")
+    for round_number in range(3):
+        for cls in range(CLASSES):
+            source = marked if round_number == 0 and cls == 1 else clean
+            await send_packet(bench, source, cls, 1 + (cls + round_number) % 3)
+            await bench.run(2, source_on=False)
+        await bench.run(10, source_on=False)
+        if round_number < 2:
+            await tick()
+    bench.column.p_command = 1.0
+    await bench.drain()
+    if (model.first_reads, model.aged_reads) != (11, 3):
+        bench.error(
+            f"{model.first_reads} first words read with {model.aged_reads} aged, "
+            f"expected 11 with 3 aged"
+        )
+
+    # Run random traffic with frequent ticks and marked packets discarded unread
+    bench.log.info("random traffic with an age tick every few cycles")
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3])
+    bench.age_tick_level = 0.2
+    bench.column.p_command = 0.5
+    await bench.run(4000)
+    await bench.drain()
+    bench.finish()
+
+
 async def wait_for(bench, condition, limit, text):
     """Run until the condition holds, and report the cycles it took."""
     for count in range(limit):
@@ -1535,6 +1603,7 @@ class GangPacket:
         self.units = units
         self.mark = mark
         self.stamp = stamp
+        self.stamped = 0
         self.error = error
         self.words = []
 
@@ -1564,9 +1633,10 @@ class SliceSource(RowSource):
             words,
             length // 4,
             int(rng.random() < self.p_mark),
-            rng.getrandbits(D["STAMP_W"]),
+            rng.getrandbits(D["TIME_W"]),
             int(rng.random() < self.p_error),
         )
+        packet.stamped = rng.getrandbits(1)
         codes = [encode_word(rng.getrandbits(D["WORD_W"])) for _ in range(words)]
         beats = packet.beats
         if self.row_gang:

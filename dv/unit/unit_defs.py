@@ -84,10 +84,12 @@ def encode_descriptor(units, error, mark):
     return (secded_check(data, D["DESC_DATA_W"]) << D["DESC_DATA_W"]) | data
 
 
-def side_word(stamp, first, last, error):
+def side_word(stamp, first, last, error, stamped=0):
+    """Side bits of a stored word: stamp and stamped flag on the first word, error on the last."""
     side = 0
     if first:
         side |= (stamp & ((1 << D["SIDE_STAMP_W"]) - 1)) << D["SIDE_STAMP_LSB"]
+        side |= (1 if stamped else 0) << D["SIDE_STAMPED"]
     if last and error:
         side |= 1 << D["SIDE_ERROR"]
     parity = bin(side).count("1") & 1

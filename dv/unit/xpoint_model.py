@@ -9,6 +9,9 @@ WIN_DEPTH = D["WIN_DEPTH"]
 TAG_MOD = 1 << D["TAG_W"]
 RD_LAT = D["XP_RD_LAT"]
 CODE_W = D["CODE_W"]
+AGED_BIT = CODE_W + D["SIDE_AGED"]
+# Age ticks a packet must be held across before its first word reads as aged
+AGED_TICKS = 2
 
 # Cycles a ready class 0 packet may wait behind a push of a later class
 PRIORITY_SLACK = 6
@@ -25,13 +28,15 @@ TIMEOUT_SLACK = 4
 
 
 class XpPacket:
-    def __init__(self, tag, cls, declared, units, mark, stamp, cycle):
+    def __init__(self, tag, cls, declared, units, mark, stamp, cycle, stamped=0):
         self.tag = tag
         self.cls = cls
         self.declared = declared
         self.units_declared = units
         self.mark = mark
         self.stamp = stamp
+        self.stamped = stamped
+        self.ticks = 0
         self.open_cycle = cycle
         self.words = []
         self.write_cycles = []
@@ -144,12 +149,34 @@ class XpointModel:
         self.refusals = 0
         self.timeouts = []
         self.last_heads = deque()
+        self.aged_reads = 0
+        self.first_reads = 0
+
+    # Age tick, taken before the row word and the command of its cycle
+    def age_tick(self):
+        """Count one more tick for every packet held, the open one included.
+
+        A packet taken in the cycle of the tick is not held at it, and one freed by a command
+        in that cycle still is.
+        """
+        for state in self.classes:
+            for packet in state.packets:
+                packet.ticks += 1
+
+    def first_read(self, packet, word):
+        """The read data of a first word, marked aged when the leader held it across two ticks."""
+        self.first_reads += 1
+        if self.leader and packet.ticks >= AGED_TICKS:
+            self.aged_reads += 1
+            return word | (1 << AGED_BIT)
+        return word
 
     def error(self, text):
         self.bench.error(text)
 
     # Row bus word
-    def row_word(self, cycle, first, last, code, cls, words, units, mark, error, stamp):
+    def row_word(self, cycle, first, last, code, cls, words, units, mark, error, stamp,
+                 stamped=0):
         if first:
             if self.open is not None:
                 self.error(f"first word while {self.open} is open (stimulus)")
@@ -159,7 +186,7 @@ class XpointModel:
                 self.dropping = not last
                 return None
             self.dropping = False
-            packet = XpPacket(self.next_tag, cls, words, units, mark, stamp, cycle)
+            packet = XpPacket(self.next_tag, cls, words, units, mark, stamp, cycle, stamped)
             packet.role = self.role
             self.next_tag = (self.next_tag + 1) % TAG_MOD
             if not state.packets:
@@ -174,7 +201,7 @@ class XpointModel:
         if packet is None:
             return None
         index = packet.written
-        side = side_word(packet.stamp, index == 0, last, error)
+        side = side_word(packet.stamp, index == 0, last, error, packet.stamped)
         packet.words.append((side << CODE_W) | code)
         packet.write_cycles.append(cycle)
         self.classes[packet.cls].used += 1
@@ -187,7 +214,7 @@ class XpointModel:
 
     # Row bus word in slice mode
     def slice_word(self, cycle, selected, beat_first, beat_last, row_last, code, cls, beats,
-                   units, mark, error, stamp):
+                   units, mark, error, stamp, stamped=0):
         """One row bus word, taken or not, while the crosspoint holds slices."""
         # A gang row closes a slice on its last beat, a port row on its last word
         end = (selected and beat_last) if self.row_gang else row_last
@@ -200,7 +227,7 @@ class XpointModel:
                 if self.leader:
                     self.expect_viol.append(cycle)
                 return None
-            packet = XpPacket(self.next_tag, cls, beats, units, mark, stamp, cycle)
+            packet = XpPacket(self.next_tag, cls, beats, units, mark, stamp, cycle, stamped)
             packet.slice = True
             packet.role = self.role
             packet.packet_words = (units + 7) // 8
@@ -215,7 +242,7 @@ class XpointModel:
             return None
         if selected:
             index = packet.written
-            side = side_word(packet.stamp, index == 0, end, error)
+            side = side_word(packet.stamp, index == 0, end, error, packet.stamped)
             packet.words.append((side << CODE_W) | code)
             packet.write_cycles.append(cycle)
             self.classes[packet.cls].used += 1
@@ -249,7 +276,10 @@ class XpointModel:
             if index >= packet.written_by(cycle - 1):
                 self.error(f"read of unwritten word {index} of {packet} (stimulus)")
                 return
-            self.expect_rd[cycle + RD_LAT] = packet.words[index]
+            word = packet.words[index]
+            if index == 0:
+                word = self.first_read(packet, word)
+            self.expect_rd[cycle + RD_LAT] = word
             packet.read_count += 1
             state.used -= 1
             if last:
@@ -275,7 +305,10 @@ class XpointModel:
             if index >= packet.written_by(cycle - 1):
                 self.error(f"read of unwritten word {index} of {packet} (stimulus)")
                 return
-            self.expect_rd[cycle + RD_LAT] = packet.words[index]
+            word = packet.words[index]
+            if index == 0:
+                word = self.first_read(packet, word)
+            self.expect_rd[cycle + RD_LAT] = word
             packet.read_count += 1
             state.used -= 1
         if free:

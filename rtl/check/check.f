@@ -20,6 +20,7 @@ rtl/check/mcq_contain_check.sv
 rtl/check/mcq_xpoint_ledger_check.sv
 rtl/check/mcq_xpoint_queue_check.sv
 rtl/check/mcq_xpoint_progress_check.sv
+rtl/check/mcq_xpoint_guard_check.sv
 rtl/check/mcq_egress_gap_check.sv
 rtl/check/mcq_gang_set_check.sv
 rtl/check/mcq_gang_egress_check.sv

@@ -31,6 +31,7 @@ module mcq_xpoint_check (
     input wire                                      m_dep_valid,
     input wire [                  `MCQ_CLASS_W-1:0] m_dep_class,
     input wire                                      s_apply,
+    input wire                                      class_clear,
     input wire                                      s_cmd_valid,
     input wire                                      m_empty,
     input wire                                      stop_clear,
@@ -152,6 +153,34 @@ module mcq_xpoint_check (
     end
   endgenerate
 
+  // Follow the packets whose first word has been read
+  // A read of a class with no packet started is the first word of its head.
+  logic [CLASSES-1:0] started_reg;
+  logic               first_read_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || class_clear) begin
+      started_reg    <= '0;
+      first_read_reg <= 1'b0;
+    end else begin
+      for (int index = 0; index < CLASSES; index++) begin
+        if (cmd_class_reg == `MCQ_CLASS_W'(index)) begin
+          started_reg[index] <= (started_reg[index] || read_apply) && !dep_valid_reg;
+        end
+      end
+      first_read_reg <= read_apply && !started_reg[cmd_class_reg] && leader;
+    end
+  end
+
+  wire read_aged = m_rd_data[`MCQ_CODE_W+`MCQ_SIDE_AGED];
+
+  // Only the leader's first word of a packet is marked aged
+  a_aged_first :
+  assert property (@(posedge clk) disable iff (rst || !armed) read_aged |-> first_read_reg);
+
+  c_aged_read :
+  cover property (@(posedge clk) disable iff (rst || !armed) read_aged);
+
   // One push pick per cycle
   a_push_onehot :
   assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(push_take));
@@ -268,6 +297,7 @@ bind mcq_xpoint mcq_xpoint_check u_mcq_xpoint_check (
     .m_dep_valid      (m_dep_valid),
     .m_dep_class      (m_dep_class),
     .s_apply          (s_apply),
+    .class_clear      (class_clear),
     .s_cmd_valid      (s_cmd_valid),
     .m_empty          (m_empty),
     .stop_clear       (stop_clear),

@@ -10,7 +10,7 @@ module mcq_xpoint_ledger_check (
     input wire                                   packet_end,
     input wire [               `MCQ_CLASS_W-1:0] write_class,
     input wire [               `MCQ_WORDS_W-1:0] words_total,
-    input wire [               `MCQ_STAMP_W-1:0] s_row_stamp,
+    input wire [                `MCQ_TIME_W-1:0] s_row_stamp,
     input wire                                   first_take,
     input wire                                   slice_mode,
     input wire                                   free_apply,
@@ -33,7 +33,7 @@ module mcq_xpoint_ledger_check (
   localparam CLASS_W = `MCQ_CLASS_W;
   localparam USED_W = `MCQ_XP_USED_W;
   localparam WORDS_W = `MCQ_WORDS_W;
-  localparam STAMP_W = `MCQ_STAMP_W;
+  localparam STAMP_W = `MCQ_TIME_W;
 
   typedef struct packed {
     logic [WORDS_W-1:0] words;

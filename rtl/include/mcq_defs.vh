@@ -25,9 +25,9 @@
 `define MCQ_SIDE_W                      32
 `define MCQ_RAM_W                       320
 `define MCQ_SIDE_STAMP_LSB              0
-`define MCQ_SIDE_STAMP_W                16
-`define MCQ_SIDE_ERROR                  16
-`define MCQ_SIDE_PARITY                 17
+`define MCQ_SIDE_STAMP_W                24
+`define MCQ_SIDE_ERROR                  24
+`define MCQ_SIDE_PARITY                 26
 `define MCQ_SIDE_STAMPED                25
 `define MCQ_SIDE_AGED                   27
 

@@ -15,7 +15,8 @@ module mcq_xpoint (
     input  wire [               `MCQ_UNITS_W-1:0] s_row_units,
     input  wire                                   s_row_mark,
     input  wire                                   s_row_error,
-    input  wire [               `MCQ_STAMP_W-1:0] s_row_stamp,
+    input  wire [                `MCQ_TIME_W-1:0] s_row_stamp,
+    input  wire                                   s_row_stamped,
     input  wire                                   s_row_beat_first,
     input  wire                                   s_row_beat_last,
     input  wire [                            1:0] s_row_beats,
@@ -31,6 +32,7 @@ module mcq_xpoint (
     input  wire                                   s_apply,
     input  wire                                   s_drain_discard,
     input  wire                                   s_hol_tick,
+    input  wire                                   s_age_tick,
     input  wire [             `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
     input  wire                                   s_inject_arm,
     input  wire [                            1:0] s_inject_target,
@@ -83,7 +85,6 @@ module mcq_xpoint (
   localparam UNIT_SHIFT = UNITS_W - WORDS_W;
   localparam DESC_DATA_W = `MCQ_DESC_DATA_W + TAG_W;
   localparam DESC_ENTRY_W = `MCQ_DESC_W + TAG_W;
-  localparam SIDE_PAD_W = `MCQ_SIDE_W - `MCQ_SIDE_PARITY - 1;
   localparam PROG_STAGES = 2;
   localparam BEATS_W = 2;
   localparam [WORDS_W-1:0] BEAT_ROUND = 3;
@@ -119,7 +120,8 @@ module mcq_xpoint (
   wire                           desc_write;
   wire [  `MCQ_SIDE_STAMP_W-1:0] side_stamp;
   wire                           side_error;
-  wire [        `MCQ_SIDE_W-1:0] side;
+  wire                           side_stamped;
+  reg  [        `MCQ_SIDE_W-1:0] side;
   wire [         `MCQ_RAM_W-1:0] data_wr_data;
   wire [             ADDR_W-1:0] data_wr_addr;
 
@@ -157,6 +159,7 @@ module mcq_xpoint (
   // Commands
   reg                            cmd_valid_reg;
   reg                            cmd_op_reg;
+  reg                            cmd_first_reg;
   reg  [            CLASS_W-1:0] cmd_class_reg;
   reg  [            WORDS_W-1:0] cmd_words_reg;
   reg                            dep_valid_reg;
@@ -197,6 +200,12 @@ module mcq_xpoint (
   wire                           desc_rd_en;
   wire [             ADDR_W-1:0] desc_rd_addr;
   wire [       DESC_ENTRY_W-1:0] desc_rd_data;
+
+  // Residence age guard
+  wire [            CLASSES-1:0] class_aged;
+  wire                           read_aged;
+  reg                            rd_aged_reg;
+  reg  [         `MCQ_RAM_W-1:0] rd_data;
 
   // Re-base and clear
   wire                           class_clear;
@@ -313,9 +322,20 @@ module mcq_xpoint (
       {{(WORDS_W - 1) {1'b0}}, |declared_units[UNIT_SHIFT-1:0]};
 
   // Build the data RAM word
+  // The stamp and the stamped flag ride on the first word only. The aged
+  // bit is never stored, and it lies outside the parity.
   assign side_stamp = first_take ? s_row_stamp : {`MCQ_SIDE_STAMP_W{1'b0}};
+  assign side_stamped = first_take && s_row_stamped;
   assign side_error = row_last && s_row_error;
-  assign side = {{SIDE_PAD_W{1'b0}}, ^{side_error, side_stamp}, side_error, side_stamp};
+
+  always @(*) begin
+    side = {`MCQ_SIDE_W{1'b0}};
+    side[`MCQ_SIDE_STAMP_LSB+:`MCQ_SIDE_STAMP_W] = side_stamp;
+    side[`MCQ_SIDE_ERROR] = side_error;
+    side[`MCQ_SIDE_STAMPED] = side_stamped;
+    side[`MCQ_SIDE_PARITY] = ^{side_stamped, side_error, side_stamp};
+  end
+
   assign data_wr_data = {side, s_row_data} ^ (inject_data ? data_flip : {`MCQ_RAM_W{1'b0}});
   assign data_wr_addr = class_wr_addr[write_class*ADDR_W+:ADDR_W];
 
@@ -433,6 +453,7 @@ module mcq_xpoint (
     if (rst) begin
       cmd_valid_reg  <= 1'b0;
       cmd_op_reg     <= `MCQ_OP_READ;
+      cmd_first_reg  <= 1'b0;
       cmd_class_reg  <= {CLASS_W{1'b0}};
       cmd_words_reg  <= {WORDS_W{1'b0}};
       dep_valid_reg  <= 1'b0;
@@ -441,6 +462,7 @@ module mcq_xpoint (
     end else begin
       cmd_valid_reg  <= s_cmd_valid;
       cmd_op_reg     <= s_cmd_op;
+      cmd_first_reg  <= s_cmd_first;
       cmd_class_reg  <= s_cmd_class;
       cmd_words_reg  <= s_cmd_words;
       dep_valid_reg  <= s_cmd_free;
@@ -521,6 +543,16 @@ module mcq_xpoint (
           .request        (class_request[class_index]),
           .head_tag       (class_head_tag[class_index*TAG_W+:TAG_W]),
           .pushed_none    (class_pushed_none[class_index])
+      );
+
+      mcq_xpoint_guard u_guard (
+          .clk       (clk),
+          .rst       (rst),
+          .clear     (class_clear),
+          .s_age_tick(s_age_tick),
+          .take      (accept && s_row_class == class_index),
+          .leave     (class_free_here[class_index]),
+          .aged      (class_aged[class_index])
       );
     end
   endgenerate
@@ -639,11 +671,35 @@ module mcq_xpoint (
       .rd_data(desc_rd_data)
   );
 
-  // The first and last flags of a command are not needed because the class
-  // state keeps its own packet framing and the free flag ends a packet.
-  wire unused_cmd_flags;
+  // The last flag of a command is not needed because the class state keeps
+  // its own packet framing and the free flag ends a packet.
+  wire unused_cmd_last;
 
-  assign unused_cmd_flags = s_cmd_first || s_cmd_last;
+  assign unused_cmd_last = s_cmd_last;
+
+  // Mark the first word of an aged packet on the read data
+  // Only the leader holds word 0 of a packet. The flag is registered in step
+  // with the RAM read, so the aged bit leaves from a flop and adds no logic
+  // to the read path.
+  assign read_aged = read_apply && cmd_first_reg && leader && class_aged[cmd_class_reg];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rd_aged_reg <= 1'b0;
+    end else begin
+      rd_aged_reg <= read_aged;
+    end
+  end
+
+  // Replace the stored aged bit, which is always written as zero
+  wire unused_stored_aged;
+
+  assign unused_stored_aged = data_rd_data[`MCQ_CODE_W+`MCQ_SIDE_AGED];
+
+  always @(*) begin
+    rd_data = {`MCQ_RAM_W{rd_valid_reg}} & data_rd_data;
+    rd_data[`MCQ_CODE_W+`MCQ_SIDE_AGED] = rd_aged_reg;
+  end
 
   // Delay the progress export to match the push
   // A packet pushed before completion reaches the scheduler two cycles after
@@ -678,7 +734,7 @@ module mcq_xpoint (
   assign m_prog_done_tag = prog_done_tag_reg[(PROG_STAGES-1)*TAG_W+:TAG_W];
   assign m_prog_done_words = prog_done_words_reg[(PROG_STAGES-1)*WORDS_W+:WORDS_W];
   assign m_rd_valid = rd_valid_reg;
-  assign m_rd_data = {`MCQ_RAM_W{rd_valid_reg}} & data_rd_data;
+  assign m_rd_data = rd_data;
   assign m_dep_valid = dep_valid_reg;
   assign m_dep_class = cmd_class_reg;
   assign m_evt_credit_viol = viol_reg;
