@@ -10,8 +10,14 @@ CODE_W = D["CODE_W"]
 STAMP_LSB = CODE_W + D["SIDE_STAMP_LSB"]
 STAMP_W = D["SIDE_STAMP_W"]
 ERROR_BIT = CODE_W + D["SIDE_ERROR"]
+STAMPED_BIT = CODE_W + D["SIDE_STAMPED"]
 PARITY_BIT = CODE_W + D["SIDE_PARITY"]
+AGED_BIT = CODE_W + D["SIDE_AGED"]
 STAMP_MASK = (1 << STAMP_W) - 1
+TIME_MASK = (1 << D["TIME_W"]) - 1
+RES_LSB = D["HDR_RES_LSB"]
+RES_W = D["HDR_RES_W"]
+SATURATED = D["RES_SATURATED"]
 LANE_MASK = (1 << LANE_W) - 1
 
 CLEAN = "clean"
@@ -67,16 +73,22 @@ def lane_decode(code):
     return data, UNCORRECTABLE
 
 
-def stored_word(data, first=False, last=False, stamp=0, error=False, flips=()):
+def stored_word(data, first=False, last=False, stamp=0, error=False, flips=(), stamped=False,
+                aged=False):
+    """A word as the crosspoint reads it, with the aged flag outside the side parity."""
     word = 0
     for lane in range(LANES):
         word |= lane_encode((data >> (lane * LANE_W)) & LANE_MASK) << (lane * LANE_CODE_W)
     side = 0
     if first:
         side |= (stamp & STAMP_MASK) << STAMP_LSB
+        if stamped:
+            side |= 1 << STAMPED_BIT
     if last and error:
         side |= 1 << ERROR_BIT
     word |= side | (parity(side) << PARITY_BIT)
+    if first and aged:
+        word |= 1 << AGED_BIT
     for bit in flips:
         word ^= 1 << bit
     return word
@@ -116,6 +128,21 @@ def stamp_source(data, row):
     return (data & ~field) | (row << D["HDR_SOURCE_LSB"])
 
 
+def residence_value(word, command_time):
+    """Residence of a first word read at a command time, saturated at all ones."""
+    stamp = (word >> STAMP_LSB) & STAMP_MASK
+    value = (command_time - stamp) & TIME_MASK
+    if (word >> AGED_BIT) & 1 or value >= 1 << RES_W:
+        return SATURATED
+    return value
+
+
+def stamp_residence(data, value):
+    """Header word as delivered with a residence in its field."""
+    field = ((1 << RES_W) - 1) << RES_LSB
+    return (data & ~field) | (value << RES_LSB)
+
+
 def header(length, cls, mask=1):
     return (mask << D["HDR_MASK_LSB"]) | (length << D["HDR_LEN_LSB"]) | (cls << D["HDR_CLASS_LSB"])
 
@@ -134,6 +161,10 @@ class Packet:
     lane = 0
     slices = None
     source_stamp = False
+    residence_stamp = False
+    aged = False
+    # Cycles from the arrival stamp to the send, or None to keep the stamp as given
+    age = None
 
     def __init__(self, row, cls, words, stamp=0, error=False, name=""):
         self.stuck = False
@@ -148,7 +179,8 @@ class Packet:
     def stored(self, index):
         return stored_word(self.words[index].data, first=index == 0,
                            last=index == len(self.words) - 1, stamp=self.stamp,
-                           error=self.error, flips=self.words[index].flips)
+                           error=self.error, flips=self.words[index].flips,
+                           stamped=self.residence_stamp, aged=self.aged and self.lane == 0)
 
     def lane_error(self, lane=0):
         """The error the reader registers with the packet's last word."""
@@ -191,7 +223,8 @@ class GangPacket(Packet):
     def lane_stored(self, lane, index):
         words = self.slices[lane]
         return stored_word(words[index].data, first=index == 0, last=index == len(words) - 1,
-                           stamp=self.stamp, error=self.error, flips=words[index].flips)
+                           stamp=self.stamp, error=self.error, flips=words[index].flips,
+                           stamped=self.residence_stamp, aged=self.aged and lane == 0)
 
     def lane_poison(self, lane):
         """Whether a lane's reader finds an uncorrectable word in its slice, pads included."""
@@ -215,7 +248,7 @@ class ColreadModel:
         self.egress = []          # (data, last, user, packet)
         self.ecc_events = []      # (status, packet, word index)
         self.packet_events = []   # (class, bytes, poisoned, packet)
-        self.residence = []       # (stamp, packet)
+        self.residence = []       # packets whose first word reports a residence
 
     def read(self, packet):
         """Take one packet, or one gang lane's share of it.
@@ -238,7 +271,7 @@ class ColreadModel:
                 if packet.source_stamp:
                     data = stamp_source(data, packet.row)
                 delivered_first = data
-                self.residence.append(((packet.stored(0) >> STAMP_LSB) & STAMP_MASK, packet))
+                self.residence.append(packet)
             user = last and (poison or packet.error)
             self.egress.append((data, last, user, packet))
             if last:
@@ -259,12 +292,27 @@ class ColreadModel:
             if index == 0 and not member and packet.source_stamp:
                 data = stamp_source(data, packet.row)
             if index == 0 and not member:
-                self.residence.append(((packet.stored(0) >> STAMP_LSB) & STAMP_MASK, packet))
+                self.residence.append(packet)
             self.egress.append((data, last, last and combined, packet))
         if not member:
             header_word = word_decode(packet.lane_stored(0, 0))[0]
             length = (header_word >> D["HDR_LEN_LSB"]) & ((1 << D["HDR_LEN_W"]) - 1)
             self.packet_events.append((packet.cls, length, int(combined), packet))
+
+    def stamp_header(self, packet, command_time):
+        """Write the residence into the expected header of a packet stamped at ingress.
+
+        The stamped flag and the stamp are taken as read, flips included. A gang member's
+        first word is no header, whatever its side bits say.
+        """
+        word = packet.stored(0)
+        if packet.lane != 0 or not (word >> STAMPED_BIT) & 1:
+            return None
+        value = residence_value(word, command_time)
+        place = next(place for place, entry in enumerate(self.egress) if entry[3] is packet)
+        data, last, user, _ = self.egress[place]
+        self.egress[place] = (stamp_residence(data, value), last, user, packet)
+        return value
 
     def drop_from(self, packet, index):
         """Drop a packet's words from ``index`` on under the stuck-egress rule.

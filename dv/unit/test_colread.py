@@ -5,10 +5,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from colread_model import (CODE_EXAMPLES, CORRECTED, DATA_POSITIONS, ERROR_BIT, GANG_LANES,
-                           LANE_CODE_W, LANE_MASK, LANE_W, LANES, PARITY_BIT, STAMP_LSB,
-                           STAMP_MASK, UNCORRECTABLE, ColreadModel, GangPacket, Packet, Word,
-                           check_bit, data_bit, header, lane_check, lane_decode, lane_encode,
-                           word_decode)
+                           LANE_CODE_W, LANE_MASK, LANE_W, LANES, PARITY_BIT, SATURATED,
+                           STAMP_LSB, TIME_MASK, UNCORRECTABLE, AGED_BIT, ColreadModel,
+                           GangPacket, Packet, Word, check_bit, data_bit, header, lane_check,
+                           lane_decode, lane_encode, residence_value, word_decode)
 from unit_bench import CORE_PERIOD_PS, Bench, CheckError, get
 from unit_defs import D
 
@@ -66,6 +66,8 @@ class ColreadBench(Bench):
         self.ecc_seen = 0
         self.packets_seen = 0
         self.residence_seen = 0
+        self.residence_values = []
+        self.header_stamps = []
         self.latency = {}
 
     # Keep running after many errors, so that a failed test still drains its reads and the
@@ -227,6 +229,8 @@ class ColreadBench(Bench):
     # Queue a packet's commands behind a random gap. A stuck packet has its words
     # dropped once egress credit runs out, and a filler follows them.
     def send(self, packet, stuck=False):
+        if packet.age is not None:
+            packet.stamp = (self.count - packet.age) & TIME_MASK
         self.model.read(packet)
         packet.stuck = stuck
         gap = self.rng.randrange(self.gap_max + 1)
@@ -289,6 +293,10 @@ class ColreadBench(Bench):
         if last:
             self.expect_poison(packet)
         self.command_cycle[(id(packet), index)] = (self.cycle, self.count)
+        if index == 0:
+            value = self.model.stamp_header(packet, self.count)
+            if value is not None:
+                self.header_stamps.append(value)
         self.reads_due[self.cycle + D["XP_RD_LAT"]] = (packet.row, packet.stored(index))
 
     # Expect the reader's poison one cycle after the last word leaves the tree, and give it
@@ -372,16 +380,20 @@ class ColreadBench(Bench):
         if self.residence_seen >= len(model.residence):
             self.error(f"residence {time} with no first word pending")
             return
-        stamp, packet = model.residence[self.residence_seen]
+        packet = model.residence[self.residence_seen]
         self.residence_seen += 1
         self.check_latency("residence", packet, 0)
         issued = self.command_cycle.get((id(packet), 0))
         if issued is None:
             return
-        expected = (issued[1] - stamp) & STAMP_MASK
+        word = packet.stored(0)
+        expected = residence_value(word, issued[1])
+        self.residence_values.append(((issued[1] - (word >> STAMP_LSB)) & TIME_MASK,
+                                      (word >> AGED_BIT) & 1, expected))
         if time != expected:
-            self.error(f"residence {time} for {packet}, expected {expected} "
-                       f"(stamp {stamp:#06x}, command at count {issued[1]})")
+            stamp = (word >> STAMP_LSB) & TIME_MASK
+            self.error(f"residence {time:#06x} for {packet}, expected {expected:#06x} "
+                       f"(stamp {stamp:#08x}, command at count {issued[1]})")
 
     # Take words at the egress port and check the framing
     async def link_loop(self):
@@ -490,14 +502,34 @@ def random_data(rng):
     return rng.getrandbits(D["WORD_W"])
 
 
+# Residence ranges of the random packets, in core cycles from the stamp to the send
+RES_LIMIT = 1 << D["HDR_RES_W"]
+GUARD_LIMIT = 1 << D["AGE_BIT"]
+AGE_RANGES = ((0.6, 0, 1000), (0.1, 1000, RES_LIMIT - 100), (0.1, RES_LIMIT - 100, RES_LIMIT + 100),
+              (0.1, RES_LIMIT + 100, GUARD_LIMIT), (0.1, GUARD_LIMIT, TIME_MASK + 1))
+
+
+def random_age(rng):
+    pick = rng.random()
+    for share, low, high in AGE_RANGES:
+        if pick < share:
+            return rng.randrange(low, high)
+        pick -= share
+    return 0
+
+
 def random_packet(rng, ports, words=None, cls=None, name=""):
+    """A packet stamped at a random age, half of them stamped at ingress, a few aged."""
     words = words or rng.randrange(1, D["MAX_WORDS"] + 1)
     cls = rng.randrange(D["CLASSES"]) if cls is None else cls
     length = rng.randrange(max(D["MIN_BYTES"], (words - 1) * 32 + 4), words * 32 + 1, 4)
     first = (random_data(rng) & ~((1 << 64) - 1)) | header(length, cls, rng.randrange(1, 1 << 32))
     data = [first] + [random_data(rng) for _ in range(words - 1)]
-    return Packet(rng.randrange(ports), cls, [Word(value) for value in data],
-                  stamp=rng.randrange(1 << D["STAMP_W"]), name=name)
+    packet = Packet(rng.randrange(ports), cls, [Word(value) for value in data], name=name)
+    packet.age = random_age(rng)
+    packet.residence_stamp = rng.random() < 0.5
+    packet.aged = rng.random() < 0.03
+    return packet
 
 
 def random_gang_packet(rng, ports, lane, words=None, cls=None, name=""):
@@ -506,8 +538,11 @@ def random_gang_packet(rng, ports, lane, words=None, cls=None, name=""):
     beats = -(-len(packet.words) // GANG_LANES)
     pad_data = {(pad_lane, beats - 1): Word(random_data(rng)) for pad_lane in range(GANG_LANES)
                 if (beats - 1) * GANG_LANES + pad_lane >= len(packet.words)}
-    return GangPacket(packet.row, packet.cls, packet.words, lane, pad_data, stamp=packet.stamp,
-                      name=name)
+    gang_packet = GangPacket(packet.row, packet.cls, packet.words, lane, pad_data, name=name)
+    gang_packet.age = packet.age
+    gang_packet.residence_stamp = packet.residence_stamp
+    gang_packet.aged = packet.aged
+    return gang_packet
 
 
 def single_flip(rng, lane, position):
@@ -1072,4 +1107,86 @@ async def test_gang_source_stamp(dut):
             packet.source_stamp = lane == 0 and rng.random() < 0.7
             bench.send(packet)
         await bench.run(f"gang lane {lane} with stamping on at random")
+    bench.finish()
+
+
+def residence_tally(values):
+    """Count the residences reported by kind: exact, saturated by value below or above the
+    age guard, and aged."""
+    tally = {"exact": 0, "saturated below the guard": 0, "saturated above the guard": 0,
+             "aged": 0}
+    for residence, aged, _ in values:
+        if aged:
+            tally["aged"] += 1
+        elif residence < RES_LIMIT:
+            tally["exact"] += 1
+        elif residence < GUARD_LIMIT:
+            tally["saturated below the guard"] += 1
+        else:
+            tally["saturated above the guard"] += 1
+    return tally
+
+
+@cocotb.test()
+async def test_residence_stamp(dut):
+    """Stamped headers carry the residence after correction, saturated when aged or past 16 bits."""
+    bench = await start_bench(dut, 18, 200000, ready_level=0.6)
+    rng = bench.rng
+    bench.stamp_noise = True
+    res_lane = D["HDR_RES_LSB"] // LANE_W
+    res_bit = D["HDR_RES_LSB"] % LANE_W
+    flipped = 0
+    for number in range(400):
+        packet = random_packet(rng, bench.ports, name=f"residence {number}")
+        packet.source_stamp = rng.random() < 0.3
+        if rng.random() < 0.2:
+            # Flip a bit of the residence field or of its lane in the header word
+            bit = res_bit + rng.randrange(D["HDR_RES_W"]) if rng.random() < 0.5 \
+                else rng.randrange(LANE_W)
+            place(rng, packet, [data_bit(res_lane, bit)], "first")
+            flipped += 1
+        bench.send(packet)
+        if number % 100 == 99:
+            await bench.run(f"residence stamping, packets {number - 99} to {number}")
+
+    # An aged packet reads all ones however young its stamp
+    for number in range(8):
+        packet = random_packet(rng, bench.ports, name=f"aged young {number}")
+        packet.age = rng.randrange(200)
+        packet.aged = True
+        packet.residence_stamp = True
+        bench.send(packet)
+    await bench.run("aged packets with young stamps")
+    tally = residence_tally(bench.residence_values)
+    saturated = sum(1 for value in bench.header_stamps if value == SATURATED)
+    bench.log.info("residences reported: %s", tally)
+    bench.log.info("headers stamped: %d, %d of them saturated, %d with a flip in the field's "
+                   "lane", len(bench.header_stamps), saturated, flipped)
+    for kind, count in tally.items():
+        if count < 5:
+            bench.error(f"stimulus: only {count} residences of kind {kind}")
+    if saturated < 20 or len(bench.header_stamps) - saturated < 20:
+        bench.error(f"stimulus: {len(bench.header_stamps)} stamped headers with {saturated} "
+                    f"saturated")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_gang_residence_stamp(dut):
+    """Only lane 0 of an output gang writes the residence into the header."""
+    bench = await start_bench(dut, 19, 80000, ready_level=0.7)
+    rng = bench.rng
+    for lane in range(GANG_LANES):
+        bench.set_lane(lane)
+        stamped = len(bench.header_stamps)
+        for number in range(40):
+            packet = random_gang_packet(rng, bench.ports, lane,
+                                        name=f"lane {lane} residence {number}")
+            packet.residence_stamp = rng.random() < 0.8
+            bench.send(packet)
+        await bench.run(f"gang lane {lane} with residence stamping")
+        stamped = len(bench.header_stamps) - stamped
+        bench.log.info("gang lane %d: %d headers stamped", lane, stamped)
+        if (stamped == 0) != (lane != 0):
+            bench.error(f"gang lane {lane}: {stamped} headers stamped")
     bench.finish()

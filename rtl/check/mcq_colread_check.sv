@@ -19,9 +19,13 @@ module mcq_colread_check #(
     input wire                           s_meta_pad,
     input wire [  $clog2(NUM_PORTS)-1:0] s_meta_row,
     input wire [        `MCQ_WORD_W-1:0] decoded,
+    input wire [        `MCQ_TIME_W-1:0] tree_stamp,
+    input wire                           tree_stamped,
+    input wire                           tree_aged,
     input wire [        `MCQ_WORD_W+2:0] entry_reg,
     input wire                           m_evt_packet_out,
     input wire                           m_evt_res_valid,
+    input wire [       `MCQ_STAMP_W-1:0] m_evt_res_time,
     input wire                           write_reg,
     input wire                           fifo_full,
     input wire [`MCQ_EG_FIFO_ADDR_W+1:0] freed,
@@ -70,6 +74,12 @@ module mcq_colread_check #(
   localparam SOURCE_W = `MCQ_HDR_SOURCE_W;
   localparam WORD_W = `MCQ_WORD_W;
   localparam ENTRY_FIRST = WORD_W;
+  localparam TIME_W = `MCQ_TIME_W;
+  localparam STAMP_W = `MCQ_STAMP_W;
+  localparam RES_LSB = `MCQ_HDR_RES_LSB;
+  localparam RES_W = `MCQ_HDR_RES_W;
+  localparam [TIME_W-1:0] RES_LIMIT = 1 << STAMP_W;
+  localparam [TIME_W-1:0] GUARD_LIMIT = 1 << `MCQ_AGE_BIT;
 
   // Delay from the read command to the egress entry
   localparam ENTRY_DELAY = `MCQ_XP_RD_LAT + `MCQ_TREE_STAGES + 1;
@@ -80,35 +90,58 @@ module mcq_colread_check #(
   // Follow each header read to its egress entry
   // A header read by a port column or by lane 0 of an output gang is
   // stamped when stamping is on at its read command.
+  wire lane_header = !(cfg_gang && cfg_lane != 2'd0);
   wire header_read = s_meta_valid && s_meta_first && !s_meta_filler && !s_meta_pad;
-  wire stamp_decided = cfg_stamp_source && !(cfg_gang && cfg_lane != 2'd0);
+  wire stamp_decided = cfg_stamp_source && lane_header;
   wire [ENTRY_DELAY-1:0] header_pipe;
   wire [ENTRY_DELAY-1:0] stamp_pipe;
   wire [ENTRY_DELAY*ROW_W-1:0] row_pipe;
+  wire [ENTRY_DELAY*TIME_W-1:0] time_pipe;
 
   logic [ENTRY_DELAY-1:0] header_reg;
   logic [ENTRY_DELAY-1:0] stamp_reg;
   logic [ENTRY_DELAY*ROW_W-1:0] row_reg;
+  logic [ENTRY_DELAY*TIME_W-1:0] command_time_reg;
   logic [WORD_W-1:0] decoded_reg;
+  logic [TIME_W-1:0] stamp_read_reg;
+  logic stamped_read_reg;
+  logic aged_read_reg;
+  logic [TIME_W-1:0] time_reg;
 
   assign header_pipe = {header_reg[ENTRY_DELAY-2:0], header_read};
   assign stamp_pipe = {stamp_reg[ENTRY_DELAY-2:0], stamp_decided};
   assign row_pipe = {row_reg[(ENTRY_DELAY-1)*ROW_W-1:0], s_meta_row};
+  assign time_pipe = {command_time_reg[(ENTRY_DELAY-1)*TIME_W-1:0], time_reg};
 
+  // Count core cycles from the core reset, as every ingress does
   always_ff @(posedge core_clk) begin
     if (core_rst) begin
       header_reg <= '0;
+      time_reg   <= '0;
     end else begin
       header_reg <= header_pipe;
+      time_reg   <= time_reg + 1'b1;
     end
-    stamp_reg   <= stamp_pipe;
-    row_reg     <= row_pipe;
-    decoded_reg <= decoded;
+    stamp_reg        <= stamp_pipe;
+    row_reg          <= row_pipe;
+    command_time_reg <= time_pipe;
+    decoded_reg      <= decoded;
+    stamp_read_reg   <= tree_stamp;
+    stamped_read_reg <= tree_stamped;
+    aged_read_reg    <= tree_aged;
   end
 
   wire entry_header = write_reg && entry_reg[ENTRY_FIRST] && header_reg[ENTRY_DELAY-1];
-  wire entry_stamped = entry_header && stamp_reg[ENTRY_DELAY-1];
+  wire entry_source = entry_header && stamp_reg[ENTRY_DELAY-1];
+  wire entry_residence = entry_header && lane_header && stamped_read_reg;
   wire [ROW_W-1:0] entry_row = row_reg[(ENTRY_DELAY-1)*ROW_W+:ROW_W];
+
+  // Take the residence from the command cycle and the stamp as read
+  wire [TIME_W-1:0] entry_time = command_time_reg[(ENTRY_DELAY-1)*TIME_W+:TIME_W];
+  wire entry_aged = aged_read_reg;
+  wire [TIME_W-1:0] residence = entry_time - stamp_read_reg;
+  wire saturate = entry_aged || residence >= RES_LIMIT;
+  wire [STAMP_W-1:0] expected_residence = saturate ? `MCQ_RES_SATURATED : residence[STAMP_W-1:0];
 
   logic [SOURCE_W-1:0] expected_source;
   logic [WORD_W-1:0] expected_header;
@@ -117,21 +150,47 @@ module mcq_colread_check #(
     expected_source = '0;
     expected_source[ROW_W-1:0] = entry_row;
     expected_header = decoded_reg;
-    expected_header[SOURCE_LSB+:SOURCE_W] = expected_source;
+    if (entry_source) begin
+      expected_header[SOURCE_LSB+:SOURCE_W] = expected_source;
+    end
+    if (entry_residence) begin
+      expected_header[RES_LSB+:RES_W] = expected_residence;
+    end
   end
 
-  // A stamped header carries its read row and every other bit as corrected
+  // A stamped header carries its switch fields and every other bit as corrected
   a_header_stamped :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
-      entry_stamped |-> entry_reg[WORD_W-1:0] == expected_header);
+      entry_source || entry_residence |-> entry_reg[WORD_W-1:0] == expected_header);
 
   // A header read while stamping is off leaves as corrected
   a_header_unstamped :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
-      entry_header && !entry_stamped |-> entry_reg[WORD_W-1:0] == decoded_reg);
+      entry_header && !entry_source && !entry_residence |-> entry_reg[WORD_W-1:0] == decoded_reg);
+
+  // An aged packet or a residence past 16 bits reads all ones, however long
+  a_residence_saturated :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      m_evt_res_valid && saturate |-> m_evt_res_time == `MCQ_RES_SATURATED);
+
+  a_residence_exact :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      m_evt_res_valid && !saturate |-> m_evt_res_time == residence[STAMP_W-1:0]);
 
   c_header_stamped :
-  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0) entry_stamped);
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0) entry_source);
+
+  c_header_residence :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0) entry_residence);
+
+  c_residence_aged :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      m_evt_res_valid && entry_aged);
+
+  // A residence that saturates by its value alone, below the age guard
+  c_residence_saturated :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      m_evt_res_valid && !entry_aged && residence >= RES_LIMIT && residence < GUARD_LIMIT);
 
   // One crosspoint answers per cycle
   a_read_onehot :
@@ -207,9 +266,13 @@ bind mcq_colread mcq_colread_check #(
     .s_meta_pad      (s_meta_pad),
     .s_meta_row      (s_meta_row),
     .decoded         (decoded),
+    .tree_stamp      (tree_stamp),
+    .tree_stamped    (tree_stamped),
+    .tree_aged       (tree_aged),
     .entry_reg       (entry_reg),
     .m_evt_packet_out(m_evt_packet_out),
     .m_evt_res_valid (m_evt_res_valid),
+    .m_evt_res_time  (m_evt_res_time),
     .write_reg       (write_reg),
     .fifo_full       (fifo_full),
     .freed           (freed),

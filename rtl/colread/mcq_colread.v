@@ -31,6 +31,7 @@ module mcq_colread #(
     output wire                            m_evt_out_poisoned,
     output wire                            m_evt_res_valid,
     output wire [        `MCQ_STAMP_W-1:0] m_evt_res_time,
+    output wire                            m_age_tick,
     input  wire                            link_clk,
     input  wire                            link_rst,
     input  wire                            link_core_rst,
@@ -54,6 +55,7 @@ module mcq_colread #(
   localparam CLASS_W = `MCQ_CLASS_W;
   localparam LEN_W = `MCQ_LEN_W;
   localparam STAMP_W = `MCQ_STAMP_W;
+  localparam TIME_W = `MCQ_TIME_W;
   localparam ROW_W = $clog2(NUM_PORTS);
   localparam SOURCE_W = `MCQ_HDR_SOURCE_W;
   localparam META_W = 6 + CLASS_W + ROW_W;
@@ -70,7 +72,7 @@ module mcq_colread #(
 
   // Residence is taken at the read command, this many cycles before the
   // word leaves the read tree
-  localparam [STAMP_W-1:0] READ_DELAY = `MCQ_XP_RD_LAT + `MCQ_TREE_STAGES;
+  localparam [TIME_W-1:0] READ_DELAY = `MCQ_XP_RD_LAT + `MCQ_TREE_STAGES;
 
   // Read valids and the FIFO full flag are read by the bound checker only.
   wire unused_checked;
@@ -242,22 +244,50 @@ module mcq_colread #(
   // Count core cycles on the time base of the ingress stamp
   // Every ingress counter starts at zero with the core reset and advances
   // every cycle, so this copy always holds the same value.
-  reg  [STAMP_W-1:0] now_reg;
-  wire [STAMP_W-1:0] tree_stamp;
-
-  assign tree_stamp = level3_reg[CODE_W+`MCQ_SIDE_STAMP_LSB+:STAMP_W];
+  reg [TIME_W-1:0] now_reg;
+  reg              age_bit_reg;
+  reg              age_tick_reg;
 
   always @(posedge core_clk) begin
     if (core_rst) begin
-      now_reg <= {STAMP_W{1'b0}};
+      now_reg      <= {TIME_W{1'b0}};
+      age_bit_reg  <= 1'b0;
+      age_tick_reg <= 1'b0;
     end else begin
-      now_reg <= now_reg + 1'b1;
+      now_reg      <= now_reg + 1'b1;
+      age_bit_reg  <= now_reg[`MCQ_AGE_BIT];
+      age_tick_reg <= now_reg[`MCQ_AGE_BIT] != age_bit_reg;
     end
   end
 
-  // Write the read row into the source field of a stamped header
-  reg [SOURCE_W-1:0] source;
-  reg [  WORD_W-1:0] entry_data;
+  // Saturate the residence of a first word
+  // The crosspoint marks a packet aged once it has been held across two age
+  // ticks, which every packet older than 2^23 cycles has been. The 24-bit
+  // difference of every other packet is exact, so a stamp that has wrapped
+  // never reads as a small residence.
+  wire [ TIME_W-1:0] tree_stamp;
+  wire               tree_aged;
+  wire               tree_stamped;
+  wire [ TIME_W-1:0] residence;
+  wire               residence_long;
+  wire [STAMP_W-1:0] residence_saturated;
+
+  assign tree_stamp = level3_reg[CODE_W+`MCQ_SIDE_STAMP_LSB+:TIME_W];
+  assign tree_aged = level3_reg[CODE_W+`MCQ_SIDE_AGED];
+  assign tree_stamped = level3_reg[CODE_W+`MCQ_SIDE_STAMPED];
+  assign residence = now_reg - tree_stamp - READ_DELAY;
+  assign residence_long = residence[TIME_W-1:STAMP_W] != {(TIME_W - STAMP_W) {1'b0}};
+  assign residence_saturated = tree_aged || residence_long ? `MCQ_RES_SATURATED :
+      residence[STAMP_W-1:0];
+
+  // Write the switch fields of a stamped header
+  // The read row goes into the source field and the residence into its own
+  // field. Only a port or lane 0 of an output gang reads a header word.
+  wire                residence_stamp;
+  reg  [SOURCE_W-1:0] source;
+  reg  [  WORD_W-1:0] entry_data;
+
+  assign residence_stamp = tree_first && tree_stamped && !(cfg_gang && cfg_lane != 2'd0);
 
   always @(*) begin
     source            = {SOURCE_W{1'b0}};
@@ -265,6 +295,9 @@ module mcq_colread #(
     entry_data        = decoded;
     if (tree_source_stamp) begin
       entry_data[`MCQ_HDR_SOURCE_LSB+:SOURCE_W] = source;
+    end
+    if (residence_stamp) begin
+      entry_data[`MCQ_HDR_RES_LSB+:`MCQ_HDR_RES_W] = residence_saturated;
     end
   end
 
@@ -318,7 +351,7 @@ module mcq_colread #(
     evt_class_reg    <= tree_class;
     evt_bytes_reg    <= tree_bytes;
     evt_poisoned_reg <= tree_end;
-    evt_res_time_reg <= now_reg - tree_stamp - READ_DELAY;
+    evt_res_time_reg <= residence_saturated;
   end
 
   // Exchange the packet poison with the other lanes of an output gang
@@ -424,6 +457,7 @@ module mcq_colread #(
   assign m_evt_out_poisoned = cfg_gang ? gang_poisoned_reg : evt_poisoned_reg;
   assign m_evt_res_valid = evt_res_valid_reg;
   assign m_evt_res_time = evt_res_time_reg;
+  assign m_age_tick = age_tick_reg;
 
   // Link-side framing
   localparam [1:0] STATE_IDLE = 2'd0;

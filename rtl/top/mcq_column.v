@@ -18,7 +18,8 @@ module mcq_column (
     input  wire [               `MCQ_NUM_PORTS*`MCQ_UNITS_W-1:0] s_row_units,
     input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_mark,
     input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_error,
-    input  wire [               `MCQ_NUM_PORTS*`MCQ_STAMP_W-1:0] s_row_stamp,
+    input  wire [                `MCQ_NUM_PORTS*`MCQ_TIME_W-1:0] s_row_stamp,
+    input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_stamped,
     input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_beat_first,
     input  wire [                            `MCQ_NUM_PORTS-1:0] s_row_beat_last,
     input  wire [               `MCQ_NUM_PORTS*`MCQ_WORDS_W-1:0] s_row_beats,
@@ -175,6 +176,7 @@ module mcq_column (
   wire [                                  1:0] eg_credit_return;
   wire                                         evt_data_corr;
   wire                                         evt_data_uncorr;
+  wire                                         age_tick;
 
   genvar row;
 
@@ -184,10 +186,13 @@ module mcq_column (
   // drain unit and the injection settings from the statistics unit. A copy
   // per column cuts those nets, and each of them takes effect one core cycle
   // later. The injection settings are copied together, so that an arming
-  // never meets the settings of another write.
+  // never meets the settings of another write. The column reader's age tick
+  // is registered here as well, because it fans out to all the crosspoints
+  // of the column, which then see it in the same cycle.
   reg     [`MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
   reg                          stamp_source_reg;
   reg                          hol_tick_reg;
+  reg                          age_tick_reg;
   reg     [     NUM_PORTS-1:0] inject_arm_reg;
   reg     [               1:0] inject_target_reg;
   reg     [               1:0] inject_lane_reg;
@@ -201,6 +206,7 @@ module mcq_column (
       hol_timeout_reg       <= {`MCQ_TIMEOUT_W{1'b0}};
       stamp_source_reg      <= 1'b0;
       hol_tick_reg          <= 1'b0;
+      age_tick_reg          <= 1'b0;
       inject_arm_reg        <= {NUM_PORTS{1'b0}};
       inject_target_reg     <= 2'd0;
       inject_lane_reg       <= 2'd0;
@@ -210,6 +216,7 @@ module mcq_column (
       hol_timeout_reg       <= cfg_hol_timeout;
       stamp_source_reg      <= cfg_stamp_source;
       hol_tick_reg          <= ctl_hol_tick;
+      age_tick_reg          <= age_tick;
       inject_target_reg     <= cfg_inject_target;
       inject_lane_reg       <= cfg_inject_lane;
       inject_double_reg     <= cfg_inject_double;
@@ -247,7 +254,8 @@ module mcq_column (
           .s_row_units        (s_row_units[row*`MCQ_UNITS_W+:`MCQ_UNITS_W]),
           .s_row_mark         (s_row_mark[row]),
           .s_row_error        (s_row_error[row]),
-          .s_row_stamp        (s_row_stamp[row*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
+          .s_row_stamp        (s_row_stamp[row*`MCQ_TIME_W+:`MCQ_TIME_W]),
+          .s_row_stamped      (s_row_stamped[row]),
           .s_row_beat_first   (s_row_beat_first[row]),
           .s_row_beat_last    (s_row_beat_last[row]),
           .s_row_beats        (s_row_beats[row*`MCQ_WORDS_W+:2]),
@@ -263,6 +271,7 @@ module mcq_column (
           .s_apply            (cfg_row_apply[row]),
           .s_drain_discard    (ctl_row_discard[row]),
           .s_hol_tick         (hol_tick_reg),
+          .s_age_tick         (age_tick_reg),
           .cfg_hol_timeout    (hol_timeout_reg),
           .s_inject_arm       (inject_arm_reg[row]),
           .s_inject_target    (inject_target_reg),
@@ -460,6 +469,7 @@ module mcq_column (
       .m_evt_out_poisoned(m_evt_out_poisoned),
       .m_evt_res_valid   (m_evt_res_valid),
       .m_evt_res_time    (m_evt_res_time),
+      .m_age_tick        (age_tick),
       .link_clk          (link_clk),
       .link_rst          (link_rst),
       .link_core_rst     (link_core_rst),
