@@ -1,5 +1,5 @@
-# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain, mcq_cfg, mcq_colread and
-# the RAM wrapper
+# Unit testbenches of mcq_xpoint, mcq_osched, mcq_stats, mcq_contain, mcq_cfg, mcq_colread, the
+# RAM wrapper, and a crosspoint with its column reader
 
 UNIT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO ?= $(abspath $(UNIT_DIR)/../..)
@@ -27,7 +27,7 @@ endif
 
 ifeq ($(BENCH),)
 
-BENCHES := xpoint xpoint_macros osched stats stats4 contain contain8 cfg colread ram_data ram_desc ram_data_macros ram_desc_macros
+BENCHES := xpoint xpoint_macros osched stats stats4 contain contain8 cfg colread residence ram_data ram_desc ram_data_macros ram_desc_macros
 
 .PHONY: test list $(BENCHES) clean
 
@@ -80,6 +80,20 @@ CHECKERS_colread := mcq_check_arm.sv mcq_async_fifo_check.sv mcq_colread_check.s
 	mcq_egress_gap_check.sv
 PORTS_colread := 4
 
+# A crosspoint and a column reader run for more than 2^24 core cycles with
+# the clocks inside the model, which needs Verilator's timing support. The
+# bench binds only the checkers of the residence and the age guard, and its
+# model code is optimized, because the other checkers slow the long hold
+# about threefold and the crosspoint and column reader benches run them.
+SOURCES_residence := $(call flist,$(REPO)/rtl/common/common.f) \
+	$(call flist,$(REPO)/rtl/xpoint/xpoint.f) $(call flist,$(REPO)/rtl/colread/colread.f) \
+	$(UNIT_DIR)/mcq_residence.sv
+CHECKERS_residence := mcq_check_arm.sv mcq_xpoint_check.sv mcq_xpoint_guard_check.sv \
+	mcq_colread_check.sv
+DEFINES_residence := +define+MCQ_NUM_PORTS=4
+OPTIONS_residence := --timing
+BUILD_OPT_residence := OPT_FAST=-O2
+
 # The statistics bench runs at the full size and at the small one, where
 # the index refusals of ECC_INJECT can be reached
 UNIT_stats4 := stats
@@ -110,7 +124,7 @@ UNIT := $(or $(UNIT_$(BENCH)),$(BENCH))
 ifneq ($(PORTS_$(BENCH)),)
 COMPILE_ARGS += -GNUM_PORTS=$(PORTS_$(BENCH))
 endif
-COMPILE_ARGS += $(DEFINES_$(BENCH))
+COMPILE_ARGS += $(DEFINES_$(BENCH)) $(OPTIONS_$(BENCH))
 ifneq ($(WIDTH_$(BENCH)),)
 COMPILE_ARGS += -GWIDTH=$(WIDTH_$(BENCH)) -GDEPTH=128 -GADDR_W=7
 endif
@@ -146,6 +160,7 @@ COMPILE_ARGS += --output-groups 0
 ifeq ($(filter --jobserver%,$(MAKEFLAGS)),)
 BUILD_ARGS += -j 2
 endif
+BUILD_ARGS += $(BUILD_OPT_$(BENCH))
 COMPILE_ARGS += --x-assign unique --x-initial unique
 COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 ifeq ($(RTL_COVERAGE),1)
