@@ -101,6 +101,7 @@ concern port ganging. None of them is a known data corruption or hang.
 | ASAP7 register-file macros behind the RAM wrapper | Built, simulated in the unit tests and one top-level test, and synthesized |
 | Port ganging: four aligned ports as one 400 Gb/s port, with lanes, pads, lane errors, per-lane egress credit, the two-step gang commit, gang drains and statistics at the leader | Built and tested at 8 ports (one gang and four ports, and two gangs) in nine top-level modules and the unit benches, at 4 ports in `test_gang_smoke`, and at 32 ports (four gangs and sixteen ports, and eight gangs) in the traffic set, multicast, throughput and latency tests. Bounded proofs at 4 ports, two of them also by induction. Meets both clocks in `make synth` at 32 ports. Every leaf unit laid out at 4 ports in `make pnr` |
 | Plane spraying, the switch's part: the 128-bit fabric header, `PLANE_ID` with the plane check as a header rule 2 case and its `IN_PLANE` counter, and source stamping in the column reader (`STAMP_CTRL`), all off after reset | Built and tested at 4 and 8 ports (`test_plane_check`), at 32 ports with the traffic set and the cut-through pairs (`test_plane_set`), and end to end on 2 planes of 8 ports and 4 planes of 4 ports with spraying and reorder in the adapter model (`test_planes`, `test_planes_faults`), and with group 1 ganged on both planes of 8 ports beside four ports (`test_planes_gang`) |
+| Residence stamping: a 24-bit core time base and arrival stamp, a per-packet stamped flag decided at the ingress header check (`STAMP_CTRL` bit 1), an age guard in every crosspoint, and the residence written into header bits [103:88] by the column reader, saturating at 0xFFFF as `MAX_RES` now does, off after reset | Built and tested in the ingress, crosspoint and column reader benches, in a bench of one crosspoint and one column reader held past 2^24 core cycles, and at the top at 4, 8 and 32 ports (`test_residence`), with the port-to-port bound checked on every stamped packet |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 4 for the small build, 8 for most gang tests).
@@ -200,6 +201,9 @@ runs* in *Memmingen-CICQ results*).
 | The same, 2 planes of 8 ports | at least 99% of offered load, in order | 99.89%, mean 99.98%, no reorder timeout | `test_planes_uniform` | `make measure` (plane modules only) | RTL of 9a59113 |
 | Group 1 ganged on both planes of 8 ports: port 3 into the gang and the gang into port 2, each at twice its own line rate | at least 99% of P x line rate, in order | 99.94% into the gang (in beats), 99.98% into port 2 | `test_planes_gang_flows` | `make measure` (this module only) | RTL of 9adf3c1, testbench of 4540f35 |
 | The same layout, uniform random unicast at 95% load, four classes, the gang loaded in beats as the ports are in words | at least 99% of offered load, in order | worst port 99.92%, gang 100.0%, no reorder timeout | `test_planes_gang_uniform` | `make measure` (this module only) | RTL of 9adf3c1, testbench of 4540f35 |
+| Residence stamping on, unloaded, every one of the 1,024 pairs at 32 ports, cut-through | port-to-port time less the offset less the residence between zero and the egress wait plus 2 link cycles, and at most 30 core cycles of latency | 1,024 of 1,024 stamped within the bound (0.74 to 2.04 core cycles above the offset), worst latency 26.5 core cycles, `MAX_RES` equal to the model | `test_residence_unloaded_pairs` | `make test` | aa415d0 |
+| Residence stamping on, two outputs held for 66,816 core cycles at 4 ports | the later packets of the held queue read 0xFFFF, and `MAX_RES` saturates | 21 packets saturated, 445 stamped within the bound, `MAX_RES` 0xFFFF on both outputs | `test_residence_held_egress` | `make test` | aa415d0 |
+| A crosspoint and a column reader holding a packet for 2^24 + 20,000 core cycles | 0xFFFF in the header and in the residence event, the packets behind it exact | 0xFFFF, and exact residences behind it | `test_residence` bench | `make test` | aa415d0 |
 
 ## Verification and implementation
 
@@ -239,7 +243,8 @@ reading. The last column names the section that gives the detail.
 | Three gang tests take part of their expected outcome from the design | The specification does not fix the cycle at which a header or command meets the new gang state | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | A probe whose outcome at a gang switch is free, and a split racing it, are checked only by `test_gang_commit_under_load` | `test_gang_commit_no_stranded` sends only probes whose outcome is fixed | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | The testbench's gang teardown does not follow a member row commit that was pending before the gang formed, nor one written through the timed bus of `test_gang_contain` | It records only commits written while the row is a member, through the shared register write; `test_gang_split` sets its adapters itself | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
-| Residence stamping and congestion marking are not built, and their header fields are reserved | They are later items of the work, planned on the 128-bit header and the column reader's rewrite stage | *Fabric header* in *Memmingen-CICQ interface* |
+| Congestion marking is not built, and its header bit is reserved | It is the next item of the work, planned on the 128-bit header and the column reader's rewrite stage | *Fabric header* in *Memmingen-CICQ interface* |
+| Residence stamping has not been through `make synth` of the whole design, `make pnr` or `make gate`; only the crosspoint and the column reader were synthesized at 32 ports | It was merged after the synthesis of the plane RTL, and its layouts wait for the ingress, column reader and statistics layouts of that RTL | *Synthesis and timing* in *Memmingen-CICQ results* |
 | The plane suite adds about 10 minutes of test time to `make test`, and uniform load on 2 planes runs under `make measure` only | The reorder makes short windows noisy, so the throughput tests need long ones | *Plane tests* in *Memmingen-CICQ verification* |
 | The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
 | The loss balance per output copy leaves out a copy refused for lack of room, the packets left in a crosspoint stopped by a descriptor error, and a packet cut at egress by a link reset | Those are counted in `CREDIT_VIOL`, nowhere, or as sent, as the specification states | *Losses per output copy* in *Memmingen-CICQ interface* |
