@@ -1767,8 +1767,10 @@ a core reset, and while it is off nothing seen at the ports changes.
 Residence
 ~~~~~~~~~
 
-The residence R of a packet at an output is the number of core cycles from
-its arrival to the read command of its first word at that output.
+The residence R of a packet at an output is the number of core cycles that
+lie after its arrival and before the read command of its first word at that
+output. A read command in the core cycle right after the arrival would give
+an R of zero.
 
 - The arrival is the core cycle in which the first word is taken out of the
   16-word ingress FIFO. For a packet from an input gang it is the core cycle
@@ -1776,7 +1778,7 @@ its arrival to the read command of its first word at that output.
   waits for the latest lane.
 - The read command is issued by the output's scheduler once it has chosen
   the packet, the word has been written and the egress FIFO has room for
-  it.
+  it. Its cycle is the one in which the command reaches the crosspoint.
 
 R therefore contains the wait in the crosspoint and, in a store-and-forward
 column, the wait for the last word, but not the time that the word then
@@ -1827,7 +1829,8 @@ the core clock period and T_l the link clock period, the terms are these:
   egress port. For an input gang the count starts at the link cycle in which
   the last word of the first beat is accepted, on whichever lane is latest.
   For an output gang it ends when the first word of lane 0 moves.
-- D is 9 T_c + 3 T_l plus the rows of the table below that apply.
+- D is the sum of the rows of the table below that apply to the copy. The
+  first three apply to every copy.
 - E is the egress wait in link cycles, measured as described below.
 - U is 2 T_l.
 
@@ -2020,13 +2023,34 @@ Requests that meet
        ingress stops dropping headers that name it at its next packet
        boundary. A commit in the cycle of a switch is compared with the
        state after the switch
-   * - ``GLOBAL_COMMIT`` of ``PLANE_ID`` and a header check
+   * - ``GLOBAL_COMMIT`` of ``PLANE_ID`` or ``STAMP_CTRL`` bit 1 and a
+       header check
      - A header that reaches the check before the write completes is judged
-       under the old setting, one that reaches it within 8 core cycles after
-       under either, and every later one under the new. Each packet is judged
-       once, under one setting, on every lane of an input gang. A packet
-       whose first word is accepted at its port 8 or more core cycles after
-       the write completes is therefore judged under the new setting
+       and decided under the old settings, one that reaches it within 8 core
+       cycles after under either, and every later one under the new. A
+       packet whose first word is accepted at its port 8 or more core cycles
+       after the write completes is therefore judged and decided under the
+       new settings, and a packet with a copy whose first word leaves its
+       output before the write completes under the old ones. Each packet is
+       judged and decided once, on every lane of an input gang. The
+       residence decision holds for every copy, whatever the setting when
+       the copy is read, so either every copy of a multicast packet is
+       stamped or none is
+   * - ``GLOBAL_COMMIT`` of ``PLANE_ID`` or ``STAMP_CTRL`` bit 1 and the
+       first beat of an input gang
+     - The leader judges and decides for every lane when the header enters
+       the check on lane 0, and the other lanes take no part. Lane 0 uses
+       the settings in force in that core cycle, unless the gang's previous
+       packet is still open then (the header can enter during that packet's
+       last beat). It then keeps the settings of the core cycle that popped
+       the first beat of the previous packet. Because a gang packet has at
+       most three beats, that cycle lies less than two link cycles before
+       the header was accepted on lane 0, and less than 8 core cycles before
+       the header entered the check. The window of the row above therefore
+       holds with the check on lane 0, and a packet whose header is accepted
+       on lane 0 8 or more core cycles after the write completes is judged
+       and decided under the new settings, even if its first beat waits for
+       a late lane. Its arrival is still the core cycle of that first beat
    * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` bit 0 and the read of a header
        word
      - A header word whose read command is issued before the write
@@ -2036,23 +2060,6 @@ Requests that meet
        has the old stamping, and a packet whose first word is accepted at
        its input 8 or more core cycles after has the new one. The copies of
        a multicast packet in that window can differ
-   * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` bit 1 and a header check
-     - A header that reaches the check before the write completes is
-       decided under the old setting, one that reaches it within 8 core
-       cycles after under either, and every later one under the new. A
-       packet whose first word is accepted at its port 8 or more core
-       cycles after the write completes is therefore decided under the new
-       setting. The decision holds for every copy, whatever the setting when
-       the copy is read, so either every copy of a multicast packet is
-       stamped or none is
-   * - ``GLOBAL_COMMIT`` of ``STAMP_CTRL`` bit 1 and the first beat of an
-       input gang
-     - The leader decides for every lane when its header reaches the check
-       on lane 0, with the same window as for a port. The other lanes do
-       not take part, so a packet whose header is accepted on lane 0 8 or
-       more core cycles after the write completes is decided under the new
-       setting even if its first beat waits for a late lane. Its arrival is
-       still the core cycle of that first beat
    * - One ``GLOBAL_COMMIT`` that changes ``STAMP_CTRL`` bits 0 and 1
      - Each bit follows its own rule. Bit 1 is decided at the header check
        and bit 0 at the read command of the header word, so a packet that
