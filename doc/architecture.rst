@@ -129,12 +129,15 @@ Four units are split into modules in their own folder:
      - Modules
    * - ``mcq_ingress``
      - ``mcq_ingress_link`` (link-side framing, gap detection, drain hold
-       and ``tready``) and ``mcq_ingress_core`` (header checks, beat count,
-       encode, row bus)
+       and ``tready``), ``mcq_ingress_core`` (header checks, beat count,
+       time count and arrival stamp, encode, row bus) and
+       ``mcq_ingress_gang`` (head register and lock-step pop of a lane of an
+       input gang)
    * - ``mcq_xpoint``
      - ``mcq_xpoint_class`` (pointers and counts of one class),
-       ``mcq_xpoint_push`` (descriptor read and push) and ``mcq_xpoint_age``
-       (pushed tags and head age of one class)
+       ``mcq_xpoint_push`` (descriptor read and push), ``mcq_xpoint_age``
+       (pushed tags and head age of one class) and ``mcq_xpoint_guard``
+       (residence age guard of one class)
    * - ``mcq_osched``
      - The seven modules listed under *Output scheduler*
    * - ``mcq_stats``
@@ -337,7 +340,7 @@ Crosspoint
    * - Registers
      - Per class: write, read, descriptor write and push indexes, used
        words, complete-unpushed count, window credit, head age, the tags of
-       up to 8 pushed packets, the two counts of the age guard. One
+       up to 8 pushed packets, the three counts of the age guard. One
        open-packet record
      - Flops
 
@@ -1064,18 +1067,24 @@ the source field, so no cycle is added to the cut-through path.
      - Meaning
    * - ``cfg_stamp_residence``
      - Cfg to ingress, through the top and the port
-     - Registered active value of ``STAMP_CTRL`` bit 1
+     - Registered active value of ``STAMP_CTRL`` bit 1, loaded by the
+       ``GLOBAL_COMMIT`` write, with no further register on the way
    * - ``m_row_stamp``, ``m_row_stamped``
      - Row bus
      - 24-bit arrival stamp and the ingress decision, with the first word
+   * - ``m_age_tick``
+     - Column reader to its column
+     - One-cycle pulse in the cycle after each toggle of bit 22 of the
+       reader's time base
    * - ``s_age_tick``
      - Column to its crosspoints
-     - One-cycle pulse at every toggle of bit 22 of the column's time base,
-       registered once in the column
+     - ``m_age_tick`` registered once in the column, so it reaches every
+       crosspoint of the column in the same cycle, 2 core cycles after the
+       toggle
    * - Side bit 27 (aged)
      - Crosspoint read data to the reader
      - The first word read belongs to a packet held at the tick before
-       last
+       last. Set only by the crosspoint that holds word 0 of the packet
    * - ``m_evt_res_time``
      - Column reader to stats
      - Saturated 16-bit residence of every first word read
@@ -1085,17 +1094,33 @@ Time base
 
 Every ingress and every column reader keeps a 24-bit core-cycle counter,
 cleared by the core reset and advanced in every cycle, so all of them hold
-the same value. The ingress decides stamping in its check stage, under the
-setting that it takes at a packet boundary with the gang block vector and
-the plane setting. An input gang is decided by its leader, whose slice
-holds the header word. The row bus carries the counter value of the check
-stage and the decision with the first word. The check stage comes one cycle
-after the pop (for an input gang, after the lock-step pop of the first
-beat), and the column reader's residence is its own
-counter at the tree output, less the stamp, less the 5 cycles from the read
-command to the tree output. The difference is therefore the count of core
-cycles from the pop to the read command that the interface specification
-defines.
+the same value.
+
+The ingress decides stamping in its check stage, under a setting that it
+takes with the gang block vector and the plane setting. A port row takes
+the setting in every cycle in which its check stage leaves no packet open,
+so a header is decided under the setting of the cycle that pops it from the
+FIFO. A gang lane judges a header when it enters the lane's head register.
+It takes the setting in that cycle if no gang packet is open, and otherwise
+still holds the one it took in the cycle that popped the open packet's
+first beat. Only the leader's decision counts, and every lane copies it
+with the leader's other header results at the first beat. Because the
+setting register loads at the ``GLOBAL_COMMIT`` write and drives every
+ingress directly, the cycle after the write's completing edge already has
+the new setting.
+
+The row bus carries the counter value of the check stage and the decision
+with the first word. The check stage comes one cycle after the pop (for an
+input gang, after the lock-step pop of the first beat), and the crosspoint
+writes the first word five cycles after the stamp, at the end of the row
+bus. The column reader's residence is its own counter at the tree output,
+less the stamp, less the 5 cycles from the read command to the tree output
+(2 for the crosspoint's RAM read and 3 for the tree). That is the counter
+value of the cycle in which the read command reaches the crosspoint, less
+the stamp, which counts the core cycles after the pop cycle and before the
+read command's cycle, the residence that the interface specification
+defines. The header word is written into the egress FIFO 7 cycles after its
+read command, as before.
 
 Side bits
 ~~~~~~~~~
@@ -1122,8 +1147,10 @@ residence.
      - Even parity, so the XOR of bits ``[26:0]`` is zero on every stored
        word
    * - ``[27]``
-     - Aged. Stored as zero, and set by the crosspoint on its read data
-       only, outside the parity
+     - Aged. Written as zero and never stored. Only the crosspoint that
+       holds word 0 of a packet sets it, on its read data of the first word,
+       from a flop loaded in step with the RAM read, so the bit adds no
+       logic to the read path. Outside the parity
    * - ``[31:28]``
      - Zero
 
@@ -1134,38 +1161,43 @@ A difference of 24 bits wraps after 2^24 core cycles (about 37 ms). An
 egress held inside a packet that long leaves the packets behind it waiting
 with no timeout, and without a guard one of them would read a small
 residence when the hold ends. Each column therefore pulses ``s_age_tick``
-at every toggle of bit 22 of its time base, once every 2^22 core cycles
-(about 9.3 ms), with the same delay to every crosspoint of the column.
+once per toggle of bit 22 of its time base, every 2^22 core cycles (about
+9.3 ms), and the tick reaches every crosspoint of the column 2 core cycles
+after the toggle.
 
-At every tick a crosspoint records, for each class, how many of its packets
-were held at the previous tick and how many are held now. It keeps two
-counts per class: the packets still held that were held at the last tick,
-and those still held that were held at the tick before last. A tick moves
-the first count into the second and loads the first with the packets held
-now. Every free of the class (the last word read, or a discard) takes one
-from each count that is not zero. When the crosspoint reads the first word
-of a packet while the second count of its class is not zero, it sets the
-aged bit on the read data.
+The guard of each class (``mcq_xpoint_guard``) keeps three counts of
+packets: those held now, those held at the last tick and those held at the
+tick before it. A packet enters the first count in the cycle after its
+first word is accepted. A tick loads the second count from the first and
+the third from the second, each less a packet freed in the tick's cycle.
+Every free of the class takes one from each count that is not zero, one
+cycle after the scheduler's free command reaches the crosspoint with the
+read of the packet's last word or with its discard. A row apply, which
+comes only while the crosspoint is empty, and the clear of a stopped
+crosspoint, which drops every packet it holds, zero all three counts.
+
+A tick thus counts a packet whose first word was accepted before the tick
+and whose free command reaches the crosspoint at or after the tick. When
+the read command of a packet's first word finds the third count of its
+class above zero, the crosspoint sets the aged bit on the read data. A
+first word is therefore read as aged when its read command reaches the
+crosspoint at or after the second tick that followed the accept of the
+first word.
 
 The guard needs no search of the RAM, because a class frees its packets in
 arrival order without exception. The packets held at a tick are therefore
 always the oldest ones of their class, and a count says exactly which they
 are. The packet whose first word is read is the oldest one not yet freed,
 so it is one of them exactly when the count is not zero. Discards, drains
-with discard and stuck-egress frees all keep that order. A row apply, which
-comes only while the crosspoint is empty, and the clear of a stopped
-crosspoint, which drops every packet it holds, zero both counts. The reader
-looks at the aged bit only on a header word, and in a set only the
-crosspoint that holds word 0 is read for it, so the aged bits of member
-crosspoints are never used.
+with discard and stuck-egress frees all keep that order. The members of a
+set keep counts of their own slices, which nothing reads.
 
-A packet with the aged bit was held at the tick before last, so it has
-waited at least one tick period, 2^22 core cycles, far above 65,535. A
-packet without it was written after the tick before last, so it is read
-less than two tick periods after that write, and its arrival came only the
-few cycles of the row bus before the write. It is therefore younger than
-2^23 plus a few core cycles, well below 2^24, so its 24-bit difference is
-exact and the compare against 65,536 decides its saturation.
+A packet read with the aged bit was accepted before the tick before last,
+so it has waited more than one tick period, 2^22 core cycles, far above
+65,535. A packet read without it was read less than two tick periods after
+its first word was accepted, five cycles after its stamp. Its residence is
+therefore below 2^23 plus a few core cycles, well below 2^24, so its 24-bit
+difference is exact and the compare against 65,536 decides its saturation.
 
 Column reader
 ~~~~~~~~~~~~~
