@@ -45,10 +45,12 @@ the file changes, and one that matches nothing fails the report. The file
 also names any cover point that may stay unhit as a known issue.
 
 Each cover point is a ``cover property`` in a checker bound from
-``rtl/check/*_cover.sv``. Verilator 5.052 counts these under
-``--coverage-user``, and the report reads the counts from the merged data by
-name. The two sideband events have no RTL signal, so the lossy sideband tap
-of the testbench counts them (``testbench_events.txt`` in the test folder).
+``rtl/check``, most of them in the ``*_cover.sv`` files. Verilator 5.052
+counts these under ``--coverage-user``, and the report reads the counts from
+the merged data by name. Events that have no RTL signal, such as the two sideband events and
+the residence events, are counted by the testbench instead
+(``testbench_events.txt`` in the test folder), the sideband ones by its
+lossy sideband tap.
 
 .. list-table::
    :header-rows: 1
@@ -168,6 +170,31 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
        one, and a commit of the enable under traffic
      - testbench (``residence.py``)
      - ``test_residence`` at 4 ports
+   * - ``c_stamped_port``, ``c_stamped_gang``: a packet decided as stamped
+       at a port row and at the leader of an input gang
+     - ``mcq_ingress_cover``
+     - ingress bench, ``test_residence`` (``c_stamped_gang`` at 8 ports)
+   * - ``c_residence_mid_packet_port``, ``c_residence_mid_packet_gang``: a
+       packet that ends while the enable differs from its own decision
+     - ``mcq_ingress_cover``
+     - ingress bench (``test_port_stamps``, ``test_gang_stamps``),
+       ``test_residence`` (``c_residence_mid_packet_port``)
+   * - ``c_residence_commit``: a ``GLOBAL_COMMIT`` that turns residence
+       stamping on or off
+     - ``mcq_cfg_cover``
+     - register block bench, ``test_residence``
+   * - ``c_header_residence``, ``c_residence_saturated``,
+       ``c_residence_aged``: a header written with its residence, a
+       residence saturated by its value below the age guard (65,536 to
+       2^22 - 1), and a first word read with the aged bit
+     - ``mcq_colread_check``
+     - column reader bench, crosspoint and column reader bench,
+       ``test_residence`` (``c_header_residence`` and
+       ``c_residence_saturated``)
+   * - ``c_aged_read``, ``c_guard_aged``: a crosspoint read with the aged
+       bit, and an age tick that finds packets held at the last tick
+     - ``mcq_xpoint_check``, ``mcq_xpoint_guard_check``
+     - crosspoint bench, crosspoint and column reader bench
    * - Register map: every register at its reset value after the power-on
        reset, a link reset alone and a core reset alone, walking ones and
        zeros and byte strobes on every writable field, reserved bits, ignored
@@ -233,6 +260,18 @@ of the testbench counts them (``testbench_events.txt`` in the test folder).
      - register block bench at 8 ports (``make -C dv/unit cfg``),
        ``test_gang_commit``, ``test_gang_follow``, ``test_gang_drain_refused``,
        ``test_gang_split_commit``, ``a_member_held``, ``a_member_split``
+   * - Residence stamping in the units: the arrival stamp and the
+       decision of ports and input gangs, the stamp wrap, the age guard,
+       and the saturated residence of a packet held past 2^24 core cycles,
+       as listed under *Residence tests*
+     - testbench (``dv/unit/test_ingress.py``, ``dv/unit/test_residence.py``)
+     - ingress bench (``make -C dv/unit ingress``), crosspoint and column
+       reader bench (``make -C dv/unit residence``)
+   * - Residence stamping at the ports: the bound on every stamped copy,
+       saturation behind a held egress, commits under traffic and
+       ``MAX_RES``, as listed under *Residence tests*
+     - testbench (``dv/tests/test_residence.py``)
+     - ``test_residence`` at 4, 8 and 32 ports
    * - Port ganging at the ports: traffic, lane events, the gang commit,
        egress lanes, cut-through latency and containment of gangs, as
        listed under *Gang tests*
@@ -1779,9 +1818,12 @@ The plane tests leave these out:
 Residence tests
 ~~~~~~~~~~~~~~~
 
-Residence stamping is tested by ``test_residence``, whose pair sweep runs at
-32 ports, its gang case at 8 ports and its other cases at 4 ports. The
-monitor in ``dv/env/residence.py`` times every copy at the ports as
+Residence stamping is tested at the ports by ``test_residence``, whose pair
+sweep runs at 32 ports, its gang case at 8 ports and its other cases at 4
+ports, and in the units by two benches of their own and by new cases in the
+crosspoint, column reader and register block benches.
+
+The monitor in ``dv/env/residence.py`` times every copy at the ports as
 *Port-to-port time* in the interface defines it: from the link cycle in which
 the first word is accepted (the latest lane of the first beat at an input
 gang) to the link cycle in which it moves (lane 0 at an output gang), with
@@ -1807,50 +1849,180 @@ a stamped copy and within the bound for an unstamped one, saturated at
    * - ``test_unloaded_pairs``
      - 32
      - Every input to every output, one permutation of the outputs at a time
-       at threshold 1, with the 30-cycle target checked as well. Under
-       ``make measure`` each pair is sent alone, at threshold 1 and in
-       store-and-forward
+       at threshold 1, with the 30-cycle target checked as well and
+       ``MAX_RES`` read after every eighth permutation. Under ``make
+       measure`` each pair is sent alone, at threshold 1 and in
+       store-and-forward, and ``MAX_RES`` is read after each
    * - ``test_uniform_load``
      - 4, 32
      - Uniform random unicast at 95% load in four classes with a 96-link-cycle
        round trip (32 ports under ``make measure`` only)
    * - ``test_held_egress``
      - 4
-     - Two outputs held for 58,000 link cycles (66,816 core cycles), one queue
-       stamped and one not. The packets left in the crosspoints read 0xFFFF,
-       two late packets wait about 9,000 and 60,000 core cycles, and
-       ``MAX_RES`` of both outputs reads 0xFFFF and then 0
+     - Two outputs held for 58,000 link cycles (66,816 core cycles), with a
+       queue of 6 packets from every input stamped at one and 3 from every
+       input unstamped at the other, while the other outputs carry traffic
+       for 2,000 link cycles. The
+       stamped packets left in the crosspoints must read 0xFFFF under the
+       bound, and at least one does. Two late packets wait about 9,000 and
+       60,000 core cycles, and ``MAX_RES`` of both outputs reads 0xFFFF and
+       then 0
    * - ``test_column_modes``
      - 4
      - Thresholds 1 and 4 beside store-and-forward columns, 80% load with
        multicast and egress ready 80% of link cycles
    * - ``test_commit_mid_traffic``
      - 4
-     - Stamping turned on and off eight times under 85% load. A packet whose
-       header reaches the check within the window of a commit may go either
-       way, but every copy of it the same way
+     - Stamping turned on and off eight times under 85% load, every header
+       sent with random residence bits. A packet may go either way when the
+       span from its first word in to 30 core cycles after it meets the span
+       from the start of a commit's write to 8 core cycles after its end,
+       but every copy of it must go the same way. The test fails if no
+       packet met a commit or no copy was left as sent
    * - ``test_max_res``
      - 4
      - ``MAX_RES`` of every output read after bursts with stamping on and off
        in turn, under egress backpressure
    * - ``test_source_and_residence``
      - 4
-     - Plane check, source and residence stamping on together, with random
-       bits above the CRC
+     - Plane check, source and residence stamping on together at threshold
+       1, with random bits above the CRC
    * - ``test_gangs``
      - 8
      - Group 0 ganged beside four ports, then both groups, lanes skewed at
-       random by up to 4 link cycles. Every pair is timed alone, then run at
-       50% load with multicast and egress ready 80% of link cycles. Gang 0
-       stores and forwards, gang 1 and two ports cut through
+       random by up to 4 link cycles. Every pair is timed alone, with
+       ``MAX_RES`` read after each, then run at 50% load with multicast and
+       egress ready 80% of link cycles. Gang 0 stores and forwards, gang 1
+       and two ports cut through
 
 The cover events ``tb_residence_stamped`` (a stamped copy within the bound),
 ``tb_residence_saturated`` (a stamped copy reading 0xFFFF) and
 ``tb_residence_commit`` (commits of the enable with a header inside their
 window) are counted by the testbench. The top-level tests leave the age
 guard of residences past 2^22 core cycles to the unit bench of the crosspoint
-and the column reader, and run no reset, ECC error or link loss with
-stamping on.
+and the column reader, make no commit of the enable under traffic at a gang,
+and run no reset, ECC error or link loss with stamping on.
+
+The unit cases check the stamp and the decision at the ingress, the age
+guard, and the saturated residence at the column reader, each against the
+bench's own model of the rule in the interface. You run a bench with, for
+example, ``make -C dv/unit ingress``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Bench and test
+     - What it checks
+   * - Ingress, ``test_port_stamps``
+     - Four lanes as four ports (``dv/unit/mcq_ingress_tb.sv``), 60 packets
+       per lane in each of three phases, with 5% of headers failing their
+       CRC and each lane's enable flipped every 400, every 2 to 30 and
+       every 1 to 4 core cycles. Every first word carries the time count of
+       the cycle after its pop and the enable of its pop cycle, every later
+       word carries the same flag, and every pop comes 1 to 6 core cycles
+       after the link edge that accepted the word. Some packet must see the
+       enable change while it is open
+   * - Ingress, ``test_gang_stamps``
+     - The four lanes ganged, 80 packets in each of three phases, 5% of
+       headers failing their CRC and the members' enables held opposite to
+       the leader's. The leader's enable is flipped every 300, every 2 to
+       30 and every 1 to 6 core cycles, and each lane's share of a packet
+       is sent after up to 0, 4 and 2 idle link cycles of its own. Every
+       lane carries the leader's flag and first-beat stamp, the stamp is the
+       count of the cycle after the first beat's pop, and the flag is a
+       value that the leader's enable held from the previous first beat's
+       pop to this one. Some packet must see the enable change while it is
+       open, and at least half of the packets must have one value allowed
+   * - Ingress, ``test_stamp_wrap``
+     - The time count of every lane loaded with 2^24 - 40 while idle
+       (``MCQ_WRAP_FULL=1`` counts up to it instead, about 2^24 cycles),
+       then 40 packets of 1 to 3 words per lane across the wrap with one
+       lane's enable flipping. The stamps must wrap to zero with the count
+   * - Crosspoint and column reader, ``test_hold_past_wrap``
+     - One crosspoint and its column reader (``dv/unit/mcq_residence.sv``)
+       with the clocks inside the model, so that holds of millions of core
+       cycles pass without the Python side, and the age tick registered as
+       the column does. Packets written at chosen counts are read at
+       2^24 + 20,000: two held past the wrap, stamped and not, whose 24-bit
+       difference has wrapped to about 20,000, one held across one tick
+       only, so not aged, with a difference above 2^22, and stamped packets
+       of about 100,000, 60,000 and 3,000 core cycles. The first three and
+       the 100,000 must read 0xFFFF and the younger two exactly, in the
+       header of each stamped packet and in the ``MAX_RES`` event of each,
+       under egress backpressure. Writes and reads keep 64 core cycles from
+       every tick
+   * - Crosspoint, ``xp_age_guard``, and age ticks in every crosspoint test
+     - Packets of every class held across two, one and no ticks, the oldest
+       of one class discarded unread, then random traffic with a tick every
+       few cycles. The aged bit of every first word read is checked against
+       the bench's count of ticks for the packet
+   * - Column reader, ``test_residence_stamp`` and
+       ``test_gang_residence_stamp``
+     - 400 packets whose 24-bit differences run from 0 to 2^24, some within
+       100 of 65,536, half stamped at ingress, 3% aged and a fifth with a
+       bit flipped in the residence field or its lane, then 8 aged packets
+       with young stamps. The field of every stamped header and every
+       ``MAX_RES`` event are checked against the bench's model, and only
+       lane 0 of an output gang may write the field
+   * - Register block, ``test_residence_commit``
+     - ``STAMP_CTRL`` bit 1 is a shadow that only a ``GLOBAL_COMMIT`` with
+       go makes active, with bit 0 beside it
+
+The checkers below are bound in every top-level test and in the unit
+benches that ``dv/unit/Makefile`` lists for their unit, and run with
+assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - Assertion
+     - Checker
+     - Rule
+   * - ``a_stamp_at_pop``
+     - ``mcq_ingress_core_check``
+     - A first word carries the time count of its cycle in the check stage,
+       the cycle after its pop
+   * - ``a_stamped_port``
+     - ``mcq_ingress_core_check``
+     - A port packet's flag is the enable of its header's pop cycle
+   * - ``a_stamped_gang_leader``, ``a_stamped_gang_window``
+     - ``mcq_ingress_core_check``
+     - The leader's first beat carries the decision taken with its header,
+       and that is a value the enable held since the previous first beat
+   * - ``a_fields_stable``
+     - ``mcq_ingress_check``
+     - The stamped flag, with the other packet fields, holds on every word
+       of a packet
+   * - ``a_lane_stamp``
+     - ``mcq_ingress_gang_check``
+     - Every slice of a gang packet carries the leader's flag, and its
+       first beat the leader's stamp
+   * - ``a_residence_commit``
+     - ``mcq_cfg_check``
+     - ``cfg_stamp_residence`` changes only in the cycle after a
+       ``GLOBAL_COMMIT`` write
+   * - ``a_aged_first``
+     - ``mcq_xpoint_check``
+     - The aged bit is set only on the leader's read of a packet's first
+       word
+   * - ``a_counts_nested``
+     - ``mcq_xpoint_guard_check``
+     - The count held at the tick before last is at most the count held at
+       the last tick, which is at most the count held now
+   * - ``a_residence_saturated``, ``a_residence_exact``
+     - ``mcq_colread_check``
+     - The ``MAX_RES`` event of a first word is 0xFFFF when its aged bit is
+       set or its 24-bit difference (command cycle less stamp as read) is
+       65,536 or more, and the difference otherwise
+   * - ``a_header_stamped``, ``a_header_unstamped``
+     - ``mcq_colread_check``
+     - A header word read with its stamped flag, at a port column or lane 0
+       of an output gang, leaves with the saturated residence in bits
+       ``[103:88]``, the source field written when source stamping is on,
+       and every other bit as corrected. A header with neither stamp leaves
+       as corrected
 
 Full statistics read
 ~~~~~~~~~~~~~~~~~~~~
