@@ -617,23 +617,27 @@ reserved.
        test checks a bound: the port-to-port time less the offset less the
        residence lies between zero and the egress wait plus the
        uncertainty.
-     - ``test_residence`` (the bound on every stamped packet unloaded, at
-       full load, behind a held egress, and at input gangs with skewed
-       lanes)
+     - ``test_residence`` (the bound on every stamped copy:
+       ``test_unloaded_pairs`` unloaded, ``test_uniform_load`` at 95% load,
+       ``test_held_egress`` behind a held egress, ``test_gangs`` at input
+       and output gangs with skewed lanes)
    * - 51
      - A 24-bit stamp wraps. An egress held inside a packet for
        2^24 + 5,000 core cycles (37 ms) leaves the packet behind it unable to
        time out, and on release it reads about 5,000 instead of 0xFFFF in
        the header and in ``MAX_RES``.
      - Wrong reported value
-     - Each crosspoint records its packets at every toggle of bit 22 of the
-       24-bit time base, as a count per class, because a class frees in
-       arrival order. A packet held at the tick before last reads 0xFFFF,
-       and every younger packet is under 2^23 cycles plus a few old, so its
-       24-bit difference is exact. ``MAX_RES`` saturates too.
-     - A unit bench of the crosspoint and the column reader that holds a
-       packet past 2^24 core cycles at the real stamp width, and a
-       top-level hold that saturates (``test_residence``)
+     - Each crosspoint counts its packets at every toggle of bit 22 of the
+       24-bit time base, with three counts per class (held now, at the last
+       tick and at the tick before), because a class frees in arrival order.
+       A packet held at the tick before last reads 0xFFFF, and every younger
+       packet is under 2^23 cycles plus a few old, so its 24-bit difference
+       is exact. ``MAX_RES`` saturates too.
+     - ``test_hold_past_wrap`` of the crosspoint and column reader bench
+       (a packet held past 2^24 core cycles at the real stamp width, with
+       younger packets behind it exact), ``xp_age_guard`` of the crosspoint
+       bench, ``test_held_egress`` (a top-level hold that saturates),
+       ``a_residence_saturated``
    * - 52
      - A column threshold in words marks nothing on rows whose class region
        is smaller. A threshold of 48 words marks a two-class row's 64-word
