@@ -245,6 +245,7 @@ reading. The last column names the section that gives the detail.
 | The testbench's gang teardown does not follow a member row commit that was pending before the gang formed, nor one written through the timed bus of `test_gang_contain` | It records only commits written while the row is a member, through the shared register write; `test_gang_split` sets its adapters itself | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | Congestion marking is not built, and its header bit is reserved | It is the next item of the work, planned on the 128-bit header and the column reader's rewrite stage | *Fabric header* in *Memmingen-CICQ interface* |
 | Residence stamping has not been through `make synth` of the whole design, `make pnr` or `make gate`; only the crosspoint and the column reader were synthesized at 32 ports | It was merged after the synthesis of the plane RTL, and its layouts wait for the ingress, column reader and statistics layouts of that RTL | *Synthesis and timing* in *Memmingen-CICQ results* |
+| No top-level test commits the residence enable under traffic at an input gang | `test_residence_commit_mid_traffic` runs at 4 ports, and only the ingress bench commits it under gang traffic | *Residence tests* in *Memmingen-CICQ verification* |
 | The plane suite adds about 10 minutes of test time to `make test`, and uniform load on 2 planes runs under `make measure` only | The reorder makes short windows noisy, so the throughput tests need long ones | *Plane tests* in *Memmingen-CICQ verification* |
 | The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
 | The loss balance per output copy leaves out a copy refused for lack of room, the packets left in a crosspoint stopped by a descriptor error, and a packet cut at egress by a link reset | Those are counted in `CREDIT_VIOL`, nowhere, or as sent, as the specification states | *Losses per output copy* in *Memmingen-CICQ interface* |
