@@ -213,11 +213,11 @@ results* gives the runs and the tables behind each row below.
 
 | Check | Result | Commit | Make |
 |---|---|---|---|
-| Line and branch coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged, target 90% | 99.9% of lines (2,089 of 2,092), 99.6% of branches (813 of 816) | f8e7510 | `make coverage` |
-| Cover points of the test plan | 88 of 88 hit | f8e7510 | `make coverage` |
-| Column proofs at 4 ports: order, exactly once, cut-through, egress gap, progress | bounded to depths 21, 14, 15, 30 and 40, every cover reached by step 20 | f8e7510 | `make formal` |
-| Crosspoint and scheduler alone | proved by k-induction, the scheduler's progress as an induction step with a base case to depth 22 | f8e7510 | `make formal` |
-| Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | f8e7510 | `make formal` |
+| Line and branch coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged, target 90% | 99.9% of lines (2,212 of 2,215), 99.7% of branches (862 of 865) | aa415d0 | `make coverage` |
+| Cover points of the test plan | 103 of 103 hit | aa415d0 | `make coverage` |
+| Column proofs at 4 ports: order, exactly once, cut-through, egress gap, progress | bounded to depths 21, 14, 15, 30 and 40, every cover reached by step 20 | aa415d0 | `make formal` |
+| Crosspoint and scheduler alone | proved by k-induction, the scheduler's progress as an induction step with a base case to depth 22 | aa415d0 | `make formal` |
+| Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | aa415d0 | `make formal` |
 | Mutants, 40 rows | 32 killed, 6 proved equivalent, 2 waived, none survived | RTL of 54b12b0 | `make mutants` |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
 | Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 285 ps in the scheduler, the least | 9adf3c1 | `make synth` |
