@@ -118,8 +118,10 @@ in *Memmingen-CICQ verification*).
 Coverage and proofs
 -------------------
 
-The coverage and proof figures are from the clean-clone ``.ci/run`` of commit
-f8e7510. The column proofs tie every gang port off, and the gang proofs of the
+The coverage and proof figures are from a clean-clone ``.ci/run`` of commit
+aa415d0, which adds residence stamping, with the targets ``lint elab coverage
+formal`` only, on an 8-core machine shared with a layout and mutant runs. It
+passed in 43 minutes 37 seconds, a time that says nothing of CI alone. The column proofs tie every gang port off, and the gang proofs of the
 last four proof rows cover ganging at 4 ports. *Formal proofs*, *Unbounded
 unit proofs* and *Gang proofs* in *Memmingen-CICQ verification* give the
 harnesses, depths and task times.
@@ -135,15 +137,15 @@ harnesses, depths and task times.
    * - Line coverage of the RTL, unit benches and 4-port and 8-port top-level
        tests merged
      - at least 90%
-     - 99.9% (2,089 of 2,092)
+     - 99.9% (2,212 of 2,215)
      - ``make coverage``
    * - Branch coverage, the same
      - at least 90%
-     - 99.6% (813 of 816)
+     - 99.7% (862 of 865)
      - ``make coverage``
    * - Cover points of the test plan
      - every point hit
-     - 88 of 88 (86 in the RTL, 2 sideband events in the testbench).
+     - 103 of 103 (95 in the RTL, 8 events in the testbench).
        ``c_gang_store_forward`` is hit in the scheduler bench only, because it
        cannot be reached at the ports, and ``c_seen_fill`` 43 times in
        ``test_gang_lanes`` and ``test_gang_cases``
