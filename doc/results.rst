@@ -984,6 +984,12 @@ cycles, and in the third 0 to 4 link cycles are drawn per lane and packet.
 Every packet is compared word for word after reassembly from the four lanes,
 and the statistics once at the end.
 
+All three tests passed in ``make -j3 gate`` on commit 9adf3c1, with the plane
+check and source stamping in the netlist (both off, as after reset), in 429
+seconds of simulation beside a layout. Every control output was known after
+reset, 16 of 16 smoke packets and 36 of 36 gang packets agreed with the model,
+and each test read 136 counters and 4 residence times with none wrong.
+
 All three tests passed in ``make -j4 gate`` on commit ef4bc51, earlier on the
 RTL of commit 54b12b0, and before that on a copy of the gang RTL from before
 synthesis was kept from merging the copies. Every control output was known
