@@ -629,6 +629,69 @@ units at once. The cell counts in the tables are after placement and timing
 repair, so they include buffers. The times are wall times on a machine shared
 with other work, and the memory is the flow's peak.
 
+Plane RTL
+~~~~~~~~~
+
+The register block and the crosspoint were laid out again on commit 9adf3c1,
+which registers the settings that ``mcq_cfg`` selects for a gang member and
+the crosspoint's head-of-line timeout flag, and adds ``PLANE_ID`` and
+``STAMP_CTRL`` to the register block. Each ran with ``NUM_CORES=4`` and no
+other layout beside it, while simulations, the proofs and a synthesis shared
+the machine. ``syn/pnr_summary.py`` passed on both rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 7 6 5 6 7 6 6 6 6 4 6 14 8
+
+   * - Unit
+     - Commit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Wall time, peak memory
+     - Make
+   * - mcq_xpoint
+     - 9adf3c1
+     - 10174
+     - 6
+     - 2813
+     - 45%
+     - 636
+     - 53
+     - 1215
+     - 31
+     - 0
+     - 0
+     - 16 min, 4.5 GB (4 threads)
+     - ``make pnr``
+   * - mcq_cfg
+     - 9adf3c1
+     - 6346
+     - 0
+     - 986
+     - 54%
+     - 810
+     - 39
+     - 1088
+     - 37
+     - 0
+     - 0
+     - 45 min, 3.4 GB (4 threads)
+     - ``make pnr``
+
+Detailed route took six passes on the crosspoint (1,429, 184, 65, 1, 1 and 0
+violations) and four on the register block (1,587, 189, 146 and 0). The column
+reader, the ingress and the statistics unit, whose RTL the plane check and
+source stamping also changed, keep their earlier rows below until they are
+laid out again.
+
 Port-ganging RTL
 ~~~~~~~~~~~~~~~~
 

@@ -217,7 +217,7 @@ results* gives the runs and the tables behind each row below.
 | Mutants, 40 rows | 32 killed, 6 proved equivalent, 2 waived, none survived | RTL of 54b12b0 | `make mutants` |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
 | Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 285 ps in the scheduler, the least | 9adf3c1 | `make synth` |
-| Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
+| Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
 | Synthesized 4-port netlist in Icarus Verilog | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets and 136 counters as the model expects | 9adf3c1 | `make gate` |
 | Murphi models of the credit protocol and the column pipeline | no violation in 2,867,696, 414,119 and 231,986 states | scheduler rules before the column copied the timeout limit | `make model` |
 | CI on a clean clone, 8 cores | passed in 21 minutes 22 seconds | f8e7510 | `.ci/run` |
@@ -231,7 +231,7 @@ reading. The last column names the section that gives the detail.
 | Issue | Reason | Detail |
 |---|---|---|
 | Port ganging is tested at 8 ports in nine top-level modules, at 4 ports in one and at 32 ports in three, and only two gang proofs are unbounded | Closing the other gang proofs needs the column's exactly-once ledger and the egress numbering through the data path | *Gang proofs* in *Memmingen-CICQ verification* |
-| `make synth` at 32 ports ran on the registered gang settings (ed63ca5) and not on the plane check and source stamping, and `make pnr` has not been run on `mcq_cfg`, `mcq_xpoint`, `mcq_ingress`, `mcq_colread` and `mcq_stats` since their last rows | The plane logic was merged after that synthesis, and a layout takes up to an hour a unit | *Synthesis and timing* in *Memmingen-CICQ results* |
+| `make pnr` has not been run on `mcq_ingress`, `mcq_colread` and `mcq_stats` since the plane check and source stamping changed them | A layout of these units takes one to two and a half hours each, and they are laid out one at a time | *Place and route* in *Memmingen-CICQ results* |
 | Three gang checks are weaker than the port's: the progress bound in an output gang's columns, the words held across an output gang, and the queue checker after slice mode | A column sees only its own lane's `tready`, and a checker bound to `mcq_top` cannot reach into the columns | *Gang proofs* in *Memmingen-CICQ verification* |
 | `c_gang_store_forward` carries a coverage exclusion and is hit by the scheduler bench only | No port row pushes an incomplete packet to an output gang, so it cannot be reached at the ports | *Test plan and cover points* in *Memmingen-CICQ verification* |
 | The tests check the link-reset hold of a gang switch, not the lane race that it prevents, and its margin against the markers comes from reading the RTL | The four synchronizers of a group are alike in simulation, so the race cannot be shown | *Link reset at a gang switch* in *Memmingen-CICQ verification* |
