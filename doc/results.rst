@@ -695,7 +695,7 @@ laid out again.
 Port-ganging RTL
 ~~~~~~~~~~~~~~~~
 
-The first table is the layout of the port-ganging RTL of commit 54b12b0, with
+This table is the layout of the port-ganging RTL of commit 54b12b0, with
 the drain unit laid out again on commit ef4bc51, which adds the link-reset
 term of its gang switch. ``git diff 54b12b0 ef4bc51`` touches no other
 laid-out unit's folder, ``rtl/common``, ``rtl/include`` or the flow files. It
