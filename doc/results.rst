@@ -631,10 +631,73 @@ units at once. The cell counts in the tables are after placement and timing
 repair, so they include buffers. The times are wall times on a machine shared
 with other work, and the memory is the flow's peak.
 
+Plane RTL
+~~~~~~~~~
+
+The register block and the crosspoint were laid out again on commit 9adf3c1,
+which registers the settings that ``mcq_cfg`` selects for a gang member and
+the crosspoint's head-of-line timeout flag, and adds ``PLANE_ID`` and
+``STAMP_CTRL`` to the register block. Each ran with ``NUM_CORES=4`` and no
+other layout beside it, while simulations, the proofs and a synthesis shared
+the machine. ``syn/pnr_summary.py`` passed on both rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 7 6 5 6 7 6 6 6 6 4 6 14 8
+
+   * - Unit
+     - Commit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Wall time, peak memory
+     - Make
+   * - mcq_xpoint
+     - 9adf3c1
+     - 10174
+     - 6
+     - 2813
+     - 45%
+     - 636
+     - 53
+     - 1215
+     - 31
+     - 0
+     - 0
+     - 16 min, 4.5 GB (4 threads)
+     - ``make pnr``
+   * - mcq_cfg
+     - 9adf3c1
+     - 6346
+     - 0
+     - 986
+     - 54%
+     - 810
+     - 39
+     - 1088
+     - 37
+     - 0
+     - 0
+     - 45 min, 3.4 GB (4 threads)
+     - ``make pnr``
+
+Detailed route took six passes on the crosspoint (1,429, 184, 65, 1, 1 and 0
+violations) and four on the register block (1,587, 189, 146 and 0). The column
+reader, the ingress and the statistics unit, whose RTL the plane check and
+source stamping also changed, keep their earlier rows below until they are
+laid out again.
+
 Port-ganging RTL
 ~~~~~~~~~~~~~~~~
 
-The first table is the layout of the port-ganging RTL of commit 54b12b0, with
+This table is the layout of the port-ganging RTL of commit 54b12b0, with
 the drain unit laid out again on commit ef4bc51, which adds the link-reset
 term of its gang switch. ``git diff 54b12b0 ef4bc51`` touches no other
 laid-out unit's folder, ``rtl/common``, ``rtl/include`` or the flow files. It
@@ -985,6 +1048,12 @@ held 2, 4 and 1 link cycles, in the second lanes 0 and 2 are held 4 and 3 link
 cycles, and in the third 0 to 4 link cycles are drawn per lane and packet.
 Every packet is compared word for word after reassembly from the four lanes,
 and the statistics once at the end.
+
+All three tests passed in ``make -j3 gate`` on commit 9adf3c1, with the plane
+check and source stamping in the netlist (both off, as after reset), in 429
+seconds of simulation beside a layout. Every control output was known after
+reset, 16 of 16 smoke packets and 36 of 36 gang packets agreed with the model,
+and each test read 136 counters and 4 residence times with none wrong.
 
 All three tests passed in ``make -j4 gate`` on commit ef4bc51, earlier on the
 RTL of commit 54b12b0, and before that on a copy of the gang RTL from before
