@@ -634,12 +634,13 @@ with other work, and the memory is the flow's peak.
 Plane RTL
 ~~~~~~~~~
 
-The register block and the crosspoint were laid out again on commit 9adf3c1,
-which registers the settings that ``mcq_cfg`` selects for a gang member and
-the crosspoint's head-of-line timeout flag, and adds ``PLANE_ID`` and
-``STAMP_CTRL`` to the register block. Each ran with ``NUM_CORES=4`` and no
-other layout beside it, while simulations, the proofs and a synthesis shared
-the machine. ``syn/pnr_summary.py`` passed on both rows.
+The register block, the crosspoint and the column reader were laid out again
+on commit 9adf3c1, which registers the settings that ``mcq_cfg`` selects for a
+gang member and the crosspoint's head-of-line timeout flag, adds ``PLANE_ID``
+and ``STAMP_CTRL`` to the register block and source stamping to the column
+reader. Each ran with ``NUM_CORES=4`` and no other layout beside it, while
+simulations, the proofs and a synthesis shared the machine.
+``syn/pnr_summary.py`` passed on every row.
 
 .. list-table::
    :header-rows: 1
@@ -673,6 +674,20 @@ the machine. ``syn/pnr_summary.py`` passed on both rows.
      - 0
      - 16 min, 4.5 GB (4 threads)
      - ``make pnr``
+   * - mcq_colread
+     - 9adf3c1
+     - 28000
+     - 0
+     - 4338
+     - 41%
+     - 954
+     - 59
+     - 1146
+     - 28
+     - 0
+     - 0
+     - 1 h 5 min, 10.4 GB (4 threads)
+     - ``make pnr``
    * - mcq_cfg
      - 9adf3c1
      - 6346
@@ -689,10 +704,11 @@ the machine. ``syn/pnr_summary.py`` passed on both rows.
      - ``make pnr``
 
 Detailed route took six passes on the crosspoint (1,429, 184, 65, 1, 1 and 0
-violations) and four on the register block (1,587, 189, 146 and 0). The column
-reader, the ingress and the statistics unit, whose RTL the plane check and
-source stamping also changed, keep their earlier rows below until they are
-laid out again.
+violations), seven on the column reader (5,996, 678, 297, 5, 4, 4 and 0) and
+four on the register block (1,587, 189, 146 and 0). The ingress and the
+statistics unit, whose RTL the plane check also changed, keep their earlier
+rows below until they are laid out again. None of these rows has the
+residence stamping RTL.
 
 Port-ganging RTL
 ~~~~~~~~~~~~~~~~

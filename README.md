@@ -235,7 +235,7 @@ reading. The last column names the section that gives the detail.
 | Issue | Reason | Detail |
 |---|---|---|
 | Port ganging is tested at 8 ports in nine top-level modules, at 4 ports in one and at 32 ports in three, and only two gang proofs are unbounded | Closing the other gang proofs needs the column's exactly-once ledger and the egress numbering through the data path | *Gang proofs* in *Memmingen-CICQ verification* |
-| `make pnr` has not been run on `mcq_ingress`, `mcq_colread` and `mcq_stats` since the plane check and source stamping changed them | A layout of these units takes one to two and a half hours each, and they are laid out one at a time | *Place and route* in *Memmingen-CICQ results* |
+| `make pnr` has not been run on `mcq_ingress` and `mcq_stats` since the plane check changed them, nor on any unit with residence stamping | A layout of these units takes one to two and a half hours each, and they are laid out one at a time | *Place and route* in *Memmingen-CICQ results* |
 | Three gang checks are weaker than the port's: the progress bound in an output gang's columns, the words held across an output gang, and the queue checker after slice mode | A column sees only its own lane's `tready`, and a checker bound to `mcq_top` cannot reach into the columns | *Gang proofs* in *Memmingen-CICQ verification* |
 | `c_gang_store_forward` carries a coverage exclusion and is hit by the scheduler bench only | No port row pushes an incomplete packet to an output gang, so it cannot be reached at the ports | *Test plan and cover points* in *Memmingen-CICQ verification* |
 | The tests check the link-reset hold of a gang switch, not the lane race that it prevents, and its margin against the markers comes from reading the RTL | The four synchronizers of a group are alike in simulation, so the race cannot be shown | *Link reset at a gang switch* in *Memmingen-CICQ verification* |
