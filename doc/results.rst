@@ -392,6 +392,14 @@ the crosspoint at the fast corner, and the least crossing slack 1,134 ps in
 the ingress. The whole design has 13,950,763 cells, 1,910,575 flops and 6,144
 macros in 3,539,472 um2.
 
+The residence stamping RTL has not been through a whole run. A partial run,
+``make synth TIMED_UNITS="mcq_xpoint mcq_colread"`` at 32 ports on commit
+cb4a58c, which has the crosspoint's age guard and the column reader's
+saturating residence but not the ingress side, gave ``mcq_xpoint`` 942 ps of
+core setup slack (7,733 cells, 698 flops) and ``mcq_colread`` 1,234 ps (29,501
+cells, 8,359 flops). The crosspoint's worst path does not pass through the
+guard.
+
 A whole run on commit ed63ca5, which registers the settings that
 ``mcq_cfg`` selects for a gang member and the head-of-line timeout flag of the
 crosspoint, took 48 minutes with two jobs beside simulations and the proofs.
