@@ -393,8 +393,8 @@ the ingress. The whole design has 13,950,763 cells, 1,910,575 flops and 6,144
 macros in 3,539,472 um2.
 
 The residence stamping RTL has not been through a whole run. A partial run,
-``make synth TIMED_UNITS="mcq_xpoint mcq_colread"`` at 32 ports on commit
-cb4a58c, which has the crosspoint's age guard and the column reader's
+``make synth TIMED_UNITS="mcq_xpoint mcq_colread"`` at 32 ports on the RTL of
+commit 78d20c0, which has the crosspoint's age guard and the column reader's
 saturating residence but not the ingress side, gave ``mcq_xpoint`` 942 ps of
 core setup slack (7,733 cells, 698 flops) and ``mcq_colread`` 1,234 ps (29,501
 cells, 8,359 flops). The crosspoint's worst path does not pass through the
