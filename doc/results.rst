@@ -355,6 +355,15 @@ the unmutated 8-port model was built:
      - ``test_gang_switch_window`` (4 ports)
      - 11 s
 
+All 47 rows, with the plane draw (m48 to m55), ran together in ``make
+mutants`` of a clean-clone ``.ci/run`` of commit 9adf3c1 in 18 minutes 15
+seconds on three cores, beside the other targets and a layout. Of the 47, 38
+were killed, 7 were proved equivalent (m24, m33, m34, m39, m42, m44 and m49,
+which took 502 s), 2 are waived as below, and none survived. The run failed
+in another target, in plane tests whose harness was then fixed, so the table's
+figures stand. Rows m23, m37, m42, m46 and m54 were then moved to their lines
+after residence stamping, with their old text.
+
 All 40 rows ran together in ``make mutants`` of the clean-clone ``.ci/run`` on
 the copy with the RTL of commit 54b12b0, in 9 minutes 48 seconds on three
 cores. Of the 40, 32 were killed and 6 were proved equivalent by eqy (m24,
