@@ -172,8 +172,9 @@ A packet is 32 to 320 bytes long in steps of 4 bytes and takes
 ``ceil(length / 32)`` words, 1 to 10. The switch never segments a packet and
 delivers every word unchanged, the header word included. The exceptions are
 the source and residence fields of the header, which the switch writes while
-source or residence stamping is on (see *Source stamping* and *Residence
-stamping*).
+source or residence stamping is on, and the mark bit, which it sets while
+marking is on (see *Source stamping*, *Residence stamping* and *Congestion
+marking*).
 
 Fabric header
 ~~~~~~~~~~~~~
@@ -224,8 +225,9 @@ field and what the switch delivers in it.
        from. Otherwise unchanged
    * - ``[85]``
      - mark
-     - Zero. Reserved for a later feature
-     - Unchanged
+     - Zero, or one for a packet that an earlier stage marked as congested
+     - One when the switch marks the packet (see *Congestion marking*).
+       Otherwise unchanged
    * - ``[87:86]``
      - reserved
      - Zero
@@ -843,6 +845,13 @@ effect only after a commit, and reads back the last value written).
      - 0
      - ``[0]`` source stamping enable, ``[1]`` residence stamping
        enable. Global commit
+   * - 0x300 + 4c
+     - ``COL_MARK``
+     - SH
+     - 0
+     - ``[8k+4:8k]`` marking threshold of class ``k`` in sixteenths of the
+       class's region size, ``[31]`` marking enable of column ``c`` (see
+       *Congestion marking*). Column commit
    * - 0x100 + 8r
      - ``ROW_MODE``
      - SH
@@ -1000,8 +1009,13 @@ low word is read between the two.
      - ``IN_PLANE``
      - Packets of input ``p`` dropped under header rule 2 for a plane other
        than ``PLANE_ID`` with a good header CRC (see *Header checks*)
+   * - 0xC8
+     - ``OUT_CONGESTED``
+     - Packets of output ``p`` that the switch marked as congested, counted
+       when the read command of the first word reaches the crosspoint, as
+       ``MAX_RES`` takes its residence (see *Congestion marking*)
 
-Offsets 0x18 and 0x1C of each class block and above 0xC4 are unmapped. A
+Offsets 0x18 and 0x1C of each class block and above 0xC8 are unmapped. A
 packet discarded for more than one reason is counted once, under the first
 of ``OUT_DISC_MARKED``, ``OUT_DISC_ERRORED``, ``OUT_DISC_DISABLED``,
 ``OUT_DISC_DRAIN`` and ``OUT_DISC_TIMEOUT`` that applies. A packet whose
@@ -1118,6 +1132,10 @@ because its target is the shadow value at the commit (see *Gang commit*).
      - Column
      - Passed to the column one core cycle after the commit, used from its
        next packet boundary. Packets already eligible keep their mode
+   * - ``COL_MARK``
+     - Column
+     - At the read command of each first word, from the fifth core cycle
+       after the commit (see *Congestion marking*)
    * - ``HOL_TIMEOUT``
      - Global
      - In every column one core cycle after the commit, and in the timeout
@@ -1448,7 +1466,7 @@ crosspoint and class. The credit port of each lane returns the counts of its
 own row, and the four counts of a set advance together. The four rows of an
 input gang use the leader's ``ROW_MODE`` and ``ROW_REGION``, and the credit
 words of every lane carry the leader's mode and epoch. The four columns of an
-output gang use the leader's ``COL_MODE`` and ``COL_QUANTA``. The members'
+output gang use the leader's ``COL_MODE``, ``COL_QUANTA`` and ``COL_MARK``. The members'
 own row and column settings are ignored while the gang is active. The credit
 round trip of a gang flow is 96 link cycles, as for a port, which is about 96
 slice words of the 128 in one-class mode.
@@ -1459,7 +1477,7 @@ Statistics of a gang
 A gang counts each of its packets once, at the leader's index. For an input
 gang these are the ``IN_`` counters (``IN_BYTES`` with the header length),
 and for an output gang ``OUT_PKTS``, ``OUT_BYTES``, ``OUT_POISONED``, every
-``OUT_DISC_`` counter and ``MAX_RES``. A set that refuses a packet is counted
+``OUT_DISC_`` counter, ``MAX_RES`` and ``OUT_CONGESTED``. A set that refuses a packet is counted
 once in ``CREDIT_VIOL`` and once in ``IN_CREDIT_VIOL`` of its input, the
 leader for an input gang. The members' packet counters do not advance while
 the gang is active. ``ECC_DATA_CORR``, ``ECC_DATA_UNCORR``, ``ECC_DESC_CORR``
@@ -1895,6 +1913,97 @@ take one link cycle more, so add T_l to its upper bound. The bound does not
 apply to a packet closed by a filler word, or to a first word held at the
 egress port through a link reset.
 
+Congestion marking
+------------------
+
+While marking is on for an output, the switch sets the mark bit
+``tdata[85]`` in the header word of every packet that leaves a crosspoint
+holding many words of the packet's class. Because only one input writes a
+crosspoint, its occupancy names both the congested output and the input that
+sends more than its share to it, and the destination adapter can pass the
+mark back to that source. You turn marking on per output with ``COL_MARK``
+bit 31 and a ``COL_COMMIT``, and set a threshold per class in the same
+register. Marking is off after a core reset, and while it is off nothing seen
+at the ports changes.
+
+The switch only ever sets the bit. A packet that you send with bit 85 set
+leaves with it set, whether marking is on or not, and is counted in
+``OUT_CONGESTED`` only if the switch marks it too.
+
+Marking rule
+~~~~~~~~~~~~
+
+The decision is made once per packet and output, in the core cycle in which
+the read command of the packet's first word reaches its crosspoint (the
+cycle that *Residence* defines). In that cycle the crosspoint takes the
+following values:
+
+- H, the words that the packet's class holds in the crosspoint;
+- Z, the size of that class's region in words, from the row's applied
+  ``ROW_REGION``;
+- k, the threshold of the packet's class in the column's ``COL_MARK``.
+
+The packet is marked when the column's marking is on and 16 H is at least
+k Z. A threshold of 0 marks every packet, 16 marks a packet only when its
+region is full, and a threshold of 17 or more never marks. For example, in a
+four-class row with regions of 32 words and a threshold of 8, a packet is
+marked when its class holds 16 words or more as its first word is read.
+
+H counts every word written into the class's region in an earlier core cycle,
+filler words included, less every word already freed. A word is freed in the
+core cycle in which its read command reaches the crosspoint, and a discarded
+packet is freed whole in the cycle of its discard command. A class leaves its
+crosspoint in arrival order, so H for a packet Q is the words of Q that are
+written so far plus the words written so far of every later packet of the
+same input, output and class. Every earlier packet of that class is gone. A
+packet refused for lack of room is not written and never counts. Each copy of
+a multicast packet is decided in its own crosspoint.
+
+The decision does not depend on the column's mode. In a cut-through column
+a packet whose first word is read before its last word is written counts
+only the words written so far.
+
+Write window
+~~~~~~~~~~~~
+
+A word is written into the crosspoint 6 core cycles after the core cycle in
+which it is taken out of the ingress FIFO (its pop cycle P), so it counts in
+H at every read command that reaches the crosspoint in cycle P + 7 or later
+and at none before. For the first word of a packet, P is the arrival that
+*Residence* defines. For every word, P begins 2 T_c after the first core
+clock edge that follows the link edge that accepted the word, as in the
+first row of the table in *Port-to-port time*. A synchronizer can resolve
+one core cycle late, so a test that places a word against a compare from the
+port times needs a margin of one core cycle on each side.
+
+With residence stamping on, the read command of a packet's first word
+reaches the crosspoint in core cycle A + F + 1, where A is the packet's
+arrival and F its residence field (below 0xFFFF). A word of the same or a
+later packet whose pop cycle is A + F - 6 or earlier is therefore counted in
+the packet's H, and one whose pop cycle is A + F - 5 or later is not.
+
+Settings and gangs
+~~~~~~~~~~~~~~~~~~
+
+``COL_MARK`` is applied with the column's other settings by ``COL_COMMIT``.
+A read command that reaches a crosspoint of the column in the fifth core
+cycle after the core cycle in which the commit write completes, or later, is
+judged under the new enable and thresholds, and one that reaches it in that
+cycle or earlier under the old ones. In between either can apply. A packet
+is judged once, so it is never split between the two.
+
+A gang packet is decided by the crosspoint that holds its word 0, the one of
+the leader row for an input gang and of the lane 0 column for an output gang,
+so the mark travels in lane 0's header word. There H and Z are counted in
+slice words, against the region of the leader's ``ROW_REGION`` for an input
+gang. The slices of a set are copies, so every crosspoint of the set would
+decide alike. The four columns of an output gang use the leader's
+``COL_MARK``, and the gang counts its marked packets once, at the leader.
+
+``OUT_CONGESTED`` counts each packet that the switch marks once at its
+output, in the cycle of the decision. A marked packet that the stuck-egress
+rule then drops (see *Containment*) is still counted.
+
 Requests that meet
 ------------------
 
@@ -1913,6 +2022,14 @@ Requests that meet
    * - Column commit and traffic
      - Applied between two packets of the column, never inside one. Packets
        already eligible keep their mode
+   * - ``COL_MARK`` commit and the read of a first word
+     - A read command that reaches the crosspoint in the fifth core cycle
+       after the commit write completes, or later, uses the new setting, and
+       one in the cycle of completion or earlier the old one. In the four
+       cycles between, either. Each packet is decided once
+   * - Write of a word and the mark decision of its class in one cycle
+     - The word is not counted in H. It counts at read commands of later
+       cycles
    * - Row commit and traffic
      - Applied only when the row is drained
    * - APB write to a shadow register with its commit pending

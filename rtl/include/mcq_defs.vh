@@ -30,6 +30,7 @@
 `define MCQ_SIDE_PARITY                 26
 `define MCQ_SIDE_STAMPED                25
 `define MCQ_SIDE_AGED                   27
+`define MCQ_SIDE_CONGESTED              28
 
 // Crosspoint geometry
 `define MCQ_XP_DEPTH                    128
@@ -195,7 +196,8 @@
 `define MCQ_REG_STAT_ECC_DESC_CORR      16'h00BC
 `define MCQ_REG_STAT_ECC_DESC_UNCORR    16'h00C0
 `define MCQ_REG_STAT_IN_PLANE           16'h00C4
-`define MCQ_REG_STAT_LAST               16'h00C4
+`define MCQ_REG_STAT_OUT_CONGESTED      16'h00C8
+`define MCQ_REG_STAT_LAST               16'h00C8
 
 // Statistics counter widths
 `define MCQ_STAT_W                      32
@@ -259,6 +261,14 @@
 `define MCQ_PLANE_CHECK                 8
 `define MCQ_STAMP_SOURCE                0
 `define MCQ_STAMP_RESIDENCE             1
+
+// Congestion marking register and fields
+`define MCQ_REG_COL_MARK_BASE           16'h0300
+`define MCQ_REG_COL_MARK_STRIDE         16'h0004
+`define MCQ_MARK_THR_W                  5
+`define MCQ_MARK_THR_STRIDE             8
+`define MCQ_MARK_THRS_W                 20
+`define MCQ_MARK_ENABLE                 31
 
 // Interrupt causes
 `define MCQ_INT_W                       8
