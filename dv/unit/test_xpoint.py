@@ -264,6 +264,8 @@ class XpointBench(Bench):
         dut.s_hol_tick.value = 0
         dut.s_age_tick.value = 0
         dut.cfg_hol_timeout.value = self.model.hol_timeout
+        dut.cfg_mark_enable.value = 0
+        dut.cfg_mark_threshold.value = 0
         dut.s_inject_arm.value = 0
         dut.s_inject_target.value = 0
         dut.s_inject_lane.value = 0

@@ -31,6 +31,7 @@ module mcq_colread #(
     output wire                            m_evt_out_poisoned,
     output wire                            m_evt_res_valid,
     output wire [        `MCQ_STAMP_W-1:0] m_evt_res_time,
+    output wire                            m_evt_congested,
     output wire                            m_age_tick,
     input  wire                            link_clk,
     input  wire                            link_rst,
@@ -280,14 +281,21 @@ module mcq_colread #(
   assign residence_saturated = tree_aged || residence_long ? `MCQ_RES_SATURATED :
       residence[STAMP_W-1:0];
 
-  // Write the switch fields of a stamped header
+  // Write the switch fields of a stamped or marked header
   // The read row goes into the source field and the residence into its own
-  // field. Only a port or lane 0 of an output gang reads a header word.
+  // field. The congestion mark is ORed into the sender's bit. Only a port or
+  // lane 0 of an output gang reads a header word.
+  wire                tree_header;
+  wire                tree_marked;
   wire                residence_stamp;
+  wire                header_marked;
   reg  [SOURCE_W-1:0] source;
   reg  [  WORD_W-1:0] entry_data;
 
-  assign residence_stamp = tree_first && tree_stamped && !(cfg_gang && cfg_lane != 2'd0);
+  assign tree_header = tree_first && !(cfg_gang && cfg_lane != 2'd0);
+  assign tree_marked = level3_reg[CODE_W+`MCQ_SIDE_CONGESTED];
+  assign residence_stamp = tree_header && tree_stamped;
+  assign header_marked = tree_header && tree_marked;
 
   always @(*) begin
     source            = {SOURCE_W{1'b0}};
@@ -298,6 +306,9 @@ module mcq_colread #(
     end
     if (residence_stamp) begin
       entry_data[`MCQ_HDR_RES_LSB+:`MCQ_HDR_RES_W] = residence_saturated;
+    end
+    if (header_marked) begin
+      entry_data[`MCQ_HDR_MARK_BIT] = 1'b1;
     end
   end
 
@@ -319,6 +330,7 @@ module mcq_colread #(
   reg                evt_poisoned_reg;
   reg                evt_res_valid_reg;
   reg  [STAMP_W-1:0] evt_res_time_reg;
+  reg                evt_congested_reg;
 
   assign member     = cfg_gang && cfg_lane != 2'd0;
   assign tree_write = meta_tree_valid && !tree_drop;
@@ -331,12 +343,14 @@ module mcq_colread #(
       evt_uncorr_reg    <= 1'b0;
       evt_packet_reg    <= 1'b0;
       evt_res_valid_reg <= 1'b0;
+      evt_congested_reg <= 1'b0;
     end else begin
       write_reg         <= tree_write;
       evt_corr_reg      <= meta_tree_valid && !tree_filler && word_corrected;
       evt_uncorr_reg    <= meta_tree_valid && !tree_filler && word_uncorrectable;
       evt_packet_reg    <= tree_write && !tree_filler && tree_last && !member;
       evt_res_valid_reg <= meta_tree_valid && tree_first && !member;
+      evt_congested_reg <= meta_tree_valid && header_marked;
     end
   end
 
@@ -457,6 +471,7 @@ module mcq_colread #(
   assign m_evt_out_poisoned = cfg_gang ? gang_poisoned_reg : evt_poisoned_reg;
   assign m_evt_res_valid = evt_res_valid_reg;
   assign m_evt_res_time = evt_res_time_reg;
+  assign m_evt_congested = evt_congested_reg;
   assign m_age_tick = age_tick_reg;
 
   // Link-side framing

@@ -41,6 +41,8 @@ module mcq_column (
     input  wire                                                  ctl_hol_tick,
     input  wire [                            `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
     input  wire                                                  cfg_stamp_source,
+    input  wire                                                  cfg_mark_enable,
+    input  wire [                          `MCQ_MARK_THRS_W-1:0] cfg_mark_threshold,
     input  wire                                                  cfg_inject_arm,
     input  wire [                       `MCQ_INJECT_INDEX_W-1:0] cfg_inject_row,
     input  wire [                                           1:0] cfg_inject_target,
@@ -64,6 +66,7 @@ module mcq_column (
     output wire                                                  m_evt_out_poisoned,
     output wire                                                  m_evt_res_valid,
     output wire [                              `MCQ_STAMP_W-1:0] m_evt_res_time,
+    output wire                                                  m_evt_congested,
     output wire [                            `MCQ_NUM_PORTS-1:0] m_gang_cmd_sel,
     output wire [                            `MCQ_NUM_PORTS-1:0] m_gang_cmd_free_sel,
     output wire                                                  m_gang_cmd_op,
@@ -188,23 +191,28 @@ module mcq_column (
   // later. The injection settings are copied together, so that an arming
   // never meets the settings of another write. The column reader's age tick
   // is registered here as well, because it fans out to all the crosspoints
-  // of the column, which then see it in the same cycle.
-  reg     [`MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
-  reg                          stamp_source_reg;
-  reg                          hol_tick_reg;
-  reg                          age_tick_reg;
-  reg     [     NUM_PORTS-1:0] inject_arm_reg;
-  reg     [               1:0] inject_target_reg;
-  reg     [               1:0] inject_lane_reg;
-  reg                          inject_double_reg;
-  reg                          inject_generation_reg;
+  // of the column, which then see it in the same cycle. The marking settings
+  // are copied for the same fan-out.
+  reg     [  `MCQ_TIMEOUT_W-1:0] hol_timeout_reg;
+  reg                            stamp_source_reg;
+  reg                            mark_enable_reg;
+  reg     [`MCQ_MARK_THRS_W-1:0] mark_threshold_reg;
+  reg                            hol_tick_reg;
+  reg                            age_tick_reg;
+  reg     [       NUM_PORTS-1:0] inject_arm_reg;
+  reg     [                 1:0] inject_target_reg;
+  reg     [                 1:0] inject_lane_reg;
+  reg                            inject_double_reg;
+  reg                            inject_generation_reg;
 
-  integer                      arm_row;
+  integer                        arm_row;
 
   always @(posedge core_clk) begin
     if (core_rst) begin
       hol_timeout_reg       <= {`MCQ_TIMEOUT_W{1'b0}};
       stamp_source_reg      <= 1'b0;
+      mark_enable_reg       <= 1'b0;
+      mark_threshold_reg    <= {`MCQ_MARK_THRS_W{1'b0}};
       hol_tick_reg          <= 1'b0;
       age_tick_reg          <= 1'b0;
       inject_arm_reg        <= {NUM_PORTS{1'b0}};
@@ -215,6 +223,8 @@ module mcq_column (
     end else begin
       hol_timeout_reg       <= cfg_hol_timeout;
       stamp_source_reg      <= cfg_stamp_source;
+      mark_enable_reg       <= cfg_mark_enable;
+      mark_threshold_reg    <= cfg_mark_threshold;
       hol_tick_reg          <= ctl_hol_tick;
       age_tick_reg          <= age_tick;
       inject_target_reg     <= cfg_inject_target;
@@ -273,6 +283,8 @@ module mcq_column (
           .s_hol_tick         (hol_tick_reg),
           .s_age_tick         (age_tick_reg),
           .cfg_hol_timeout    (hol_timeout_reg),
+          .cfg_mark_enable    (mark_enable_reg),
+          .cfg_mark_threshold (mark_threshold_reg),
           .s_inject_arm       (inject_arm_reg[row]),
           .s_inject_target    (inject_target_reg),
           .s_inject_lane      (inject_lane_reg),
@@ -469,6 +481,7 @@ module mcq_column (
       .m_evt_out_poisoned(m_evt_out_poisoned),
       .m_evt_res_valid   (m_evt_res_valid),
       .m_evt_res_time    (m_evt_res_time),
+      .m_evt_congested   (m_evt_congested),
       .m_age_tick        (age_tick),
       .link_clk          (link_clk),
       .link_rst          (link_rst),

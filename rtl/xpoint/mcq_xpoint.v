@@ -34,6 +34,8 @@ module mcq_xpoint (
     input  wire                                   s_hol_tick,
     input  wire                                   s_age_tick,
     input  wire [             `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout,
+    input  wire                                   cfg_mark_enable,
+    input  wire [           `MCQ_MARK_THRS_W-1:0] cfg_mark_threshold,
     input  wire                                   s_inject_arm,
     input  wire [                            1:0] s_inject_target,
     input  wire [                            1:0] s_inject_lane,
@@ -206,6 +208,10 @@ module mcq_xpoint (
   wire                           read_aged;
   reg                            rd_aged_reg;
   reg  [         `MCQ_RAM_W-1:0] rd_data;
+
+  // Congestion mark
+  wire                           mark_decide;
+  wire                           rd_marked;
 
   // Re-base and clear
   wire                           class_clear;
@@ -691,14 +697,38 @@ module mcq_xpoint (
     end
   end
 
-  // Replace the stored aged bit, which is always written as zero
-  wire unused_stored_aged;
+  // Decide the congestion mark of a first word on the leader
+  // The settings and the count are those of the cycle in which the command
+  // arrives, as for the residence, and the result is registered in step
+  // with the RAM read.
+  assign mark_decide = read_apply && cmd_first_reg && leader;
 
-  assign unused_stored_aged = data_rd_data[`MCQ_CODE_W+`MCQ_SIDE_AGED];
+  mcq_xpoint_mark u_mark (
+      .clk          (clk),
+      .rst          (rst),
+      .cfg_enable   (cfg_mark_enable),
+      .cfg_threshold(cfg_mark_threshold),
+      .class_size   (class_size),
+      .class_used   (class_used),
+      .write_valid  (word_write),
+      .write_class  (write_class),
+      .s_cmd_class  (s_cmd_class),
+      .cmd_class    (cmd_class_reg),
+      .decide       (mark_decide),
+      .marked       (rd_marked)
+  );
+
+  // Replace the stored aged and congested bits, which are written as zero
+  wire [1:0] unused_stored_flags;
+
+  assign unused_stored_flags = {
+    data_rd_data[`MCQ_CODE_W+`MCQ_SIDE_CONGESTED], data_rd_data[`MCQ_CODE_W+`MCQ_SIDE_AGED]
+  };
 
   always @(*) begin
     rd_data = {`MCQ_RAM_W{rd_valid_reg}} & data_rd_data;
     rd_data[`MCQ_CODE_W+`MCQ_SIDE_AGED] = rd_aged_reg;
+    rd_data[`MCQ_CODE_W+`MCQ_SIDE_CONGESTED] = rd_marked;
   end
 
   // Delay the progress export to match the push
