@@ -22,10 +22,12 @@ module mcq_colread_check #(
     input wire [        `MCQ_TIME_W-1:0] tree_stamp,
     input wire                           tree_stamped,
     input wire                           tree_aged,
+    input wire                           tree_marked,
     input wire [        `MCQ_WORD_W+2:0] entry_reg,
     input wire                           m_evt_packet_out,
     input wire                           m_evt_res_valid,
     input wire [       `MCQ_STAMP_W-1:0] m_evt_res_time,
+    input wire                           m_evt_congested,
     input wire                           write_reg,
     input wire                           fifo_full,
     input wire [`MCQ_EG_FIFO_ADDR_W+1:0] freed,
@@ -78,6 +80,7 @@ module mcq_colread_check #(
   localparam STAMP_W = `MCQ_STAMP_W;
   localparam RES_LSB = `MCQ_HDR_RES_LSB;
   localparam RES_W = `MCQ_HDR_RES_W;
+  localparam MARK_BIT = `MCQ_HDR_MARK_BIT;
   localparam [TIME_W-1:0] RES_LIMIT = 1 << STAMP_W;
   localparam [TIME_W-1:0] GUARD_LIMIT = 1 << `MCQ_AGE_BIT;
 
@@ -106,6 +109,7 @@ module mcq_colread_check #(
   logic [TIME_W-1:0] stamp_read_reg;
   logic stamped_read_reg;
   logic aged_read_reg;
+  logic marked_read_reg;
   logic [TIME_W-1:0] time_reg;
 
   assign header_pipe = {header_reg[ENTRY_DELAY-2:0], header_read};
@@ -129,11 +133,13 @@ module mcq_colread_check #(
     stamp_read_reg   <= tree_stamp;
     stamped_read_reg <= tree_stamped;
     aged_read_reg    <= tree_aged;
+    marked_read_reg  <= tree_marked;
   end
 
   wire entry_header = write_reg && entry_reg[ENTRY_FIRST] && header_reg[ENTRY_DELAY-1];
   wire entry_source = entry_header && stamp_reg[ENTRY_DELAY-1];
   wire entry_residence = entry_header && lane_header && stamped_read_reg;
+  wire entry_marked = entry_header && lane_header && marked_read_reg;
   wire [ROW_W-1:0] entry_row = row_reg[(ENTRY_DELAY-1)*ROW_W+:ROW_W];
 
   // Take the residence from the command cycle and the stamp as read
@@ -156,17 +162,40 @@ module mcq_colread_check #(
     if (entry_residence) begin
       expected_header[RES_LSB+:RES_W] = expected_residence;
     end
+    if (entry_marked) begin
+      expected_header[MARK_BIT] = 1'b1;
+    end
   end
 
-  // A stamped header carries its switch fields and every other bit as corrected
+  // A stamped or marked header carries its switch fields and every other bit
+  // as corrected
   a_header_stamped :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
-      entry_source || entry_residence |-> entry_reg[WORD_W-1:0] == expected_header);
+      entry_source || entry_residence || entry_marked |-> entry_reg[WORD_W-1:0] == expected_header);
 
-  // A header read while stamping is off leaves as corrected
+  // A header read while stamping and marking are off leaves as corrected
   a_header_unstamped :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
-      entry_header && !entry_source && !entry_residence |-> entry_reg[WORD_W-1:0] == decoded_reg);
+      entry_header && !entry_source && !entry_residence && !entry_marked |->
+      entry_reg[WORD_W-1:0] == decoded_reg);
+
+  // The delivered mark is the sender's bit or the switch's mark
+  a_header_mark :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      entry_header |-> entry_reg[MARK_BIT] == (decoded_reg[MARK_BIT] || entry_marked));
+
+  // One congestion event per header that the switch marked
+  a_congested_event :
+  assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      m_evt_congested == (m_evt_res_valid && marked_read_reg));
+
+  c_header_marked :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0) entry_marked);
+
+  // A sender's mark kept on a header that the switch left unmarked
+  c_header_mark_kept :
+  cover property (@(posedge core_clk) disable iff (core_rst || !armed_0)
+      entry_header && !entry_marked && decoded_reg[MARK_BIT]);
 
   // An aged packet or a residence past 16 bits reads all ones, however long
   a_residence_saturated :
@@ -205,7 +234,7 @@ module mcq_colread_check #(
   // Members of an output gang leave the packet events to the leader
   a_member_silent :
   assert property (@(posedge core_clk) disable iff (core_rst || !armed_0)
-      cfg_gang && cfg_lane != 2'd0 |-> !m_evt_packet_out && !m_evt_res_valid);
+      cfg_gang && cfg_lane != 2'd0 |-> !m_evt_packet_out && !m_evt_res_valid && !m_evt_congested);
 
   // The scheduler's credits keep the egress FIFO from overflowing
   a_no_write_full :
@@ -269,10 +298,12 @@ bind mcq_colread mcq_colread_check #(
     .tree_stamp      (tree_stamp),
     .tree_stamped    (tree_stamped),
     .tree_aged       (tree_aged),
+    .tree_marked     (tree_marked),
     .entry_reg       (entry_reg),
     .m_evt_packet_out(m_evt_packet_out),
     .m_evt_res_valid (m_evt_res_valid),
     .m_evt_res_time  (m_evt_res_time),
+    .m_evt_congested (m_evt_congested),
     .write_reg       (write_reg),
     .fifo_full       (fifo_full),
     .freed           (freed),

@@ -54,7 +54,14 @@ module mcq_xpoint_check (
     input wire [                  `MCQ_WORDS_W-1:0] m_prog_done_words,
     input wire                                      m_evt_credit_viol,
     input wire                                      m_evt_desc_corr,
-    input wire                                      m_evt_desc_uncorr
+    input wire                                      m_evt_desc_uncorr,
+    input wire                                      cmd_first_reg,
+    input wire [                  `MCQ_CLASS_W-1:0] s_cmd_class,
+    input wire                                      free_apply,
+    input wire [                  `MCQ_WORDS_W-1:0] free_words,
+    input wire                                      cfg_mark_enable,
+    input wire [              `MCQ_MARK_THRS_W-1:0] cfg_mark_threshold,
+    input wire [   `MCQ_CLASSES*`MCQ_XP_USED_W-1:0] class_size
 );
 
   // Arm the checks after the first reset
@@ -181,6 +188,43 @@ module mcq_xpoint_check (
   c_aged_read :
   cover property (@(posedge clk) disable iff (rst || !armed) read_aged);
 
+  // Recompute the congestion mark of a first word
+  // The settings and H are taken in the cycle in which the command arrives
+  // at the crosspoint. H is the count of that cycle less the free applied in
+  // it, which belongs to an earlier command. The decision then waits for the
+  // command to be applied as a first read on the leader.
+  localparam THR_W = `MCQ_MARK_THR_W;
+
+  wire [USED_W-1:0] arrive_used = class_used[s_cmd_class*USED_W+:USED_W];
+  wire [USED_W-1:0] arrive_freed =
+      free_apply && cmd_class_reg == s_cmd_class ? USED_W'(free_words) : '0;
+  wire [THR_W-1:0] arrive_k = cfg_mark_threshold[s_cmd_class*THR_W+:THR_W];
+  wire [USED_W-1:0] arrive_z = class_size[s_cmd_class*USED_W+:USED_W];
+  wire [USED_W-1:0] arrive_h = arrive_used - arrive_freed;
+  wire arrive_rule = cfg_mark_enable && 16 * int'(arrive_h) >= int'(arrive_k) * int'(arrive_z);
+
+  logic mark_rule_reg;
+  logic mark_expected_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      mark_rule_reg     <= 1'b0;
+      mark_expected_reg <= 1'b0;
+    end else begin
+      mark_rule_reg     <= arrive_rule;
+      mark_expected_reg <= read_apply && cmd_first_reg && leader && mark_rule_reg;
+    end
+  end
+
+  wire read_marked = m_rd_data[`MCQ_CODE_W+`MCQ_SIDE_CONGESTED];
+
+  a_mark_rule :
+  assert property (@(posedge clk) disable iff (rst || !armed) read_marked == mark_expected_reg);
+
+  // A mark only ever rides on the first word of a packet
+  a_mark_first :
+  assert property (@(posedge clk) disable iff (rst || !armed) read_marked |-> first_read_reg);
+
   // One push pick per cycle
   a_push_onehot :
   assert property (@(posedge clk) disable iff (rst || !armed) $onehot0(push_take));
@@ -269,56 +313,63 @@ module mcq_xpoint_check (
 endmodule
 
 bind mcq_xpoint mcq_xpoint_check u_mcq_xpoint_check (
-    .clk              (clk),
-    .rst              (rst),
-    .s_row_valid      (s_row_valid),
-    .s_row_sel        (s_row_sel),
-    .open_valid_reg   (open_valid_reg),
-    .read_apply       (read_apply),
-    .discard_apply    (discard_apply),
-    .dep_valid_reg    (dep_valid_reg),
-    .cmd_class_reg    (cmd_class_reg),
-    .cmd_words_reg    (cmd_words_reg),
-    .class_used       (class_used),
-    .class_credit     (class_credit),
-    .push_take        (push_take),
-    .word_write       (word_write),
-    .data_wr_addr     (data_wr_addr),
-    .data_rd_addr     (data_rd_addr),
-    .desc_write       (desc_write),
-    .desc_wr_addr     (desc_wr_addr),
-    .desc_rd_en       (desc_rd_en),
-    .desc_rd_addr     (desc_rd_addr),
-    .m_push_valid     (m_push_valid),
-    .m_push_class     (m_push_class),
-    .m_rd_valid       (m_rd_valid),
-    .m_rd_data        (m_rd_data),
-    .push_open        (push_open),
-    .m_dep_valid      (m_dep_valid),
-    .m_dep_class      (m_dep_class),
-    .s_apply          (s_apply),
-    .class_clear      (class_clear),
-    .s_cmd_valid      (s_cmd_valid),
-    .m_empty          (m_empty),
-    .stop_clear       (stop_clear),
-    .inject_data      (inject_data),
-    .inject_desc      (inject_desc),
-    .inject_rearm     (inject_rearm),
-    .m_tmo_valid      (m_tmo_valid),
-    .cfg_hol_timeout  (cfg_hol_timeout),
-    .slice_mode       (slice_mode),
-    .leader           (leader),
-    .port_to_gang     (port_to_gang),
-    .first_take       (first_take),
-    .s_row_beats      (s_row_beats),
-    .s_cmd_op         (s_cmd_op),
-    .s_cmd_last       (s_cmd_last),
-    .s_cmd_free       (s_cmd_free),
-    .head_reads_reg   (head_reads_reg),
-    .m_push_complete  (m_push_complete),
-    .m_prog_open_valid(m_prog_open_valid),
-    .m_prog_done_words(m_prog_done_words),
-    .m_evt_credit_viol(m_evt_credit_viol),
-    .m_evt_desc_corr  (m_evt_desc_corr),
-    .m_evt_desc_uncorr(m_evt_desc_uncorr)
+    .clk               (clk),
+    .rst               (rst),
+    .s_row_valid       (s_row_valid),
+    .s_row_sel         (s_row_sel),
+    .open_valid_reg    (open_valid_reg),
+    .read_apply        (read_apply),
+    .discard_apply     (discard_apply),
+    .dep_valid_reg     (dep_valid_reg),
+    .cmd_class_reg     (cmd_class_reg),
+    .cmd_words_reg     (cmd_words_reg),
+    .class_used        (class_used),
+    .class_credit      (class_credit),
+    .push_take         (push_take),
+    .word_write        (word_write),
+    .data_wr_addr      (data_wr_addr),
+    .data_rd_addr      (data_rd_addr),
+    .desc_write        (desc_write),
+    .desc_wr_addr      (desc_wr_addr),
+    .desc_rd_en        (desc_rd_en),
+    .desc_rd_addr      (desc_rd_addr),
+    .m_push_valid      (m_push_valid),
+    .m_push_class      (m_push_class),
+    .m_rd_valid        (m_rd_valid),
+    .m_rd_data         (m_rd_data),
+    .push_open         (push_open),
+    .m_dep_valid       (m_dep_valid),
+    .m_dep_class       (m_dep_class),
+    .s_apply           (s_apply),
+    .class_clear       (class_clear),
+    .s_cmd_valid       (s_cmd_valid),
+    .m_empty           (m_empty),
+    .stop_clear        (stop_clear),
+    .inject_data       (inject_data),
+    .inject_desc       (inject_desc),
+    .inject_rearm      (inject_rearm),
+    .m_tmo_valid       (m_tmo_valid),
+    .cfg_hol_timeout   (cfg_hol_timeout),
+    .slice_mode        (slice_mode),
+    .leader            (leader),
+    .port_to_gang      (port_to_gang),
+    .first_take        (first_take),
+    .s_row_beats       (s_row_beats),
+    .s_cmd_op          (s_cmd_op),
+    .s_cmd_last        (s_cmd_last),
+    .s_cmd_free        (s_cmd_free),
+    .head_reads_reg    (head_reads_reg),
+    .m_push_complete   (m_push_complete),
+    .m_prog_open_valid (m_prog_open_valid),
+    .m_prog_done_words (m_prog_done_words),
+    .m_evt_credit_viol (m_evt_credit_viol),
+    .m_evt_desc_corr   (m_evt_desc_corr),
+    .m_evt_desc_uncorr (m_evt_desc_uncorr),
+    .cmd_first_reg     (cmd_first_reg),
+    .s_cmd_class       (s_cmd_class),
+    .free_apply        (free_apply),
+    .free_words        (free_words),
+    .cfg_mark_enable   (cfg_mark_enable),
+    .cfg_mark_threshold(cfg_mark_threshold),
+    .class_size        (class_size)
 );
