@@ -33,6 +33,8 @@ module mcq_cfg #(
     output wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     output wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
     output wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
+    output wire [                            NUM_PORTS-1:0] cfg_col_mark_enable,
+    output wire [           NUM_PORTS*`MCQ_MARK_THRS_W-1:0] cfg_col_mark_threshold,
     output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_active,
     output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_next,
     output wire [            NUM_PORTS/`MCQ_GANG_LANES-1:0] cfg_gang_block,
@@ -57,6 +59,8 @@ module mcq_cfg #(
   localparam REGION_W = `MCQ_CLASSES * `MCQ_ROW_REGION_SIZE_W;
   localparam QUANTA_W = `MCQ_CLASSES * `MCQ_QUANTUM_W;
   localparam THR_W = `MCQ_COL_MODE_THR_W;
+  localparam MARK_W = `MCQ_MARK_THR_W;
+  localparam MARKS_W = `MCQ_MARK_THRS_W;
   localparam BASE_W = `MCQ_CLASSES * `MCQ_XP_ADDR_W;
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
   localparam LANES = `MCQ_GANG_LANES;
@@ -71,11 +75,15 @@ module mcq_cfg #(
   // Address windows
   localparam integer ROW_SHIFT = log2(`MCQ_REG_ROW_STRIDE);
   localparam integer COL_SHIFT = log2(`MCQ_REG_COL_STRIDE);
+  localparam integer MARK_STRIDE_VALUE = {16'd0, `MCQ_REG_COL_MARK_STRIDE};
+  localparam integer MARK_SHIFT = log2(MARK_STRIDE_VALUE);
   localparam integer ROW_SPAN_VALUE = NUM_PORTS * `MCQ_REG_ROW_STRIDE;
   localparam integer COL_SPAN_VALUE = NUM_PORTS * `MCQ_REG_COL_STRIDE;
+  localparam integer MARK_SPAN_VALUE = NUM_PORTS * MARK_STRIDE_VALUE;
   localparam integer STAT_SPAN_VALUE = NUM_PORTS * `MCQ_REG_STAT_STRIDE;
   localparam [ADDR_W-1:0] ROW_END = `MCQ_REG_ROW_BASE + ROW_SPAN_VALUE[ADDR_W-1:0];
   localparam [ADDR_W-1:0] COL_END = `MCQ_REG_COL_BASE + COL_SPAN_VALUE[ADDR_W-1:0];
+  localparam [ADDR_W-1:0] MARK_END = `MCQ_REG_COL_MARK_BASE + MARK_SPAN_VALUE[ADDR_W-1:0];
   localparam [ADDR_W-1:0] STAT_END = `MCQ_REG_STAT_BASE + STAT_SPAN_VALUE[ADDR_W-1:0];
   localparam integer ROW_FIELD_VALUE = `MCQ_REG_ROW_STRIDE - 1;
   localparam integer COL_FIELD_VALUE = `MCQ_REG_COL_STRIDE - 1;
@@ -121,14 +129,17 @@ module mcq_cfg #(
   // Decode the address
   wire [ADDR_W-1:0] row_offset = s_apb_paddr - `MCQ_REG_ROW_BASE;
   wire [ADDR_W-1:0] col_offset = s_apb_paddr - `MCQ_REG_COL_BASE;
+  wire [ADDR_W-1:0] mark_offset = s_apb_paddr - `MCQ_REG_COL_MARK_BASE;
   wire [ADDR_W-1:0] row_index = row_offset >> ROW_SHIFT;
   wire [ADDR_W-1:0] col_index = col_offset >> COL_SHIFT;
+  wire [ADDR_W-1:0] mark_index = mark_offset >> MARK_SHIFT;
   wire [ADDR_W-1:0] row_field = row_offset & ROW_FIELD_MASK;
   wire [ADDR_W-1:0] col_field = col_offset & COL_FIELD_MASK;
 
   wire aligned = s_apb_paddr[1:0] == 2'b00;
   wire in_row = s_apb_paddr >= `MCQ_REG_ROW_BASE && s_apb_paddr < ROW_END;
   wire in_col = s_apb_paddr >= `MCQ_REG_COL_BASE && s_apb_paddr < COL_END;
+  wire in_mark = s_apb_paddr >= `MCQ_REG_COL_MARK_BASE && s_apb_paddr < MARK_END;
   wire in_stat = s_apb_paddr >= `MCQ_REG_STAT_BASE && s_apb_paddr < STAT_END;
 
   wire sel_row_mode = in_row && row_field == `MCQ_REG_ROW_MODE;
@@ -202,6 +213,10 @@ module mcq_cfg #(
   reg [NUM_PORTS-1:0] col_ct_reg;
   reg [NUM_PORTS*THR_W-1:0] col_threshold_reg;
   reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_reg;
+  reg [NUM_PORTS-1:0] col_mark_enable_shadow_reg;
+  reg [NUM_PORTS*MARKS_W-1:0] col_mark_threshold_shadow_reg;
+  reg [NUM_PORTS-1:0] col_mark_enable_reg;
+  reg [NUM_PORTS*MARKS_W-1:0] col_mark_threshold_reg;
   reg [GROUPS-1:0] gang_shadow_reg;
   reg [GROUPS-1:0] gang_target_reg;
   reg [GROUPS-1:0] gang_pending_reg;
@@ -246,6 +261,8 @@ module mcq_cfg #(
       read_value = port_read_value;
     end else if (in_col) begin
       mapped     = sel_col_mode || sel_col_quanta;
+      read_value = port_read_value;
+    end else if (in_mark) begin
       read_value = port_read_value;
     end else begin
       case (s_apb_paddr)
@@ -492,7 +509,10 @@ module mcq_cfg #(
   assign cfg_gang_block  = gang_pending_reg;
 
   // Per-row and per-column registers
+  localparam MARK_STRIDE = `MCQ_MARK_THR_STRIDE;
+
   genvar port;
+  genvar mark_class;
 
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
@@ -525,13 +545,16 @@ module mcq_cfg #(
       wire [`MCQ_XP_ADDR_W-1:0] base_3 = base_2 + size_2[`MCQ_XP_ADDR_W-1:0];
       wire [THR_W-1:0] threshold = col_threshold_shadow_reg[port*THR_W+:THR_W];
       wire [QUANTA_W-1:0] quanta = col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W];
+      wire [MARKS_W-1:0] mark_threshold = col_mark_threshold_shadow_reg[port*MARKS_W+:MARKS_W];
 
       wire row_hit = row_index == PORT_INDEX[ADDR_W-1:0];
       wire col_hit = col_index == PORT_INDEX[ADDR_W-1:0];
+      wire mark_hit = mark_index == PORT_INDEX[ADDR_W-1:0];
       wire write_row_mode = write && sel_row_mode && row_hit;
       wire write_row_region = write && sel_row_region && row_hit;
       wire write_col_mode = write && sel_col_mode && col_hit;
       wire write_col_quanta = write && sel_col_quanta && col_hit;
+      wire write_col_mark = write && in_mark && mark_hit;
       wire commit_this_row = write_row_commit && commit_index == PORT_INDEX[INDEX_W-1:0];
       wire commit_this_col = write_col_commit && commit_index == PORT_INDEX[INDEX_W-1:0];
       wire row_valid = row_check_ok_reg[port];
@@ -555,6 +578,20 @@ module mcq_cfg #(
           quanta[2*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != 0 &&
           quanta[3*`MCQ_QUANTUM_W+:`MCQ_QUANTUM_W] != 0;
 
+      // Map the marking thresholds to their byte lanes
+      wire [`MCQ_CLASSES*MARK_STRIDE-1:0] mark_lanes;
+      wire [MARKS_W-1:0] mark_threshold_next;
+
+      for (mark_class = 0; mark_class < `MCQ_CLASSES; mark_class = mark_class + 1) begin : g_mark
+        localparam integer LANE_LSB = mark_class * MARK_STRIDE;
+
+        wire [MARK_W-1:0] stored = mark_threshold[mark_class*MARK_W+:MARK_W];
+
+        assign mark_lanes[LANE_LSB+:MARK_STRIDE] = {{MARK_STRIDE - MARK_W{1'b0}}, stored};
+        assign mark_threshold_next[mark_class*MARK_W+:MARK_W] = write_mask[LANE_LSB] ?
+            s_apb_pwdata[LANE_LSB+:MARK_W] : stored;
+      end
+
       // Build the read words of this port
       reg [DATA_W-1:0] read_word;
 
@@ -572,6 +609,10 @@ module mcq_cfg #(
         end
         if (sel_col_quanta && col_hit) begin
           read_word[QUANTA_W-1:0] = quanta;
+        end
+        if (in_mark && mark_hit) begin
+          read_word = mark_lanes;
+          read_word[`MCQ_MARK_ENABLE] = col_mark_enable_shadow_reg[port];
         end
       end
 
@@ -615,12 +656,16 @@ module mcq_cfg #(
       // Write the column shadow and commit it
       always @(posedge clk) begin
         if (rst) begin
-          col_ct_shadow_reg[port]                        <= 1'b0;
-          col_threshold_shadow_reg[port*THR_W+:THR_W]    <= RESET_THRESHOLD;
-          col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W] <= {`MCQ_CLASSES{RESET_QUANTUM}};
-          col_ct_reg[port]                               <= 1'b0;
-          col_threshold_reg[port*THR_W+:THR_W]           <= RESET_THRESHOLD;
-          col_quanta_reg[port*QUANTA_W+:QUANTA_W]        <= {`MCQ_CLASSES{RESET_QUANTUM}};
+          col_ct_shadow_reg[port]                              <= 1'b0;
+          col_threshold_shadow_reg[port*THR_W+:THR_W]          <= RESET_THRESHOLD;
+          col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W]       <= {`MCQ_CLASSES{RESET_QUANTUM}};
+          col_ct_reg[port]                                     <= 1'b0;
+          col_threshold_reg[port*THR_W+:THR_W]                 <= RESET_THRESHOLD;
+          col_quanta_reg[port*QUANTA_W+:QUANTA_W]              <= {`MCQ_CLASSES{RESET_QUANTUM}};
+          col_mark_enable_shadow_reg[port]                     <= 1'b0;
+          col_mark_threshold_shadow_reg[port*MARKS_W+:MARKS_W] <= {MARKS_W{1'b0}};
+          col_mark_enable_reg[port]                            <= 1'b0;
+          col_mark_threshold_reg[port*MARKS_W+:MARKS_W]        <= {MARKS_W{1'b0}};
         end else begin
           if (write_col_mode && write_mask[`MCQ_COL_MODE_CT]) begin
             col_ct_shadow_reg[port] <= s_apb_pwdata[`MCQ_COL_MODE_CT];
@@ -632,10 +677,18 @@ module mcq_cfg #(
             col_quanta_shadow_reg[port*QUANTA_W+:QUANTA_W] <= (quanta & ~write_mask[QUANTA_W-1:0]) |
                 write_bits[QUANTA_W-1:0];
           end
+          if (write_col_mark && write_mask[`MCQ_MARK_ENABLE]) begin
+            col_mark_enable_shadow_reg[port] <= s_apb_pwdata[`MCQ_MARK_ENABLE];
+          end
+          if (write_col_mark) begin
+            col_mark_threshold_shadow_reg[port*MARKS_W+:MARKS_W] <= mark_threshold_next;
+          end
           if (commit_this_col) begin
-            col_ct_reg[port]                        <= col_ct_shadow_reg[port];
-            col_threshold_reg[port*THR_W+:THR_W]    <= threshold;
-            col_quanta_reg[port*QUANTA_W+:QUANTA_W] <= quanta;
+            col_ct_reg[port]                              <= col_ct_shadow_reg[port];
+            col_threshold_reg[port*THR_W+:THR_W]          <= threshold;
+            col_quanta_reg[port*QUANTA_W+:QUANTA_W]       <= quanta;
+            col_mark_enable_reg[port]                     <= col_mark_enable_shadow_reg[port];
+            col_mark_threshold_reg[port*MARKS_W+:MARKS_W] <= mark_threshold;
           end
         end
       end
@@ -702,6 +755,8 @@ module mcq_cfg #(
   reg [NUM_PORTS-1:0] col_ct_used_reg;
   reg [NUM_PORTS*THR_W-1:0] col_threshold_used_reg;
   reg [NUM_PORTS*QUANTA_W-1:0] col_quanta_used_reg;
+  reg [NUM_PORTS-1:0] col_mark_enable_used_reg;
+  reg [NUM_PORTS*MARKS_W-1:0] col_mark_threshold_used_reg;
   reg [NUM_PORTS-1:0] in_enable_used_reg;
   reg [NUM_PORTS-1:0] out_enable_used_reg;
 
@@ -721,19 +776,23 @@ module mcq_cfg #(
       wire [THR_W-1:0] leader_threshold = col_threshold_reg[LEADER*THR_W+:THR_W];
       wire [QUANTA_W-1:0] own_quanta = col_quanta_reg[port*QUANTA_W+:QUANTA_W];
       wire [QUANTA_W-1:0] leader_quanta = col_quanta_reg[LEADER*QUANTA_W+:QUANTA_W];
+      wire [MARKS_W-1:0] own_mark = col_mark_threshold_reg[port*MARKS_W+:MARKS_W];
+      wire [MARKS_W-1:0] leader_mark = col_mark_threshold_reg[LEADER*MARKS_W+:MARKS_W];
 
       always @(posedge clk) begin
         if (rst) begin
-          row_mode_used_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= `MCQ_MODE_ONE;
-          row_base_used_reg[port*BASE_W+:BASE_W]           <= {BASE_W{1'b0}};
-          row_size_used_reg[port*SIZE_W+:SIZE_W]           <= RESET_SIZE;
-          row_epoch_used_reg[port]                         <= 1'b0;
-          row_apply_used_reg[port]                         <= 1'b0;
-          col_ct_used_reg[port]                            <= 1'b0;
-          col_threshold_used_reg[port*THR_W+:THR_W]        <= RESET_THRESHOLD;
-          col_quanta_used_reg[port*QUANTA_W+:QUANTA_W]     <= {`MCQ_CLASSES{RESET_QUANTUM}};
-          in_enable_used_reg[port]                         <= 1'b1;
-          out_enable_used_reg[port]                        <= 1'b1;
+          row_mode_used_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W]   <= `MCQ_MODE_ONE;
+          row_base_used_reg[port*BASE_W+:BASE_W]             <= {BASE_W{1'b0}};
+          row_size_used_reg[port*SIZE_W+:SIZE_W]             <= RESET_SIZE;
+          row_epoch_used_reg[port]                           <= 1'b0;
+          row_apply_used_reg[port]                           <= 1'b0;
+          col_ct_used_reg[port]                              <= 1'b0;
+          col_threshold_used_reg[port*THR_W+:THR_W]          <= RESET_THRESHOLD;
+          col_quanta_used_reg[port*QUANTA_W+:QUANTA_W]       <= {`MCQ_CLASSES{RESET_QUANTUM}};
+          col_mark_enable_used_reg[port]                     <= 1'b0;
+          col_mark_threshold_used_reg[port*MARKS_W+:MARKS_W] <= {MARKS_W{1'b0}};
+          in_enable_used_reg[port]                           <= 1'b1;
+          out_enable_used_reg[port]                          <= 1'b1;
         end else begin
           // Select the row settings
           row_mode_used_reg[port*`MCQ_MODE_W+:`MCQ_MODE_W] <= member ? leader_mode : own_mode;
@@ -747,6 +806,9 @@ module mcq_cfg #(
           col_ct_used_reg[port] <= member ? col_ct_reg[LEADER] : col_ct_reg[port];
           col_threshold_used_reg[port*THR_W+:THR_W] <= member ? leader_threshold : own_threshold;
           col_quanta_used_reg[port*QUANTA_W+:QUANTA_W] <= member ? leader_quanta : own_quanta;
+          col_mark_enable_used_reg[port] <= member ? col_mark_enable_reg[LEADER] :
+              col_mark_enable_reg[port];
+          col_mark_threshold_used_reg[port*MARKS_W+:MARKS_W] <= member ? leader_mark : own_mark;
           in_enable_used_reg[port] <= member ? in_enable_reg[LEADER] : in_enable_reg[port];
           out_enable_used_reg[port] <= member ? out_enable_reg[LEADER] : out_enable_reg[port];
         end
@@ -767,6 +829,8 @@ module mcq_cfg #(
   assign cfg_col_ct_enable = col_ct_used_reg;
   assign cfg_col_ct_threshold = col_threshold_used_reg;
   assign cfg_col_quanta = col_quanta_used_reg;
+  assign cfg_col_mark_enable = col_mark_enable_used_reg;
+  assign cfg_col_mark_threshold = col_mark_threshold_used_reg;
   assign cfg_in_enable = in_enable_used_reg;
   assign cfg_out_enable = out_enable_used_reg;
 

@@ -37,6 +37,7 @@ module mcq_stats #(
     input  wire [             NUM_PORTS-1:0] s_evt_out_poisoned,
     input  wire [             NUM_PORTS-1:0] s_evt_res_valid,
     input  wire [NUM_PORTS*`MCQ_STAMP_W-1:0] s_evt_res_time,
+    input  wire [             NUM_PORTS-1:0] s_evt_congested,
     input  wire [             NUM_PORTS-1:0] s_evt_drain_done,
     output wire [             NUM_PORTS-1:0] cfg_inject_arm,
     output wire [   `MCQ_INJECT_INDEX_W-1:0] cfg_inject_row,
@@ -114,6 +115,7 @@ module mcq_stats #(
   reg [NUM_PORTS-1:0] out_poisoned_reg;
   reg [NUM_PORTS-1:0] res_valid_reg;
   reg [NUM_PORTS*STAMP_W-1:0] res_time_reg;
+  reg [NUM_PORTS-1:0] congested_reg;
   reg [NUM_PORTS-1:0] drain_done_reg;
 
   always @(posedge clk) begin
@@ -134,6 +136,7 @@ module mcq_stats #(
       packet_out_reg   <= {NUM_PORTS{1'b0}};
       out_poisoned_reg <= {NUM_PORTS{1'b0}};
       res_valid_reg    <= {NUM_PORTS{1'b0}};
+      congested_reg    <= {NUM_PORTS{1'b0}};
       drain_done_reg   <= {NUM_PORTS{1'b0}};
     end else begin
       packet_in_reg    <= s_evt_packet_in;
@@ -152,6 +155,7 @@ module mcq_stats #(
       packet_out_reg   <= s_evt_packet_out;
       out_poisoned_reg <= s_evt_out_poisoned;
       res_valid_reg    <= s_evt_res_valid;
+      congested_reg    <= s_evt_congested;
       drain_done_reg   <= s_evt_drain_done;
     end
   end
@@ -561,6 +565,7 @@ module mcq_stats #(
           .s_desc_uncorr_count(column_desc_uncorr[port*COUNT_W+:COUNT_W]),
           .s_res_valid        (res_valid_reg[port]),
           .s_res_time         (res_time_reg[port*STAMP_W+:STAMP_W]),
+          .s_congested        (congested_reg[port]),
           .s_read             (port_read),
           .s_read_offset      (field_offset),
           .m_read_data        (port_read_data[port*DATA_W+:DATA_W]),

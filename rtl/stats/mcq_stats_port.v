@@ -29,6 +29,7 @@ module mcq_stats_port #(
     input  wire [                 COUNT_W-1:0] s_desc_uncorr_count,
     input  wire                                s_res_valid,
     input  wire [            `MCQ_STAMP_W-1:0] s_res_time,
+    input  wire                                s_congested,
     input  wire                                s_read,
     input  wire [                         7:0] s_read_offset,
     output wire [         `MCQ_APB_DATA_W-1:0] m_read_data,
@@ -42,7 +43,7 @@ module mcq_stats_port #(
   localparam CLASSES = `MCQ_CLASSES;
 
   // Event counters from 0x80, one word each
-  localparam EVENTS = 18;
+  localparam EVENTS = 19;
   localparam EVT_IN_PROTO = 0;
   localparam EVT_IN_DISABLED = 1;
   localparam EVT_IN_MARKED = 2;
@@ -61,6 +62,7 @@ module mcq_stats_port #(
   localparam EVT_DESC_CORR = 15;
   localparam EVT_DESC_UNCORR = 16;
   localparam EVT_IN_PLANE = 17;
+  localparam EVT_OUT_CONGESTED = 18;
   localparam [15:0] MAX_RES_OFFSET = `MCQ_REG_STAT_MAX_RES;
 
   // Class counter fields within a 32-byte class block
@@ -144,6 +146,7 @@ module mcq_stats_port #(
   assign increment[EVT_DESC_CORR*COUNT_W+:COUNT_W] = s_desc_corr_count;
   assign increment[EVT_DESC_UNCORR*COUNT_W+:COUNT_W] = s_desc_uncorr_count;
   assign increment[EVT_IN_PLANE*COUNT_W+:COUNT_W] = bit_count(s_plane);
+  assign increment[EVT_OUT_CONGESTED*COUNT_W+:COUNT_W] = bit_count(s_congested);
 
   // Add the increments
   reg [EVENTS*STAT_W-1:0] event_reg;
