@@ -347,6 +347,8 @@ module mcq_formal_xpoint (
       .s_hol_tick         (in_hol_tick),
       .s_age_tick         (in_age_tick),
       .cfg_hol_timeout    (in_hol_timeout),
+      .cfg_mark_enable    (1'b0),
+      .cfg_mark_threshold ({`MCQ_MARK_THRS_W{1'b0}}),
       .s_inject_arm       (1'b0),
       .s_inject_target    (2'd0),
       .s_inject_lane      (2'd0),

@@ -68,6 +68,8 @@ module mcq_top (
   wire [                       NUM_PORTS-1:0] cfg_col_ct_enable;
   wire [                 NUM_PORTS*THR_W-1:0] cfg_col_ct_threshold;
   wire [              NUM_PORTS*QUANTA_W-1:0] cfg_col_quanta;
+  wire [                       NUM_PORTS-1:0] cfg_col_mark_enable;
+  wire [      NUM_PORTS*`MCQ_MARK_THRS_W-1:0] cfg_col_mark_threshold;
 
   // Row drain and containment
   wire [                  `MCQ_TIMEOUT_W-1:0] cfg_hol_timeout;
@@ -123,6 +125,7 @@ module mcq_top (
   wire [                       NUM_PORTS-1:0] evt_out_poisoned;
   wire [                       NUM_PORTS-1:0] evt_res_valid;
   wire [          NUM_PORTS*`MCQ_STAMP_W-1:0] evt_res_time;
+  wire [                       NUM_PORTS-1:0] evt_congested;
   wire [                       NUM_PORTS-1:0] evt_drain_done;
 
   // Error injection, armed per column
@@ -214,50 +217,52 @@ module mcq_top (
   mcq_cfg #(
       .NUM_PORTS(NUM_PORTS)
   ) u_cfg (
-      .clk                 (core_clk),
-      .rst                 (core_rst),
-      .s_apb_paddr         (s_apb_paddr),
-      .s_apb_psel          (s_apb_psel),
-      .s_apb_penable       (s_apb_penable),
-      .s_apb_pwrite        (s_apb_pwrite),
-      .s_apb_pwdata        (s_apb_pwdata),
-      .s_apb_pstrb         (s_apb_pstrb),
-      .s_apb_pprot         (s_apb_pprot),
-      .s_apb_prdata        (s_apb_prdata),
-      .s_apb_pready        (s_apb_pready),
-      .s_apb_pslverr       (s_apb_pslverr),
-      .cfg_in_enable       (cfg_in_enable),
-      .cfg_out_enable      (cfg_out_enable),
-      .cfg_hol_timeout     (cfg_hol_timeout),
-      .cfg_row_mode        (cfg_row_mode),
-      .cfg_row_base        (cfg_row_base),
-      .cfg_row_size        (cfg_row_size),
-      .cfg_row_epoch       (cfg_row_epoch),
-      .cfg_row_apply       (cfg_row_apply),
-      .ctl_drain_go        (ctl_drain_go),
-      .ctl_drain_row       (ctl_drain_row),
-      .ctl_drain_discard   (ctl_drain_discard),
-      .ctl_drain_resume    (ctl_drain_resume),
-      .ctl_row_apply       (ctl_row_apply),
-      .cfg_col_ct_enable   (cfg_col_ct_enable),
-      .cfg_col_ct_threshold(cfg_col_ct_threshold),
-      .cfg_col_quanta      (cfg_col_quanta),
-      .cfg_gang_active     (gang_active),
-      .cfg_gang_next       (gang_next),
-      .cfg_gang_block      (gang_block),
-      .cfg_plane_id        (cfg_plane_id),
-      .cfg_plane_check     (cfg_plane_check),
-      .cfg_stamp_source    (cfg_stamp_source),
-      .cfg_stamp_residence (cfg_stamp_residence),
-      .ctl_gang_switch     (gang_switch),
-      .m_fwd_valid         (fwd_valid),
-      .m_fwd_addr          (fwd_addr),
-      .m_fwd_write         (fwd_write),
-      .m_fwd_wdata         (fwd_wdata),
-      .m_fwd_strb          (fwd_strb),
-      .s_fwd_ack           (fwd_ack),
-      .s_fwd_rdata         (fwd_rdata),
-      .s_fwd_error         (fwd_error)
+      .clk                   (core_clk),
+      .rst                   (core_rst),
+      .s_apb_paddr           (s_apb_paddr),
+      .s_apb_psel            (s_apb_psel),
+      .s_apb_penable         (s_apb_penable),
+      .s_apb_pwrite          (s_apb_pwrite),
+      .s_apb_pwdata          (s_apb_pwdata),
+      .s_apb_pstrb           (s_apb_pstrb),
+      .s_apb_pprot           (s_apb_pprot),
+      .s_apb_prdata          (s_apb_prdata),
+      .s_apb_pready          (s_apb_pready),
+      .s_apb_pslverr         (s_apb_pslverr),
+      .cfg_in_enable         (cfg_in_enable),
+      .cfg_out_enable        (cfg_out_enable),
+      .cfg_hol_timeout       (cfg_hol_timeout),
+      .cfg_row_mode          (cfg_row_mode),
+      .cfg_row_base          (cfg_row_base),
+      .cfg_row_size          (cfg_row_size),
+      .cfg_row_epoch         (cfg_row_epoch),
+      .cfg_row_apply         (cfg_row_apply),
+      .ctl_drain_go          (ctl_drain_go),
+      .ctl_drain_row         (ctl_drain_row),
+      .ctl_drain_discard     (ctl_drain_discard),
+      .ctl_drain_resume      (ctl_drain_resume),
+      .ctl_row_apply         (ctl_row_apply),
+      .cfg_col_ct_enable     (cfg_col_ct_enable),
+      .cfg_col_ct_threshold  (cfg_col_ct_threshold),
+      .cfg_col_quanta        (cfg_col_quanta),
+      .cfg_col_mark_enable   (cfg_col_mark_enable),
+      .cfg_col_mark_threshold(cfg_col_mark_threshold),
+      .cfg_gang_active       (gang_active),
+      .cfg_gang_next         (gang_next),
+      .cfg_gang_block        (gang_block),
+      .cfg_plane_id          (cfg_plane_id),
+      .cfg_plane_check       (cfg_plane_check),
+      .cfg_stamp_source      (cfg_stamp_source),
+      .cfg_stamp_residence   (cfg_stamp_residence),
+      .ctl_gang_switch       (gang_switch),
+      .m_fwd_valid           (fwd_valid),
+      .m_fwd_addr            (fwd_addr),
+      .m_fwd_write           (fwd_write),
+      .m_fwd_wdata           (fwd_wdata),
+      .m_fwd_strb            (fwd_strb),
+      .s_fwd_ack             (fwd_ack),
+      .s_fwd_rdata           (fwd_rdata),
+      .s_fwd_error           (fwd_error)
   );
 
   // Statistics and interrupts
@@ -296,6 +301,7 @@ module mcq_top (
       .s_evt_out_poisoned   (evt_out_poisoned),
       .s_evt_res_valid      (evt_res_valid),
       .s_evt_res_time       (evt_res_time),
+      .s_evt_congested      (evt_congested),
       .s_evt_drain_done     (evt_drain_done),
       .cfg_inject_arm       (inject_arm),
       .cfg_inject_row       (inject_row),
@@ -525,6 +531,8 @@ module mcq_top (
           .ctl_hol_tick(ctl_hol_tick),
           .cfg_hol_timeout(cfg_hol_timeout),
           .cfg_stamp_source(cfg_stamp_source),
+          .cfg_mark_enable(cfg_col_mark_enable[port]),
+          .cfg_mark_threshold(cfg_col_mark_threshold[port*`MCQ_MARK_THRS_W+:`MCQ_MARK_THRS_W]),
           .cfg_inject_arm(inject_arm[port]),
           .cfg_inject_row(inject_row),
           .cfg_inject_target(inject_target),
@@ -548,6 +556,7 @@ module mcq_top (
           .m_evt_out_poisoned(evt_out_poisoned[port]),
           .m_evt_res_valid(evt_res_valid[port]),
           .m_evt_res_time(evt_res_time[port*`MCQ_STAMP_W+:`MCQ_STAMP_W]),
+          .m_evt_congested(evt_congested[port]),
           .m_axis_tdata(m_axis_tdata[port*`MCQ_WORD_W+:`MCQ_WORD_W]),
           .m_axis_tvalid(column_tvalid[port]),
           .m_axis_tready(column_tready[port]),
