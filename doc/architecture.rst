@@ -341,7 +341,7 @@ Crosspoint
      - Per class: write, read, descriptor write and push indexes, used
        words, complete-unpushed count, window credit, head age, the tags of
        up to 8 pushed packets, the three counts of the age guard. One
-       open-packet record
+       open-packet record, the mark limit and the mark flag
      - Flops
 
 Each class owns a circular region of the data RAM, given per row by base and
@@ -593,7 +593,8 @@ to the FIFO. The filler entry has zero data with last and error set. The
 column reader reports one output event per packet whose last word enters the
 FIFO, with the class, the header length from ``tdata[47:32]`` of the first
 word and the poison flag. A filler entry reports none. For each first word it
-also reports the saturated residence (see *Residence stamping*).
+also reports the saturated residence (see *Residence stamping*) and whether
+the switch marked the packet (see *Congestion marking*).
 
 Credit return
 ~~~~~~~~~~~~~
@@ -1151,7 +1152,11 @@ residence.
        holds word 0 of a packet sets it, on its read data of the first word,
        from a flop loaded in step with the RAM read, so the bit adds no
        logic to the read path. Outside the parity
-   * - ``[31:28]``
+   * - ``[28]``
+     - Congested. Written as zero and never stored, and set like the aged
+       bit when the crosspoint marks the packet (see *Congestion marking*).
+       Outside the parity
+   * - ``[31:29]``
      - Zero
 
 Age guard
@@ -1218,6 +1223,96 @@ of a multicast packet therefore follows one decision, and a commit that
 lands while a packet waits changes nothing for it, so a packet that was not
 stamped keeps the bits that its adapter sent and no output writes a time
 over them.
+
+Congestion marking
+------------------
+
+Congestion marking decides at the point where the residence is taken. The
+crosspoint that holds word 0 of a packet compares the words of the packet's
+class with the class's threshold as the read command of that word arrives,
+and sends the result to the column reader on side bit 28 of the read data.
+The column reader ORs it into the mark bit of the header in the stage that
+writes the residence, so no cycle is added to the read path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``cfg_col_mark_enable``, ``cfg_col_mark_threshold``
+     - Cfg to each column, through the top
+     - Applied ``COL_MARK`` of the column, the leader's for a member of an
+       output gang. Five threshold bits per class, class ``k`` at
+       ``[5k +: 5]``
+   * - ``cfg_mark_enable``, ``cfg_mark_threshold``
+     - Column to its crosspoints
+     - The same settings registered once in the column
+   * - Side bit 28 (congested)
+     - Crosspoint read data to the reader
+     - The first word read belongs to a packet that this crosspoint marked
+   * - ``m_evt_congested``
+     - Column reader to stats
+     - One pulse per header word that the switch marked, in the cycle of
+       ``m_evt_res_valid``
+
+Decision pipeline
+~~~~~~~~~~~~~~~~~
+
+The decision takes two crosspoint cycles, counted from cycle X in which the
+command is on the column's command bus. X is the cycle that the interface
+specification calls the arrival of the read command at the crosspoint, the
+same one from which the residence is counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Step
+   * - X
+     - The command's class selects k from the column's copy and Z from the
+       row's region sizes. k Z is built from five shifted adds of Z,
+       rounded up to whole words (``ceil(kZ / 16)``) and registered as the
+       9-bit mark limit. A disabled column loads all ones, which no count
+       reaches
+   * - X + 1
+     - The command is applied and the RAM is read. The registered count of
+       the class is compared with the limit, gated by the first flag of the
+       command and the crosspoint's leader role, and the result is
+       registered as the mark flag
+   * - X + 2
+     - The read data leaves with side bit 28 from the mark flag
+   * - X + 5
+     - The read tree delivers the word, and the reader ORs the bit into
+       ``tdata[85]`` after ECC correction, for a first word of a port column
+       or of lane 0 of an output gang only
+   * - X + 6
+     - The egress entry is written, with ``m_evt_congested``
+
+The count that the compare sees in X + 1 already has the free of the
+previous command (applied in X) removed, which the rule requires, but it
+also holds a word of the class written in X, which the rule leaves out. The
+limit is therefore raised by one word in X when such a write happens, so the
+compare gives exactly 16 H >= k Z with H as of cycle X.
+
+The multiply runs from the command bus, which is registered in the
+scheduler, and the compare from two local registers, so neither stage
+limits the 450 MHz core clock. Each crosspoint adds 10 flops (the 9-bit
+limit and the mark flag), 10,240 at 32 ports.
+
+Settings
+~~~~~~~~
+
+A ``COL_COMMIT`` write that completes in cycle W loads the register block's
+column registers at the end of W, and its per-port output registers show the
+new values from W + 2. The column's copy shows them from W + 3, and the
+crosspoint takes them in the command's cycle X. A read command that arrives
+in W + 3 or later is therefore judged under the new settings, and one that
+arrives in W + 2 or earlier under the old ones, inside the window of the
+interface specification (new from W + 5, old up to W). Z comes from the
+row's applied region, which changes only while the crosspoint is empty.
 
 Budgets
 -------
