@@ -51,18 +51,18 @@ module mcq_xpoint_mark (
     end
   end
 
-  // Keep the limit in whole words
-  // 16 H >= k Z holds exactly when H reaches k Z / 16 rounded up, so the
-  // compare needs no low bits. A disabled column loads all ones, which no
-  // 8-bit count reaches, because the limit is one bit wider.
-  assign rounded = product + ROUND_UP + (write_here ? ONE_WORD : {PRODUCT_W{1'b0}});
-
   // Allow for a word written as the command arrives
   // H counts the words written before the command arrives, less the words
   // of every earlier command. The count that the compare sees one cycle
   // later is exactly that, plus a word of the class written in the arrival
   // cycle, so the limit is raised by one word for such a write.
   assign write_here = write_valid && write_class == s_cmd_class;
+
+  // Keep the limit in whole words
+  // 16 H >= k Z holds exactly when H reaches k Z / 16 rounded up, so the
+  // compare needs no low bits. A disabled column loads all ones, which no
+  // 8-bit count reaches, because the limit is one bit wider.
+  assign rounded = product + ROUND_UP + (write_here ? ONE_WORD : {PRODUCT_W{1'b0}});
   assign limit_next = cfg_enable ? rounded[PRODUCT_W-1:SIXTEENTH] : {LIMIT_W{1'b1}};
 
   // Compare with the count as the read command is applied
