@@ -50,6 +50,11 @@
 #define MCQ_REG_COL_QUANTA(col) \
   (MCQ_REG_COL_BASE + MCQ_REG_COL_STRIDE * (col) + MCQ_REG_COL_QUANTA_OFFSET)
 
+/* Per-column marking registers */
+#define MCQ_REG_COL_MARK_BASE 0x300u
+#define MCQ_REG_COL_MARK_STRIDE 4u
+#define MCQ_REG_COL_MARK(col) (MCQ_REG_COL_MARK_BASE + MCQ_REG_COL_MARK_STRIDE * (col))
+
 /* APB address width in bits */
 #define MCQ_APB_ADDR_W 16u
 
@@ -90,6 +95,7 @@
 #define MCQ_REG_STAT_ECC_DESC_CORR_OFFSET 0x0BCu
 #define MCQ_REG_STAT_ECC_DESC_UNCORR_OFFSET 0x0C0u
 #define MCQ_REG_STAT_IN_PLANE_OFFSET 0x0C4u
+#define MCQ_REG_STAT_OUT_CONGESTED_OFFSET 0x0C8u
 #define MCQ_REG_STAT(port, offset) \
   (MCQ_REG_STAT_BASE + MCQ_REG_STAT_STRIDE * (port) + (offset))
 #define MCQ_REG_STAT_CLASS(port, cls, offset) \
@@ -172,6 +178,12 @@
 #define MCQ_COL_QUANTUM_SHIFT(cls) (8u * (cls))
 #define MCQ_COL_QUANTUM_MASK(cls) (0xFFu << (8u * (cls)))
 
+/* COL_MARK fields, threshold of class k in sixteenths of its region size */
+#define MCQ_COL_MARK_THR_W 5u
+#define MCQ_COL_MARK_THR_SHIFT(cls) (8u * (cls))
+#define MCQ_COL_MARK_THR_MASK(cls) (0x1Fu << (8u * (cls)))
+#define MCQ_COL_MARK_ENABLE (1u << 31)
+
 /* ECC_INJECT fields */
 #define MCQ_INJECT_ROW_SHIFT 0u
 #define MCQ_INJECT_ROW_MASK 0x0000001Fu
@@ -226,6 +238,7 @@
 #define MCQ_ROW_REGION_RESET 0x00000080u
 #define MCQ_COL_MODE_RESET 0x00000010u
 #define MCQ_COL_QUANTA_RESET 0x28282828u
+#define MCQ_COL_MARK_RESET 0x00000000u
 #define MCQ_STAT_RESET 0x00000000u
 #define MCQ_ECC_INJECT_RESET 0x00000000u
 
