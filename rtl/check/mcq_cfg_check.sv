@@ -32,6 +32,13 @@ module mcq_cfg_check #(
     input wire [                            NUM_PORTS-1:0] cfg_col_ct_enable,
     input wire [        NUM_PORTS*`MCQ_COL_MODE_THR_W-1:0] cfg_col_ct_threshold,
     input wire [NUM_PORTS*`MCQ_CLASSES*`MCQ_QUANTUM_W-1:0] cfg_col_quanta,
+    input wire [                            NUM_PORTS-1:0] cfg_col_mark_enable,
+    input wire [           NUM_PORTS*`MCQ_MARK_THRS_W-1:0] cfg_col_mark_threshold,
+    input wire                                             write_col_commit,
+    input wire [                  `MCQ_COMMIT_INDEX_W-1:0] commit_index,
+    input wire [                            NUM_PORTS-1:0] gang_member,
+    input wire [                            NUM_PORTS-1:0] col_mark_enable_shadow_reg,
+    input wire [           NUM_PORTS*`MCQ_MARK_THRS_W-1:0] col_mark_threshold_shadow_reg,
     input wire [                            NUM_PORTS-1:0] row_pending_reg,
     input wire                                             cfg_stamp_residence
 );
@@ -43,6 +50,7 @@ module mcq_cfg_check #(
   localparam SIZE_W = `MCQ_CLASSES * `MCQ_XP_USED_W;
   localparam THR_W = `MCQ_COL_MODE_THR_W;
   localparam QUANTA_W = `MCQ_CLASSES * `MCQ_QUANTUM_W;
+  localparam MARKS_W = `MCQ_MARK_THRS_W;
 
   // Arm the checks after the first reset
   wire armed;
@@ -91,6 +99,47 @@ module mcq_cfg_check #(
   a_residence_commit :
   assert property (@(posedge clk) disable iff (rst || !armed)
       cfg_stamp_residence != residence_last_reg |-> commit_last_reg);
+
+  // Keep the marking settings and their causes
+  logic [NUM_PORTS-1:0] mark_enable_last_reg;
+  logic [NUM_PORTS*MARKS_W-1:0] mark_threshold_last_reg;
+  logic [1:0] column_commit_reg;
+  logic [NUM_PORTS-1:0] member_last_reg;
+  logic [NUM_PORTS-1:0] member_before_reg;
+
+  always_ff @(posedge clk) begin
+    mark_enable_last_reg    <= cfg_col_mark_enable;
+    mark_threshold_last_reg <= cfg_col_mark_threshold;
+    column_commit_reg       <= {column_commit_reg[0], write_col_commit};
+    member_last_reg         <= gang_member;
+    member_before_reg       <= member_last_reg;
+  end
+
+  genvar column;
+
+  generate
+    for (column = 0; column < NUM_PORTS; column = column + 1) begin : g_mark
+      localparam [`MCQ_COMMIT_INDEX_W-1:0] COLUMN_INDEX = column[`MCQ_COMMIT_INDEX_W-1:0];
+
+      // A column's own commit reaches its outputs one cycle after the apply
+      a_mark_apply :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          write_col_commit && commit_index == COLUMN_INDEX ##1 !gang_member[column] |=>
+          cfg_col_mark_enable[column] == $past(
+          col_mark_enable_shadow_reg[column], 2
+      ) && cfg_col_mark_threshold[column*MARKS_W+:MARKS_W] == $past(
+          col_mark_threshold_shadow_reg[column*MARKS_W+:MARKS_W], 2
+      ));
+
+      // Marking settings change only after a column commit or a gang change
+      a_mark_cause :
+      assert property (@(posedge clk) disable iff (rst || !armed)
+          cfg_col_mark_enable[column] != mark_enable_last_reg[column] ||
+          cfg_col_mark_threshold[column*MARKS_W+:MARKS_W] !=
+          mark_threshold_last_reg[column*MARKS_W+:MARKS_W] |->
+          column_commit_reg[1] || member_last_reg[column] != member_before_reg[column]);
+    end
+  endgenerate
 
   genvar gang;
   genvar lane;
@@ -141,7 +190,10 @@ module mcq_cfg_check #(
         assert property (@(posedge clk) disable iff (rst || !armed)
             active_last_reg[gang] |-> cfg_col_ct_enable[PORT] == cfg_col_ct_enable[LEADER] &&
             cfg_col_ct_threshold[PORT*THR_W+:THR_W] == cfg_col_ct_threshold[LEADER*THR_W+:THR_W] &&
-            cfg_col_quanta[PORT*QUANTA_W+:QUANTA_W] == cfg_col_quanta[LEADER*QUANTA_W+:QUANTA_W]);
+            cfg_col_quanta[PORT*QUANTA_W+:QUANTA_W] == cfg_col_quanta[LEADER*QUANTA_W+:QUANTA_W] &&
+            cfg_col_mark_enable[PORT] == cfg_col_mark_enable[LEADER] &&
+            cfg_col_mark_threshold[PORT*MARKS_W+:MARKS_W] ==
+            cfg_col_mark_threshold[LEADER*MARKS_W+:MARKS_W]);
 
         a_follow_enable :
         assert property (@(posedge clk) disable iff (rst || !armed)
@@ -171,33 +223,40 @@ endmodule
 bind mcq_cfg mcq_cfg_check #(
     .NUM_PORTS(NUM_PORTS)
 ) u_mcq_cfg_check (
-    .clk                 (clk),
-    .rst                 (rst),
-    .s_apb_psel          (s_apb_psel),
-    .s_apb_penable       (s_apb_penable),
-    .s_apb_pready        (s_apb_pready),
-    .s_apb_pslverr       (s_apb_pslverr),
-    .m_fwd_valid         (m_fwd_valid),
-    .forward_lost_reg    (forward_lost_reg),
-    .write_global_commit (write_global_commit),
-    .drain_setup_group   (drain_setup_group),
-    .gang_shadow_reg     (gang_shadow_reg),
-    .cfg_gang_active     (cfg_gang_active),
-    .cfg_gang_next       (cfg_gang_next),
-    .cfg_gang_block      (cfg_gang_block),
-    .ctl_gang_switch     (ctl_gang_switch),
-    .ctl_drain_go        (ctl_drain_go),
-    .ctl_drain_row       (ctl_drain_row),
-    .cfg_in_enable       (cfg_in_enable),
-    .cfg_out_enable      (cfg_out_enable),
-    .cfg_row_mode        (cfg_row_mode),
-    .cfg_row_base        (cfg_row_base),
-    .cfg_row_size        (cfg_row_size),
-    .cfg_row_epoch       (cfg_row_epoch),
-    .cfg_row_apply       (cfg_row_apply),
-    .cfg_col_ct_enable   (cfg_col_ct_enable),
-    .cfg_col_ct_threshold(cfg_col_ct_threshold),
-    .cfg_col_quanta      (cfg_col_quanta),
-    .row_pending_reg     (row_pending_reg),
-    .cfg_stamp_residence (cfg_stamp_residence)
+    .clk                          (clk),
+    .rst                          (rst),
+    .s_apb_psel                   (s_apb_psel),
+    .s_apb_penable                (s_apb_penable),
+    .s_apb_pready                 (s_apb_pready),
+    .s_apb_pslverr                (s_apb_pslverr),
+    .m_fwd_valid                  (m_fwd_valid),
+    .forward_lost_reg             (forward_lost_reg),
+    .write_global_commit          (write_global_commit),
+    .drain_setup_group            (drain_setup_group),
+    .gang_shadow_reg              (gang_shadow_reg),
+    .cfg_gang_active              (cfg_gang_active),
+    .cfg_gang_next                (cfg_gang_next),
+    .cfg_gang_block               (cfg_gang_block),
+    .ctl_gang_switch              (ctl_gang_switch),
+    .ctl_drain_go                 (ctl_drain_go),
+    .ctl_drain_row                (ctl_drain_row),
+    .cfg_in_enable                (cfg_in_enable),
+    .cfg_out_enable               (cfg_out_enable),
+    .cfg_row_mode                 (cfg_row_mode),
+    .cfg_row_base                 (cfg_row_base),
+    .cfg_row_size                 (cfg_row_size),
+    .cfg_row_epoch                (cfg_row_epoch),
+    .cfg_row_apply                (cfg_row_apply),
+    .cfg_col_ct_enable            (cfg_col_ct_enable),
+    .cfg_col_ct_threshold         (cfg_col_ct_threshold),
+    .cfg_col_quanta               (cfg_col_quanta),
+    .cfg_col_mark_enable          (cfg_col_mark_enable),
+    .cfg_col_mark_threshold       (cfg_col_mark_threshold),
+    .write_col_commit             (write_col_commit),
+    .commit_index                 (commit_index),
+    .gang_member                  (gang_member),
+    .col_mark_enable_shadow_reg   (col_mark_enable_shadow_reg),
+    .col_mark_threshold_shadow_reg(col_mark_threshold_shadow_reg),
+    .row_pending_reg              (row_pending_reg),
+    .cfg_stamp_residence          (cfg_stamp_residence)
 );

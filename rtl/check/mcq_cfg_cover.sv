@@ -21,7 +21,13 @@ module mcq_cfg_cover #(
     input wire                                 stamp_source_shadow_reg,
     input wire                                 cfg_stamp_source,
     input wire                                 stamp_residence_shadow_reg,
-    input wire                                 cfg_stamp_residence
+    input wire                                 cfg_stamp_residence,
+    input wire                                 write_col_commit,
+    input wire [      `MCQ_COMMIT_INDEX_W-1:0] commit_index,
+    input wire [                NUM_PORTS-1:0] col_mark_enable_shadow_reg,
+    input wire [                NUM_PORTS-1:0] col_mark_enable_reg,
+    input wire [                NUM_PORTS-1:0] gang_member,
+    input wire [                NUM_PORTS-1:0] cfg_col_mark_enable
 );
 
   localparam integer PORTS_VALUE = NUM_PORTS;
@@ -89,6 +95,27 @@ module mcq_cfg_cover #(
   cover property (@(posedge clk) disable iff (rst || !armed)
       write_global_commit && stamp_residence_shadow_reg != cfg_stamp_residence);
 
+  // A column commit that turns marking on or off
+  logic   mark_change;
+  integer column;
+
+  always_comb begin
+    mark_change = 1'b0;
+    for (column = 0; column < NUM_PORTS; column = column + 1) begin
+      if (commit_index == column[`MCQ_COMMIT_INDEX_W-1:0]) begin
+        mark_change = col_mark_enable_shadow_reg[column] != col_mark_enable_reg[column];
+      end
+    end
+  end
+
+  c_mark_commit :
+  cover property (@(posedge clk) disable iff (rst || !armed) write_col_commit && mark_change);
+
+  // A member column marking under its leader's setting
+  c_mark_member :
+  cover property (@(posedge clk) disable iff (rst || !armed)
+      (gang_member & cfg_col_mark_enable) != '0);
+
 endmodule
 
 bind mcq_cfg mcq_cfg_cover #(
@@ -110,5 +137,11 @@ bind mcq_cfg mcq_cfg_cover #(
     .stamp_source_shadow_reg   (stamp_source_shadow_reg),
     .cfg_stamp_source          (cfg_stamp_source),
     .stamp_residence_shadow_reg(stamp_residence_shadow_reg),
-    .cfg_stamp_residence       (cfg_stamp_residence)
+    .cfg_stamp_residence       (cfg_stamp_residence),
+    .write_col_commit          (write_col_commit),
+    .commit_index              (commit_index),
+    .col_mark_enable_shadow_reg(col_mark_enable_shadow_reg),
+    .col_mark_enable_reg       (col_mark_enable_reg),
+    .gang_member               (gang_member),
+    .cfg_col_mark_enable       (cfg_col_mark_enable)
 );

@@ -21,7 +21,13 @@ module mcq_stats_cover #(
     input wire [NUM_PORTS*`MCQ_DISC_W-1:0] s_evt_discard_reason,
     input wire [            NUM_PORTS-1:0] s_evt_out_poisoned,
     input wire [ `MCQ_INJECT_TARGET_W-1:0] cfg_inject_target,
-    input wire [            NUM_PORTS-1:0] s_inject_done
+    input wire [            NUM_PORTS-1:0] s_inject_done,
+    input wire [            NUM_PORTS-1:0] s_evt_congested,
+    input wire [            NUM_PORTS-1:0] congested_reg,
+    input wire                             request_read,
+    input wire                             sel_port,
+    input wire [      `MCQ_APB_ADDR_W-9:0] read_port,
+    input wire [                      7:0] field_offset
 );
 
   localparam REASONS = 5;
@@ -112,6 +118,28 @@ module mcq_stats_cover #(
   c_ecc_desc_uncorrected :
   cover property (@(posedge clk) disable iff (rst || !armed) |s_evt_desc_uncorr);
 
+  // Marked packets on every column at once
+  c_congested_all :
+  cover property (@(posedge clk) disable iff (rst || !armed) &s_evt_congested);
+
+  // A marked packet counted in the cycle its counter is read
+  localparam [15:0] CONGESTED_OFFSET = `MCQ_REG_STAT_OUT_CONGESTED;
+
+  logic   congested_read;
+  integer column;
+
+  always_comb begin
+    congested_read = 1'b0;
+    for (column = 0; column < NUM_PORTS; column = column + 1) begin
+      if (read_port == column[`MCQ_APB_ADDR_W-9:0] && congested_reg[column]) begin
+        congested_read = request_read && sel_port && field_offset == CONGESTED_OFFSET[7:0];
+      end
+    end
+  end
+
+  c_congested_read :
+  cover property (@(posedge clk) disable iff (rst || !armed) congested_read);
+
 endmodule
 
 bind mcq_stats mcq_stats_cover #(
@@ -133,5 +161,11 @@ bind mcq_stats mcq_stats_cover #(
     .s_evt_discard_reason(s_evt_discard_reason),
     .s_evt_out_poisoned  (s_evt_out_poisoned),
     .cfg_inject_target   (cfg_inject_target),
-    .s_inject_done       (s_inject_done)
+    .s_inject_done       (s_inject_done),
+    .s_evt_congested     (s_evt_congested),
+    .congested_reg       (congested_reg),
+    .request_read        (request_read),
+    .sel_port            (sel_port),
+    .read_port           (read_port),
+    .field_offset        (field_offset)
 );
