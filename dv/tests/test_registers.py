@@ -179,8 +179,8 @@ def spec_map(ports):
 
 def unmapped_addresses(ports):
     """Word addresses that the register table leaves free, and unaligned ones."""
-    addresses = [0x008, 0x00C, 0x02C, 0x068, 0x06C, 0x07C, 0x080, 0x0FC, 0x300, 0x400, 0x7FC, 0x810,
-                 0x814, 0xFFC, 0x8000, 0xFFFC]
+    addresses = [0x008, 0x00C, 0x02C, 0x068, 0x06C, 0x07C, 0x080, 0x0FC, 0x380, 0x3FC, 0x400, 0x7FC,
+                 0x810, 0x814, 0xFFC, 0x8000, 0xFFFC]
     if ports < 32:
         for base in (0x100, 0x200):
             addresses += [base + 8 * ports, base + 8 * ports + 4, base + 0xF8, base + 0xFC]
@@ -190,7 +190,7 @@ def unmapped_addresses(ports):
         block = STAT_BASE + STAT_STRIDE * port
         for cls in range(CLASSES):
             addresses += [block + CLASS_STRIDE * cls + 0x18, block + CLASS_STRIDE * cls + 0x1C]
-        addresses += [block + 0xC8, block + 0xCC, block + 0xFC]
+        addresses += [block + 0xCC, block + 0xFC]
     unaligned = [0x001, 0x002, 0x003, 0x011, 0x026, 0x102, 0x207, 0x801, 0x1002, 0x10B3]
     return addresses, unaligned
 

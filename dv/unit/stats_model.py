@@ -65,6 +65,7 @@ class Events:
         self.packet_out = {}       # column -> (class, bytes, poisoned)
         self.filler_end = set()    # column whose poison flag comes without a packet
         self.residence = {}        # column -> time
+        self.congested = set()     # columns that mark a packet
         self.drain_done = set()
 
     def causes(self):

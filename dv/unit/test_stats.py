@@ -137,6 +137,7 @@ class StatsBench(Bench):
         dut.s_evt_res_valid.value = vector(events.residence)
         dut.s_evt_res_time.value = pack([events.residence.get(p, 0) for p in range(ports)],
                                         D["STAMP_W"])
+        dut.s_evt_congested.value = vector(events.congested)
         dut.s_evt_drain_done.value = vector(events.drain_done)
 
     # Advance one cycle with the current traffic
@@ -557,7 +558,7 @@ async def test_unmapped(dut):
     await bench.start()
     await bench.reset()
     ports = bench.ports
-    last = regs.REG_STAT_IN_PLANE_OFFSET
+    last = regs.REG_STAT_OUT_CONGESTED_OFFSET
     gaps = [stat(0, 0x18), stat(0, 0x1C), stat(ports - 1, 3 * CLASS_STRIDE + 0x18),
             stat(0, last + 4), stat(ports - 1, 0xFC), stat(ports, 0),
             regs.REG_PROTO_ERRORS + 4, stat(0, 2)]
