@@ -635,10 +635,15 @@ counter has a register in front of it, so no cycle holds a popcount and a
 cycles after the event, and the order in which the increments of different
 sources land does not matter to a count.
 
-The counters are flops. A port can advance up to 18 counters in one
+``OUT_CONGESTED`` counts ``s_evt_congested``, one pulse per marked packet
+and column, as the other one-event counters do. Only the lane 0 column of an
+output gang decides and pulses, so the count lands at the leader's index
+with no gang logic in ``mcq_stats``.
+
+The counters are flops. A port can advance up to 19 counters in one
 cycle, and a RAM with a read-modify-write pipeline would need one bank per
 counter and a bypass between a read and an update of the same word. The
-unit holds 1,200 counter bits per port (38,400 at 32 ports), 128 bits of
+unit holds 1,232 counter bits per port (39,424 at 32 ports), 128 bits of
 switch-wide counters and the 16-bit byte latch.
 
 ``mcq_cfg`` forwards an access to ``INT_STATUS``, ``INT_ENABLE``,
@@ -783,9 +788,10 @@ Settings
 
 While a group is ganged, ``mcq_cfg`` drives the row settings
 (``cfg_row_mode``, base, size and epoch) and the column settings
-(``cfg_col_ct_enable``, threshold and quanta) of every member from the
-leader's, and ``cfg_in_enable`` and ``cfg_out_enable`` of the members from the
-leader's bit. The members' own registers are left as they are, so a split
+(``cfg_col_ct_enable``, threshold, quanta, ``cfg_col_mark_enable`` and
+``cfg_col_mark_threshold``) of every member from the leader's, and
+``cfg_in_enable`` and ``cfg_out_enable`` of the members from the leader's
+bit. The members' own registers are left as they are, so a split
 returns the members to them. ``DRAIN_STATUS``, ``ROW_EPOCH`` and
 ``ROW_PENDING`` read the leader's bit at the members' positions, and a
 ``DRAIN_CTRL`` go naming a member is refused like a row out of range.
