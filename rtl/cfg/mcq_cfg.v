@@ -328,7 +328,7 @@ module mcq_cfg #(
     end else if (forward_start) begin
       forward_pending_reg <= 1'b1;
     end else if (s_apb_psel && !captured_reg && !forward_lost_done) begin
-      prdata_reg   <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
+      prdata_reg   <= s_apb_pwrite || !mapped ? {DATA_W{1'b0}} : read_value;
       pslverr_reg  <= !mapped || write_refused;
       captured_reg <= 1'b1;
     end else if (!s_apb_psel || s_apb_penable) begin
