@@ -13,6 +13,8 @@ ERROR_BIT = CODE_W + D["SIDE_ERROR"]
 STAMPED_BIT = CODE_W + D["SIDE_STAMPED"]
 PARITY_BIT = CODE_W + D["SIDE_PARITY"]
 AGED_BIT = CODE_W + D["SIDE_AGED"]
+CONGESTED_BIT = CODE_W + D["SIDE_CONGESTED"]
+MARK_BIT = D["HDR_MARK_BIT"]
 STAMP_MASK = (1 << STAMP_W) - 1
 TIME_MASK = (1 << D["TIME_W"]) - 1
 RES_LSB = D["HDR_RES_LSB"]
@@ -74,8 +76,9 @@ def lane_decode(code):
 
 
 def stored_word(data, first=False, last=False, stamp=0, error=False, flips=(), stamped=False,
-                aged=False):
-    """A word as the crosspoint reads it, with the aged flag outside the side parity."""
+                aged=False, congested=False):
+    """A word as the crosspoint reads it, with the aged and congested flags outside the side
+    parity."""
     word = 0
     for lane in range(LANES):
         word |= lane_encode((data >> (lane * LANE_W)) & LANE_MASK) << (lane * LANE_CODE_W)
@@ -89,6 +92,8 @@ def stored_word(data, first=False, last=False, stamp=0, error=False, flips=(), s
     word |= side | (parity(side) << PARITY_BIT)
     if first and aged:
         word |= 1 << AGED_BIT
+    if first and congested:
+        word |= 1 << CONGESTED_BIT
     for bit in flips:
         word ^= 1 << bit
     return word
@@ -163,6 +168,8 @@ class Packet:
     source_stamp = False
     residence_stamp = False
     aged = False
+    # The crosspoint's congestion decision, carried on this reader's first word
+    congested = False
     # Cycles from the arrival stamp to the send, or None to keep the stamp as given
     age = None
 
@@ -180,7 +187,8 @@ class Packet:
         return stored_word(self.words[index].data, first=index == 0,
                            last=index == len(self.words) - 1, stamp=self.stamp,
                            error=self.error, flips=self.words[index].flips,
-                           stamped=self.residence_stamp, aged=self.aged and self.lane == 0)
+                           stamped=self.residence_stamp, aged=self.aged and self.lane == 0,
+                           congested=self.congested)
 
     def lane_error(self, lane=0):
         """The error the reader registers with the packet's last word."""
@@ -224,7 +232,8 @@ class GangPacket(Packet):
         words = self.slices[lane]
         return stored_word(words[index].data, first=index == 0, last=index == len(words) - 1,
                            stamp=self.stamp, error=self.error, flips=words[index].flips,
-                           stamped=self.residence_stamp, aged=self.aged and lane == 0)
+                           stamped=self.residence_stamp, aged=self.aged and lane == 0,
+                           congested=self.congested and lane == self.lane)
 
     def lane_poison(self, lane):
         """Whether a lane's reader finds an uncorrectable word in its slice, pads included."""
@@ -249,6 +258,7 @@ class ColreadModel:
         self.ecc_events = []      # (status, packet, word index)
         self.packet_events = []   # (class, bytes, poisoned, packet)
         self.residence = []       # packets whose first word reports a residence
+        self.marked = 0           # packets whose header the reader marks
 
     def read(self, packet):
         """Take one packet, or one gang lane's share of it.
@@ -270,6 +280,7 @@ class ColreadModel:
             if index == 0:
                 if packet.source_stamp:
                     data = stamp_source(data, packet.row)
+                data = self.mark_header(packet, data)
                 delivered_first = data
                 self.residence.append(packet)
             user = last and (poison or packet.error)
@@ -292,12 +303,21 @@ class ColreadModel:
             if index == 0 and not member and packet.source_stamp:
                 data = stamp_source(data, packet.row)
             if index == 0 and not member:
+                data = self.mark_header(packet, data)
+            if index == 0 and not member:
                 self.residence.append(packet)
             self.egress.append((data, last, last and combined, packet))
         if not member:
             header_word = word_decode(packet.lane_stored(0, 0))[0]
             length = (header_word >> D["HDR_LEN_LSB"]) & ((1 << D["HDR_LEN_W"]) - 1)
             self.packet_events.append((packet.cls, length, int(combined), packet))
+
+    def mark_header(self, packet, data):
+        """Set the mark bit of a header word, after correction, when its crosspoint marked it."""
+        if packet.congested:
+            self.marked += 1
+            return data | (1 << MARK_BIT)
+        return data
 
     def stamp_header(self, packet, command_time):
         """Write the residence into the expected header of a packet stamped at ingress.

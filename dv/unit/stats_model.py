@@ -18,6 +18,8 @@ EVENT_NAMES = [
     "ECC_DESC_CORR", "ECC_DESC_UNCORR", "IN_PLANE",
 ]
 EVENT_OFFSET = {name: regs[f"REG_STAT_{name}_OFFSET"] for name in EVENT_NAMES}
+EVENT_NAMES.append("OUT_CONGESTED")
+EVENT_OFFSET["OUT_CONGESTED"] = D["REG_STAT_OUT_CONGESTED"]
 
 CLASS_FIELDS = {
     regs.REG_STAT_IN_PKTS_OFFSET: ("in_pkts", None),
@@ -65,6 +67,7 @@ class Events:
         self.packet_out = {}       # column -> (class, bytes, poisoned)
         self.filler_end = set()    # column whose poison flag comes without a packet
         self.residence = {}        # column -> time
+        self.congested = set()     # columns whose first word read was marked
         self.drain_done = set()
 
     def causes(self):
@@ -122,6 +125,8 @@ class StatsModel:
         for column, reason in events.discard.items():
             if reason in DISCARD_NAMES:
                 self.events[column][DISCARD_NAMES[reason]] += 1
+        for column in events.congested:
+            self.events[column]["OUT_CONGESTED"] += 1
         for column, time in events.residence.items():
             self.events[column]["MAX_RES"] = max(self.events[column]["MAX_RES"], time)
         self.totals["ECC_CORR"] += len(events.desc_corr) + len(events.data_corr)

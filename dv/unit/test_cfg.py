@@ -634,3 +634,337 @@ async def test_gang_split_commit(dut):
     bench.log.info("split: rows %d and %d applied at the split, row %d refused, leader %d "
                    "pending", held, merged, broken, leader)
     bench.finish()
+
+
+# Column marking settings
+
+MARK_BASE = D["REG_COL_MARK_BASE"]
+MARK_STRIDE = D["REG_COL_MARK_STRIDE"]
+MARK_THR_W = D["MARK_THR_W"]
+MARK_THR_STRIDE = D["MARK_THR_STRIDE"]
+MARK_THRS_W = D["MARK_THRS_W"]
+MARK_ENABLE = 1 << D["MARK_ENABLE"]
+MARK_FIELDS = MARK_ENABLE | sum(((1 << MARK_THR_W) - 1) << (MARK_THR_STRIDE * cls)
+                                for cls in range(CLASSES))
+# Core cycles after the commit write completes by which a crosspoint must judge with the
+# new setting, so the register block's outputs can take no longer
+MARK_APPLY_BOUND = 5
+
+
+def col_mark(column):
+    return MARK_BASE + MARK_STRIDE * column
+
+
+def byte_merge(old, value, strobe):
+    for lane in range(4):
+        if (strobe >> lane) & 1:
+            old = (old & ~(0xFF << (8 * lane))) | (value & (0xFF << (8 * lane)))
+    return old
+
+
+class ColumnMarks:
+    """COL_MARK shadows, the settings COL_COMMIT applies, and the refusal of a zero quantum."""
+
+    def __init__(self, ports):
+        self.ports = ports
+        self.shadow = [0] * ports
+        self.active = [0] * ports
+        self.quanta = [regs.COL_QUANTA_RESET] * ports
+
+    def write(self, column, value, strobe):
+        self.shadow[column] = byte_merge(self.shadow[column], value, strobe) & MARK_FIELDS
+
+    def write_quanta(self, column, value, strobe):
+        self.quanta[column] = byte_merge(self.quanta[column], value, strobe)
+
+    def refused(self, column):
+        return any(((self.quanta[column] >> (regs.QUANTUM_W * cls)) & 0xFF) == 0
+                   for cls in range(1, CLASSES))
+
+    def commit_word(self, value, strobe):
+        """Apply a COL_COMMIT write and return the pslverr it must give."""
+        if not (strobe >> 3) & 1 or not value & regs.COMMIT_GO:
+            return 0
+        column = value & regs.COMMIT_INDEX_MASK if strobe & 1 else 0
+        if column >= self.ports or self.refused(column):
+            return 1
+        self.active[column] = self.shadow[column]
+        return 0
+
+    def outputs(self, gangs=None):
+        enable, thresholds = 0, 0
+        for port in range(self.ports):
+            source = LANES * (port // LANES) if gangs is not None and gangs.member(port) else port
+            value = self.active[source]
+            enable |= int(bool(value & MARK_ENABLE)) << port
+            fields = sum(((value >> (MARK_THR_STRIDE * cls)) & ((1 << MARK_THR_W) - 1))
+                         << (MARK_THR_W * cls) for cls in range(CLASSES))
+            thresholds |= fields << (MARK_THRS_W * port)
+        return enable, thresholds
+
+
+def mark_outputs(dut):
+    return get(dut.cfg_col_mark_enable), get(dut.cfg_col_mark_threshold)
+
+
+def random_mark(rng):
+    """A COL_MARK word with thresholds around the useful range and the enable at random."""
+    value = rng.getrandbits(32)
+    for cls in range(CLASSES):
+        if rng.random() < 0.5:
+            value &= ~(0xFF << (MARK_THR_STRIDE * cls))
+            value |= rng.randrange(18) << (MARK_THR_STRIDE * cls)
+    return value
+
+
+async def check_marks(bench, model, what, settle=MARK_APPLY_BOUND + 1):
+    """Read every COL_MARK back and compare the outputs once any commit has settled."""
+    wrong = []
+    for column in range(bench.ports):
+        value, error = await bench.access(col_mark(column))
+        if error or value != model.shadow[column]:
+            wrong.append(f"COL_MARK({column}) reads {value:#010x} error {error}, expected "
+                         f"{model.shadow[column]:#010x}")
+    for _ in range(settle):
+        await bench.tick()
+    seen = mark_outputs(bench.dut)
+    expected = model.outputs(bench.gangs)
+    if seen != expected:
+        wrong.append(f"outputs enable {seen[0]:#x} thresholds {seen[1]:#x}, expected "
+                     f"{expected[0]:#x} {expected[1]:#x}")
+    if wrong:
+        bench.error(f"{what}: {len(wrong)} wrong, first {wrong[:2]}")
+
+
+@cocotb.test()
+async def test_col_mark_registers(dut):
+    """COL_MARK keeps its fields by byte and reaches the column only through COL_COMMIT."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED + 20, 40000)
+    await bench.start()
+    await bench.reset()
+    rng = bench.rng
+    model = ColumnMarks(bench.ports)
+    await check_marks(bench, model, "reset")
+
+    # Set every bit, reserved ones included, then commit each column
+    for column in range(bench.ports):
+        if await bench.write(col_mark(column), 0xFFFF_FFFF):
+            bench.error(f"write COL_MARK({column}): pslverr")
+        model.write(column, 0xFFFF_FFFF, 0xF)
+    await check_marks(bench, model, "all ones before the commit")
+    for column in range(bench.ports):
+        await bench.write(regs.REG_COL_COMMIT, regs.COMMIT_GO | column)
+        model.commit_word(regs.COMMIT_GO | column, 0xF)
+    await check_marks(bench, model, "all ones committed")
+
+    # Random shadow writes, quanta and commits with random strobes
+    counts = {"mark": 0, "quanta": 0, "commit": 0, "commit strobes": 0}
+    for step in range(200):
+        choice = rng.choice(list(counts))
+        counts[choice] += 1
+        column = rng.randrange(bench.ports)
+        strobe = rng.randrange(16) if rng.random() < 0.4 else 0xF
+        if choice == "mark":
+            value = random_mark(rng)
+            if await bench.write(col_mark(column), value, strobe):
+                bench.error(f"step {step}: write COL_MARK({column}) pslverr")
+            model.write(column, value, strobe)
+        elif choice == "quanta":
+            value = rng.getrandbits(32)
+            if rng.random() < 0.3:
+                value &= ~(0xFF << (8 * rng.randrange(CLASSES)))
+            await bench.write(regs.REG_COL_QUANTA(column), value, strobe)
+            model.write_quanta(column, value, strobe)
+        else:
+            value = regs.COMMIT_GO | column
+            if choice == "commit strobes":
+                value = rng.getrandbits(32) & ~regs.COMMIT_INDEX_MASK | \
+                    rng.randrange(bench.ports + 2)
+            else:
+                strobe = 0xF
+            error = await bench.write(regs.REG_COL_COMMIT, value, strobe)
+            expected = model.commit_word(value, strobe)
+            if error != expected:
+                bench.error(f"step {step}: COL_COMMIT {value:#010x} strobes {strobe:#x} gave "
+                            f"pslverr {error}, expected {expected}")
+        if step % 4 == 3:
+            await check_marks(bench, model, f"step {step}, {choice}")
+        if step % 50 == 49:
+            bench.log.info("COL_MARK: %d steps, counts %s", step + 1, counts)
+    await check_marks(bench, model, "end of the random steps")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_col_mark_unmapped(dut):
+    """COL_MARK of a column past the ports and unaligned addresses answer with pslverr."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED + 21, 20000)
+    await bench.start()
+    await bench.reset()
+    model = ColumnMarks(bench.ports)
+    for column in range(bench.ports):
+        value = random_mark(bench.rng)
+        await bench.write(col_mark(column), value)
+        model.write(column, value, 0xF)
+    addresses = [col_mark(column) for column in range(bench.ports, 32)]
+    addresses += [col_mark(0) + 1, col_mark(0) + 2, col_mark(bench.ports - 1) + 3, col_mark(32)]
+    for address in addresses:
+        _, write_error = await bench.access(address, True, 0xFFFF_FFFF)
+        value, read_error = await bench.access(address)
+        bench.log.info("unmapped %#06x: write error %d, read error %d data %#x", address,
+                       write_error, read_error, value)
+        if not write_error or not read_error or value:
+            bench.error(f"unmapped {address:#06x}: write error {write_error}, read error "
+                        f"{read_error}, data {value:#x}")
+    await check_marks(bench, model, "after the unmapped writes")
+    bench.finish()
+
+
+async def commit_and_watch(bench, column, cycles=8):
+    """Write COL_COMMIT and sample the marking outputs in the cycle the write completes and
+    each cycle after it. Returns the pslverr and the samples, index 0 for the completing
+    cycle."""
+    dut = bench.dut
+    dut.s_apb_paddr.value = regs.REG_COL_COMMIT
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_pwdata.value = regs.COMMIT_GO | column
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    await bench.tick()
+    dut.s_apb_penable.value = 1
+    await Timer(1, unit="ps")
+    if not get(dut.s_apb_pready):
+        bench.error("COL_COMMIT write took a wait state")
+    error = get(dut.s_apb_pslverr)
+    samples = [mark_outputs(dut)]
+    await bench.tick()
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    for _ in range(cycles):
+        samples.append(mark_outputs(dut))
+        await bench.tick()
+    return error, samples
+
+
+@cocotb.test()
+async def test_col_mark_commit_latency(dut):
+    """A column commit moves the marking outputs once, within the bound, and a refused one never."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED + 22, 20000)
+    await bench.start()
+    await bench.reset()
+    rng = bench.rng
+    model = ColumnMarks(bench.ports)
+    latencies = set()
+    for trial in range(12):
+        column = rng.randrange(bench.ports)
+        value = random_mark(rng) | (MARK_ENABLE if trial % 2 else 0)
+        while value & MARK_FIELDS == model.active[column]:
+            value = random_mark(rng)
+        await bench.write(col_mark(column), value)
+        model.write(column, value, 0xF)
+        before = model.outputs()
+
+        # A shadow write alone changes nothing
+        for _ in range(10):
+            await bench.tick()
+            if mark_outputs(dut) != before:
+                bench.error(f"trial {trial}: outputs moved after a COL_MARK write alone")
+                break
+
+        error, samples = await commit_and_watch(bench, column)
+        model.commit_word(regs.COMMIT_GO | column, 0xF)
+        after = model.outputs()
+        changed = [index for index, sample in enumerate(samples) if sample != before]
+        latency = changed[0] if changed else None
+        latencies.add(latency)
+        if error:
+            bench.error(f"trial {trial}: COL_COMMIT of column {column} gave pslverr")
+        if latency is None or not 1 <= latency <= MARK_APPLY_BOUND:
+            bench.error(f"trial {trial}: outputs changed in cycle {latency} after the commit, "
+                        f"expected between 1 and {MARK_APPLY_BOUND}")
+        elif any(sample != after for sample in samples[latency:]):
+            bench.error(f"trial {trial}: outputs did not move straight to the new setting: "
+                        f"{samples}")
+    bench.log.info("COL_MARK commit: outputs change in cycle %s after the completing cycle",
+                   sorted(latency for latency in latencies if latency is not None))
+
+    # A commit refused for a zero quantum applies no marking setting
+    for cls in range(1, CLASSES):
+        column = rng.randrange(bench.ports)
+        quanta = 0x2828_2828 & ~(0xFF << (regs.QUANTUM_W * cls))
+        await bench.write(regs.REG_COL_QUANTA(column), quanta)
+        model.write_quanta(column, quanta, 0xF)
+        value = model.active[column] ^ MARK_ENABLE ^ 0x0101_0101
+        await bench.write(col_mark(column), value)
+        model.write(column, value, 0xF)
+        before = mark_outputs(dut)
+        quanta_before = get(dut.cfg_col_quanta)
+        error, samples = await commit_and_watch(bench, column)
+        expected = model.commit_word(regs.COMMIT_GO | column, 0xF)
+        if not error or not expected:
+            bench.error(f"class {cls} quantum 0: COL_COMMIT pslverr {error}, model {expected}")
+        if any(sample != before for sample in samples) or get(dut.cfg_col_quanta) != quanta_before:
+            bench.error(f"class {cls} quantum 0: settings moved after a refused commit")
+
+        # The column takes the shadow once the quantum is back
+        await bench.write(regs.REG_COL_QUANTA(column), 0x2828_2800)
+        model.write_quanta(column, 0x2828_2800, 0xF)
+        error = await bench.write(regs.REG_COL_COMMIT, regs.COMMIT_GO | column)
+        if error or model.commit_word(regs.COMMIT_GO | column, 0xF):
+            bench.error(f"class {cls}: commit with class 0 quantum 0 refused")
+        await check_marks(bench, model, f"commit after the class {cls} refusal")
+    bench.log.info("COL_MARK: commits refused for a zero quantum of classes 1 to 3 apply nothing")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_col_mark_gang(dut):
+    """The columns of an output gang carry the leader's applied COL_MARK, and their own after
+    the split."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED + 23, 30000)
+    await bench.start()
+    await bench.reset()
+    rng = bench.rng
+    model = ColumnMarks(bench.ports)
+
+    async def set_column(column):
+        value = random_mark(rng)
+        await bench.write(col_mark(column), value)
+        model.write(column, value, 0xF)
+        await bench.write(regs.REG_COL_COMMIT, regs.COMMIT_GO | column)
+        model.commit_word(regs.COMMIT_GO | column, 0xF)
+
+    async def gang_switch(value, group):
+        bench.gangs.write(value, 0xF)
+        bench.gangs.commit()
+        await bench.write(regs.REG_GANG, value)
+        await bench.write(regs.REG_GLOBAL_COMMIT, regs.COMMIT_GO)
+        bench.switch_next = 1 << group
+        await bench.tick()
+        await bench.tick()
+
+    for column in range(bench.ports):
+        await set_column(column)
+    await check_marks(bench, model, "own settings")
+    for group in range(bench.groups):
+        leader = LANES * group
+        await gang_switch(bench.gangs.active | 1 << group, group)
+        await check_marks(bench, model, f"group {group} ganged")
+
+        # A leader commit reaches every lane, a member's own commit none
+        await set_column(leader)
+        await check_marks(bench, model, f"group {group}, leader committed")
+        for member in range(leader + 1, leader + LANES):
+            await set_column(member)
+        await check_marks(bench, model, f"group {group}, members committed")
+
+        # A leader shadow write alone reaches no lane
+        value = model.shadow[leader] ^ MARK_ENABLE
+        await bench.write(col_mark(leader), value)
+        model.write(leader, value, 0xF)
+        await check_marks(bench, model, f"group {group}, leader written without a commit")
+
+        await gang_switch(bench.gangs.active & ~(1 << group), group)
+        await check_marks(bench, model, f"group {group} split")
+    bench.finish()

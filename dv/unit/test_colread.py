@@ -5,7 +5,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from colread_model import (CODE_EXAMPLES, CORRECTED, DATA_POSITIONS, ERROR_BIT, GANG_LANES,
-                           LANE_CODE_W, LANE_MASK, LANE_W, LANES, PARITY_BIT, SATURATED,
+                           LANE_CODE_W, LANE_MASK, LANE_W, LANES, MARK_BIT, PARITY_BIT, SATURATED,
                            STAMP_LSB, TIME_MASK, UNCORRECTABLE, AGED_BIT, ColreadModel,
                            GangPacket, Packet, Word, check_bit, data_bit, header, lane_check,
                            lane_decode, lane_encode, residence_value, word_decode)
@@ -67,6 +67,7 @@ class ColreadBench(Bench):
         self.packets_seen = 0
         self.residence_seen = 0
         self.residence_values = []
+        self.congested_seen = 0
         self.header_stamps = []
         self.latency = {}
 
@@ -370,12 +371,15 @@ class ColreadBench(Bench):
                                f"expected {(cls, length, poisoned)}")
                 self.check_latency("packet", packet, len(packet.words) - 1)
 
-        # Residence times, one per first word
+        # Residence times, one per first word, each with the crosspoint's mark
+        congested = get(dut.m_evt_congested)
         if get(dut.m_evt_res_valid):
-            self.check_residence(get(dut.m_evt_res_time))
+            self.check_residence(get(dut.m_evt_res_time), congested)
+        elif congested:
+            self.error("m_evt_congested without m_evt_res_valid")
 
     # Match a residence time against the command count and the stamp as read
-    def check_residence(self, time):
+    def check_residence(self, time, congested=0):
         model = self.model
         if self.residence_seen >= len(model.residence):
             self.error(f"residence {time} with no first word pending")
@@ -383,6 +387,10 @@ class ColreadBench(Bench):
         packet = model.residence[self.residence_seen]
         self.residence_seen += 1
         self.check_latency("residence", packet, 0)
+        self.congested_seen += congested
+        if congested != int(packet.congested):
+            self.error(f"m_evt_congested {congested} with the residence of {packet}, expected "
+                       f"{int(packet.congested)}")
         issued = self.command_cycle.get((id(packet), 0))
         if issued is None:
             return
@@ -1189,4 +1197,136 @@ async def test_gang_residence_stamp(dut):
         bench.log.info("gang lane %d: %d headers stamped", lane, stamped)
         if (stamped == 0) != (lane != 0):
             bench.error(f"gang lane {lane}: {stamped} headers stamped")
+    bench.finish()
+
+
+# Congestion marking
+
+MARK_LANE = MARK_BIT // LANE_W
+
+
+def set_sender_mark(packet, value):
+    """Give the header word the mark bit that the sending adapter put there."""
+    words = packet.slices[0] if packet.slices is not None else packet.words
+    header_word = words[0]
+    data = (header_word.data & ~(1 << MARK_BIT)) | (int(value) << MARK_BIT)
+    words[0] = Word(data, header_word.flips)
+
+
+def mark_flips(rng, kind):
+    """Flips of the header word that put the mark bit's lane or the side bits in error."""
+    if kind == "mark bit corrected":
+        return [data_bit(MARK_LANE, MARK_BIT % LANE_W)]
+    if kind == "lane corrected":
+        return single_flip(rng, MARK_LANE, "data")
+    if kind == "mark bit uncorrectable":
+        other = rng.choice([bit for bit in range(LANE_W) if bit != MARK_BIT % LANE_W])
+        return [data_bit(MARK_LANE, MARK_BIT % LANE_W), data_bit(MARK_LANE, other)]
+    if kind == "side parity":
+        return [STAMP_LSB + rng.randrange(D["SIDE_STAMP_W"])]
+    return []
+
+
+FLIP_KINDS = ("none", "mark bit corrected", "lane corrected", "mark bit uncorrectable",
+              "side parity")
+
+
+@cocotb.test()
+async def test_mark_header(dut):
+    """The header leaves with the sender's mark bit OR the crosspoint's, after correction."""
+    bench = await start_bench(dut, 20, 200000, ready_level=0.6)
+    rng = bench.rng
+    bench.stamp_noise = True
+    tally = {}
+    for number in range(400):
+        packet = random_packet(rng, bench.ports, words=1 if number % 8 == 0 else None,
+                               name=f"mark {number}")
+        packet.congested = rng.random() < 0.5
+        sender = rng.random() < 0.5
+        set_sender_mark(packet, sender)
+        packet.source_stamp = rng.random() < 0.4
+        kind = FLIP_KINDS[0] if rng.random() < 0.6 else rng.choice(FLIP_KINDS[1:])
+        packet.words[0].flips += tuple(mark_flips(rng, kind))
+        key = (int(sender), int(packet.congested), kind)
+        tally[key] = tally.get(key, 0) + 1
+        bench.send(packet)
+        if number % 100 == 99:
+            await bench.run(f"marking, packets {number - 99} to {number}")
+    bench.log.info("marking: (sender bit, crosspoint mark, header flips) counts %s",
+                   sorted(tally.items()))
+    for sender in (0, 1):
+        for congested in (0, 1):
+            count = sum(value for key, value in tally.items() if key[:2] == (sender, congested))
+            if count < 50:
+                bench.error(f"stimulus: {count} packets with sender bit {sender} and mark "
+                            f"{congested}")
+    bench.log.info("marking: %d headers marked, %d marks reported", bench.model.marked,
+                   bench.congested_seen)
+    if bench.congested_seen != bench.model.marked:
+        bench.error(f"{bench.congested_seen} marks reported, {bench.model.marked} expected")
+
+    # Cut a marked packet under the stuck-egress rule, which still reports its mark
+    bench.accept_limit = bench.received
+    ahead = random_packet(rng, bench.ports, words=D["MAX_WORDS"], name="ahead of stuck marked")
+    bench.send(ahead)
+    stuck = random_packet(rng, bench.ports, words=D["MAX_WORDS"], name="stuck marked")
+    stuck.congested = True
+    set_sender_mark(stuck, 0)
+    bench.send(stuck, stuck=True)
+    await bench.advance(lambda: not bench.reads_due and all(
+        command is None or command[1] is None for command in bench.commands))
+    if stuck.dropped_from is None:
+        bench.error(f"stimulus: credit never ran out inside {stuck}")
+    bench.accept_limit = None
+    bench.send(random_packet(rng, bench.ports, name="clean after stuck marked"))
+    await bench.run("marked packet ended by a filler")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mark_port_lanes(dut):
+    """A port marks its headers whatever its lane number, and ignores the gang poison."""
+    bench = await start_bench(dut, 21, 80000, ready_level=0.7)
+    rng = bench.rng
+    bench.poison_noise = True
+    for port_lane in range(GANG_LANES):
+        bench.set_lane(None, port_lane)
+        marked = bench.model.marked
+        for number in range(40):
+            packet = random_packet(rng, bench.ports, name=f"port lane {port_lane} mark {number}")
+            packet.congested = rng.random() < 0.6
+            set_sender_mark(packet, rng.random() < 0.3)
+            bench.send(packet)
+        await bench.run(f"port with lane number {port_lane}, marked packets")
+        bench.log.info("port lane %d: %d headers marked", port_lane, bench.model.marked - marked)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_mark_gang(dut):
+    """Only lane 0 of an output gang sets the mark bit and reports the mark."""
+    bench = await start_bench(dut, 22, 80000, ready_level=0.7)
+    rng = bench.rng
+    bench.stamp_noise = True
+    for lane in range(GANG_LANES):
+        bench.set_lane(lane)
+        marked = bench.model.marked
+        reported = bench.congested_seen
+        # A member's first word carries the side bit here only to show that it is ignored
+        for number in range(40):
+            packet = random_gang_packet(rng, bench.ports, lane, name=f"lane {lane} mark {number}")
+            packet.congested = rng.random() < 0.6
+            set_sender_mark(packet, rng.random() < 0.3)
+            packet.source_stamp = lane == 0 and rng.random() < 0.5
+            packet.residence_stamp = rng.random() < 0.5
+            if rng.random() < 0.2:
+                packet.words[0].flips += tuple(mark_flips(rng, "mark bit corrected"))
+            bench.send(packet)
+        await bench.run(f"gang lane {lane}, marked packets")
+        marked = bench.model.marked - marked
+        reported = bench.congested_seen - reported
+        bench.log.info("gang lane %d: %d headers marked, %d marks reported", lane, marked,
+                       reported)
+        if (marked == 0) != (lane != 0) or reported != marked:
+            bench.error(f"gang lane {lane}: {marked} headers marked and {reported} reported")
     bench.finish()

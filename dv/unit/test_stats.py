@@ -86,6 +86,8 @@ class StatsBench(Bench):
                 events.discard[port] = rng.choice(DISC_CODES)
             if rng.random() < density:
                 events.residence[port] = rng.randrange(1 << D["STAMP_W"])
+                if rng.random() < 0.5:
+                    events.congested.add(port)
             for name in ("protocol", "disabled", "marked", "link_loss", "length", "data_corr",
                          "data_uncorr"):
                 if rng.random() < rare:
@@ -138,6 +140,7 @@ class StatsBench(Bench):
         dut.s_evt_res_time.value = pack([events.residence.get(p, 0) for p in range(ports)],
                                         D["STAMP_W"])
         dut.s_evt_drain_done.value = vector(events.drain_done)
+        dut.s_evt_congested.value = vector(events.congested)
 
     # Advance one cycle with the current traffic
     async def tick(self):
@@ -557,7 +560,7 @@ async def test_unmapped(dut):
     await bench.start()
     await bench.reset()
     ports = bench.ports
-    last = regs.REG_STAT_IN_PLANE_OFFSET
+    last = D["REG_STAT_LAST"]
     gaps = [stat(0, 0x18), stat(0, 0x1C), stat(ports - 1, 3 * CLASS_STRIDE + 0x18),
             stat(0, last + 4), stat(ports - 1, 0xFC), stat(ports, 0),
             regs.REG_PROTO_ERRORS + 4, stat(0, 2)]
@@ -823,4 +826,102 @@ async def test_in_plane_wrap(dut):
         bench.log.info("port %d: IN_PLANE %#x, wrapped %s", port,
                        bench.model.events[port]["IN_PLANE"] & STAT_MASK, wrapped)
     await bench.check_counter(regs.REG_PROTO_ERRORS, exact=True)
+    bench.finish()
+
+
+def marked_first_words(bench, ports, congested=True):
+    """A residence on each listed column, every one of them marked or none."""
+    events = Events(bench.ports)
+    for port in ports:
+        events.residence[port] = bench.rng.randrange(1 << D["STAMP_W"])
+        if congested:
+            events.congested.add(port)
+    return events
+
+
+async def count_race(bench, address, events, offset):
+    """Read a counter with an event offset cycles from the request, and return the value
+    read and the step of the acknowledge."""
+    dut = bench.dut
+    if offset < 0:
+        bench.forced = events
+        for _ in range(-offset - 1):
+            await bench.tick()
+            bench.forced = Events(bench.ports)
+        await bench.tick()
+    dut.s_fwd_valid.value = 1
+    dut.s_fwd_addr.value = address
+    dut.s_fwd_write.value = 0
+    dut.s_fwd_strb.value = 0xF
+    first, acknowledged = None, None
+    for step in range(max(offset, 0) + MAX_WAIT + 3):
+        bench.forced = events if step == offset else Events(bench.ports)
+        await bench.tick()
+        dut.s_fwd_valid.value = 0
+        if first is None and get(dut.m_fwd_ack):
+            first, acknowledged = get(dut.m_fwd_rdata), step
+    return first, acknowledged
+
+
+@cocotb.test()
+async def test_out_congested(dut):
+    """OUT_CONGESTED counts marked first words of every column at once and beside its reads."""
+    bench = StatsBench(dut, cocotb.RANDOM_SEED + 13, 20000)
+    await bench.start()
+    await bench.reset()
+    ports = bench.ports
+    offset = D["REG_STAT_OUT_CONGESTED"]
+
+    # Mark a first word on every column in each of five cycles, then read five unmarked
+    bench.log.info("OUT_CONGESTED: five cycles of marks on all %d columns at once", ports)
+    for _ in range(5):
+        bench.forced = marked_first_words(bench, range(ports))
+        await bench.tick()
+    for _ in range(5):
+        bench.forced = marked_first_words(bench, range(ports), congested=False)
+        await bench.tick()
+    await bench.quiet()
+    for port in range(ports):
+        value = await bench.check_counter(stat(port, offset), exact=True)
+        if value != 5:
+            bench.error(f"OUT_CONGESTED port {port} reads {value}, expected 5")
+
+    # Report a mark at each offset from a read of the same counter
+    outcomes = []
+    for event_offset in range(-LAG, 8):
+        port = bench.rng.randrange(ports)
+        address = stat(port, offset)
+        before = bench.model.events[port]["OUT_CONGESTED"]
+        first, acknowledged = await count_race(bench, address,
+                                               marked_first_words(bench, [port]), event_offset)
+        await bench.quiet()
+        second = await bench.check_counter(address, exact=True)
+        outcomes.append(f"{event_offset:+d}:{(first or 0) - before}")
+        if first is None:
+            bench.error(f"offset {event_offset}: read of OUT_CONGESTED not acknowledged")
+        elif first not in (before, before + 1):
+            bench.error(f"offset {event_offset}: read {first}, expected {before} or {before + 1}")
+        elif event_offset <= -LAG and first != before + 1:
+            bench.error(f"offset {event_offset}: mark {-event_offset} cycles before the read "
+                        f"not counted in it")
+        elif event_offset > acknowledged and first != before:
+            bench.error(f"offset {event_offset}: mark after the acknowledge counted in the read")
+        if second != before + 1:
+            bench.error(f"offset {event_offset}: counter {second} after the race, expected "
+                        f"{before + 1}")
+    bench.log.info("OUT_CONGESTED race, offset:marks in the read: %s", " ".join(outcomes))
+
+    # Random marks beside every other event, then an exact read of every column
+    bench.density = 0.4
+    bench.burst_every = 20
+    for _ in range(60):
+        port = bench.rng.randrange(ports)
+        await bench.check_counter(stat(port, offset))
+    bench.density = 0.0
+    bench.burst_every = 0
+    await bench.quiet()
+    for port in range(ports):
+        await bench.check_counter(stat(port, offset), exact=True)
+    counts = [bench.model.events[port]["OUT_CONGESTED"] for port in range(ports)]
+    bench.log.info("OUT_CONGESTED counts per port %s", counts)
     bench.finish()

@@ -264,6 +264,8 @@ class XpointBench(Bench):
         dut.s_hol_tick.value = 0
         dut.s_age_tick.value = 0
         dut.cfg_hol_timeout.value = self.model.hol_timeout
+        dut.cfg_mark_enable.value = self.model.mark_enable
+        dut.cfg_mark_threshold.value = pack(self.model.mark_thresholds, D["MARK_THR_W"])
         dut.s_inject_arm.value = 0
         dut.s_inject_target.value = 0
         dut.s_inject_lane.value = 0
@@ -2050,4 +2052,433 @@ async def xp_gang_stopped_clear(dut):
     bench.column.p_command = 0.7
     await bench.run(1500)
     await bench.drain()
+    bench.finish()
+
+
+# Congestion marking
+
+MODE_TWO = D["MODE_TWO"]
+MARK_LIMIT = 1 << D["MARK_THR_W"]
+EVEN_BASES = [0, 32, 64, 96]
+EVEN_SIZES = [32, 32, 32, 32]
+
+
+def set_marking(bench, enable, thresholds):
+    """Give an idle crosspoint and its model new marking settings."""
+    bench.model.mark_enable = int(enable)
+    bench.model.mark_thresholds = list(thresholds)
+    bench.dut.cfg_mark_enable.value = int(enable)
+    bench.dut.cfg_mark_threshold.value = pack(thresholds, D["MARK_THR_W"])
+    bench.log.info("marking %s, thresholds %s", "on" if enable else "off", list(thresholds))
+
+
+def mark_tally(model, start):
+    """First words decided since an index of the model's log, and how many were marked."""
+    decisions = model.marks[start:]
+    return len(decisions), sum(1 for decision in decisions if decision[5])
+
+
+def check_tally(bench, start, label, marked_all=False, marked_none=False, mixed=False):
+    """Check the share of marked first words a phase must give, whatever the design does."""
+    decided, marked = mark_tally(bench.model, start)
+    bench.log.info("%s: %d first words decided, %d marked", label, decided, marked)
+    if marked_all and marked != decided:
+        bench.error(f"{label}: model marked {marked} of {decided}, expected all")
+    if marked_none and marked:
+        bench.error(f"{label}: model marked {marked} of {decided}, expected none")
+    if mixed and (marked < 5 or decided - marked < 5):
+        bench.error(f"stimulus: {label} gave {marked} marked and {decided - marked} unmarked")
+
+
+async def mark_phase(bench, sizes, classes, thresholds, cycles, label, enable=1, **options):
+    """Random traffic under one marking setting, a slow column first and then a fast one."""
+    set_marking(bench, enable, thresholds)
+    await bench.run(4, source_on=False)
+    start = len(bench.model.marks)
+    bench.source = RowSource(bench, sizes, classes, **options)
+    for p_command in (0.3, 0.9):
+        bench.column.p_command = p_command
+        await bench.run(cycles // 2)
+    await bench.drain()
+    return start
+
+
+@cocotb.test()
+async def xp_mark_one_class(dut):
+    bench = await start_bench(dut, 1601, 60000, MODE_ONE, [0, 0, 0, 0], [128, 0, 0, 0])
+    bench.column = TbColumn(bench)
+    sizes = bench.model.sizes
+    for threshold in (0, 3, 8, 12, 16, 17, 31):
+        start = await mark_phase(bench, sizes, [0], [threshold, 0, 0, 0], 3000,
+                                 f"threshold {threshold}")
+        check_tally(bench, start, f"one class, threshold {threshold}", marked_all=threshold == 0,
+                    marked_none=threshold > 16, mixed=0 < threshold < 16)
+    start = await mark_phase(bench, sizes, [0], [0, 0, 0, 0], 2000, "off", enable=0)
+    check_tally(bench, start, "one class, marking off with threshold 0", marked_none=True)
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_mark_two_class(dut):
+    bases, sizes = [0, 72, 0, 0], [72, 56, 0, 0]
+    bench = await start_bench(dut, 1602, 60000, MODE_TWO, bases, sizes)
+    bench.column = TbColumn(bench)
+    for thresholds in ((0, 17), (5, 9), (11, 3), (16, 13)):
+        start = await mark_phase(bench, sizes, [0, 1], list(thresholds) + [0, 0], 4000,
+                                 f"thresholds {thresholds}")
+        check_tally(bench, start, f"two classes, thresholds {thresholds}", mixed=True)
+
+    # Repartition the empty row and mark against the new region sizes
+    bases, sizes = [0, 40, 0, 0], [40, 88, 0, 0]
+    bench.log.info("applying bases %s sizes %s", bases, sizes)
+    bench.model.bases = bases
+    bench.model.sizes = sizes
+    bench.configure()
+    dut.s_apply.value = 1
+    await bench.run(1, source_on=False)
+    dut.s_apply.value = 0
+    start = await mark_phase(bench, sizes, [0, 1], [7, 11, 0, 0], 4000, "after the apply")
+    check_tally(bench, start, "two classes after the apply", mixed=True)
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_mark_four_class(dut):
+    bench = await start_bench(
+        dut, 1603, 80000, MODE_FOUR, FOUR_BASES, FOUR_SIZES, ct_enable=1, threshold=2
+    )
+    bench.column = TbColumn(bench)
+    rng = bench.rng
+    for phase in range(5):
+        thresholds = [rng.randrange(MARK_LIMIT) if phase else 0 for _ in range(CLASSES)]
+        if phase == 1:
+            thresholds = [4, 8, 12, 16]
+        start = await mark_phase(bench, FOUR_SIZES, [0, 1, 2, 3], thresholds, 4000,
+                                 f"phase {phase}", p_gap=0.3, p_short=0.08)
+        check_tally(bench, start, f"four classes, thresholds {thresholds}",
+                    marked_all=phase == 0, mixed=phase == 1)
+    bench.log.info("cut-through pushes %d", bench.incomplete_pushes)
+    if bench.incomplete_pushes < 50:
+        bench.error(f"stimulus: only {bench.incomplete_pushes} cut-through pushes")
+    bench.finish()
+
+
+def plain_packet(bench, cls, declared, mark=0):
+    """A whole packet of one class with no error or filler, discard marked on request."""
+    source = RowSource(bench, [10**6] * 4, [cls], p_mark=float(mark), p_error=0, p_short=0)
+    source.min_words = source.max_words = declared
+    return source.random_packet()
+
+
+async def send_words(bench, packet, words):
+    """Drive some words of a packet on the row bus, one per cycle."""
+    for word in words:
+        bench.extra_row = (packet, True, word)
+        await bench.run(1, source_on=False)
+
+
+async def wait_pushed(bench, cls, count):
+    """Wait until the column holds a number of pushed packets of a class."""
+    await wait_for(bench, lambda: len(bench.column.queues[cls]) >= count, 40,
+                   f"{count} pushes of class {cls}")
+
+
+def check_decision(bench, index, label, held, marked):
+    """Compare the model's decision at a log index with the value worked out by hand."""
+    decisions = bench.model.marks
+    if index >= len(decisions):
+        bench.error(f"{label}: no first word was decided")
+        return
+    seen = decisions[index]
+    bench.log.info("%s: H=%d Z=%d threshold %d, %s", label, seen[2], seen[3], seen[4],
+                   "marked" if seen[5] else "not marked")
+    if (seen[2], seen[5]) != (held, marked):
+        bench.error(f"{label}: model decided H={seen[2]} marked={seen[5]}, worked out "
+                    f"H={held} marked={marked}")
+
+
+# Class, threshold, packet sizes held when the head's first word is read, and the outcome.
+# Regions are 32, 24, 40 and 32 words.
+BOUNDARY_CASES = (
+    (0, 8, (10, 6), True),
+    (0, 8, (10, 5), False),
+    (1, 5, (8,), True),
+    (1, 5, (7,), False),
+    (2, 6, (10, 5), True),
+    (2, 6, (10, 4), False),
+    (3, 16, (10, 10, 10, 2), True),
+    (3, 16, (10, 10, 10, 1), False),
+    (3, 17, (10, 10, 10, 2), False),
+    (3, 31, (10, 10, 10, 2), False),
+    (2, 0, (1,), True),
+    (1, 1, (1,), False),
+    (1, 1, (2,), True),
+)
+
+
+@cocotb.test()
+async def xp_mark_boundary(dut):
+    bases, sizes = [0, 32, 56, 96], [32, 24, 40, 32]
+    bench = await start_bench(dut, 1604, 30000, MODE_FOUR, bases, sizes)
+    bench.source = RowSource(bench, [0] * 4, [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    for cls, threshold, packets, marked in BOUNDARY_CASES:
+        thresholds = [0] * CLASSES
+        thresholds[cls] = threshold
+        set_marking(bench, 1, thresholds)
+        for declared in packets:
+            packet = plain_packet(bench, cls, declared)
+            await send_words(bench, packet, packet.words)
+        await wait_pushed(bench, cls, len(packets))
+        index = len(bench.model.marks)
+        await command_packet(bench, cls, OP_READ)
+        check_decision(bench, index, f"class {cls} threshold {threshold} holding {packets}",
+                       sum(packets), marked)
+        bench.column.p_command = 1.0
+        await bench.drain()
+        bench.column.p_command = 0.0
+
+    # Marking off decides nothing as marked, even at threshold 0 in a full region
+    set_marking(bench, 0, [0] * CLASSES)
+    for declared in (10, 10, 10, 2):
+        packet = plain_packet(bench, 3, declared)
+        await send_words(bench, packet, packet.words)
+    await wait_pushed(bench, 3, 4)
+    index = len(bench.model.marks)
+    await command_packet(bench, 3, OP_READ)
+    check_decision(bench, index, "marking off, full region", 32, False)
+    bench.column.p_command = 1.0
+    await bench.drain()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_mark_open_packet(dut):
+    bench = await start_bench(
+        dut, 1605, 30000, MODE_FOUR, EVEN_BASES, EVEN_SIZES, ct_enable=1, threshold=1
+    )
+    bench.source = RowSource(bench, [0] * 4, [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    # Class 2 is marked from 4 words held in its 32
+    set_marking(bench, 1, [0, 0, 2, 0])
+    cls = 2
+
+    async def read_first(extra_word=None):
+        entry = bench.column.queues[cls][0]
+        entry["next"] = 1
+        index = len(bench.model.marks)
+        bench.extra_command = (OP_READ, cls, 1, 0, entry["words"])
+        bench.extra_row = extra_word
+        await bench.run(1, source_on=False)
+        return index
+
+    async def finish(packet, words):
+        bench.column.p_command = 1.0
+        await send_words(bench, packet, words)
+        await bench.drain()
+        bench.column.p_command = 0.0
+
+    # Read the first word of an open packet with 3 and with 4 words written
+    for written, marked in ((3, False), (4, True)):
+        packet = plain_packet(bench, cls, 10)
+        await send_words(bench, packet, packet.words[:written])
+        await wait_pushed(bench, cls, 1)
+        await bench.run(3, source_on=False)
+        index = await read_first()
+        check_decision(bench, index, f"open packet, {written} of 10 words written", written,
+                       marked)
+        await finish(packet, packet.words[written:])
+
+    # Write the fourth word in the cycle of the read, then one cycle before it
+    for before, marked in ((0, False), (1, True)):
+        packet = plain_packet(bench, cls, 10)
+        await send_words(bench, packet, packet.words[:3])
+        await wait_pushed(bench, cls, 1)
+        await bench.run(3, source_on=False)
+        if before:
+            await send_words(bench, packet, packet.words[3:4])
+            index = await read_first()
+        else:
+            index = await read_first((packet, True, packet.words[3]))
+        label = "fourth word written " + ("a cycle before the read" if before else
+                                          "in the cycle of the read")
+        check_decision(bench, index, label, 4 if before else 3, marked)
+        await finish(packet, packet.words[4:])
+
+    # A later packet's first word counts only from the cycle after its write
+    for before, marked in ((0, False), (1, True)):
+        head = plain_packet(bench, cls, 3)
+        await send_words(bench, head, head.words)
+        await wait_pushed(bench, cls, 1)
+        await bench.run(3, source_on=False)
+        later = plain_packet(bench, cls, 1)
+        if before:
+            await send_words(bench, later, later.words)
+            index = await read_first()
+        else:
+            index = await read_first((later, True, later.words[0]))
+        label = "next packet's word written " + ("a cycle before the read" if before else
+                                                 "in the cycle of the read")
+        check_decision(bench, index, label, 4 if before else 3, marked)
+        await finish(head, [])
+
+    # A word of another class in the cycle of the read changes nothing
+    packet = plain_packet(bench, cls, 4)
+    await send_words(bench, packet, packet.words)
+    await wait_pushed(bench, cls, 1)
+    await bench.run(3, source_on=False)
+    other = plain_packet(bench, 1, 1)
+    index = await read_first((other, True, other.words[0]))
+    check_decision(bench, index, "class 1 word written in the cycle of the read", 4, True)
+    await finish(packet, [])
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_mark_discard_ahead(dut):
+    bench = await start_bench(dut, 1606, 30000, MODE_FOUR, EVEN_BASES, EVEN_SIZES)
+    bench.source = RowSource(bench, [0] * 4, [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    cls = 1
+    set_marking(bench, 1, [0, 8, 0, 0])
+
+    async def settle():
+        bench.column.p_command = 1.0
+        await bench.drain()
+        bench.column.p_command = 0.0
+
+    # A discard in the cycle before the read frees the whole packet
+    for behind, marked in (((8,), False), ((8, 8), True)):
+        ahead = plain_packet(bench, cls, 10, mark=1)
+        await send_words(bench, ahead, ahead.words)
+        for declared in behind:
+            packet = plain_packet(bench, cls, declared)
+            await send_words(bench, packet, packet.words)
+        await wait_pushed(bench, cls, 1 + len(behind))
+        await command_packet(bench, cls, OP_DISCARD)
+        index = len(bench.model.marks)
+        await command_packet(bench, cls, OP_READ)
+        check_decision(bench, index, f"read right after a 10-word discard, {behind} behind",
+                       sum(behind), marked)
+        await settle()
+
+    # A packet read whole ahead is freed word by word
+    ahead = plain_packet(bench, cls, 10)
+    behind = plain_packet(bench, cls, 8)
+    await send_words(bench, ahead, ahead.words)
+    await send_words(bench, behind, behind.words)
+    await wait_pushed(bench, cls, 2)
+    await command_packet(bench, cls, OP_READ)
+    index = len(bench.model.marks)
+    await command_packet(bench, cls, OP_READ)
+    check_decision(bench, index, "read right after a 10-word packet was read", 8, False)
+    await settle()
+
+    # A refused packet is never counted
+    set_marking(bench, 1, [0, 16, 0, 0])
+    for declared in (10, 10, 10):
+        packet = plain_packet(bench, cls, declared)
+        await send_words(bench, packet, packet.words)
+    refused = plain_packet(bench, cls, 4)
+    violations = bench.model.violations
+    await send_words(bench, refused, refused.words)
+    await wait_pushed(bench, cls, 3)
+    await bench.run(10, source_on=False)
+    if bench.model.violations != violations + 1:
+        bench.error("stimulus: the 4-word packet was not refused")
+    index = len(bench.model.marks)
+    await command_packet(bench, cls, OP_READ)
+    check_decision(bench, index, "30 words held after a refused 4-word packet", 30, False)
+    await settle()
+
+    # The same region filled exactly is marked at threshold 16
+    for declared in (10, 10, 10, 2):
+        packet = plain_packet(bench, cls, declared)
+        await send_words(bench, packet, packet.words)
+    await wait_pushed(bench, cls, 4)
+    index = len(bench.model.marks)
+    await command_packet(bench, cls, OP_READ)
+    check_decision(bench, index, "full region at threshold 16", 32, True)
+    await settle()
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_mark_reset(dut):
+    bench = await start_bench(dut, 1607, 30000, MODE_FOUR, FOUR_BASES, FOUR_SIZES)
+    set_marking(bench, 1, [6, 6, 6, 6])
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3])
+    bench.column = TbColumn(bench, p_command=0.3)
+    bench.log.info("marking under random traffic, then a reset in mid-traffic")
+    await bench.run(1500)
+    bench.in_reset = True
+    bench.check_reads = False
+    await bench.reset(5)
+    bench.model.reset()
+    bench.stored_history.clear()
+    bench.source = RowSource(bench, FOUR_SIZES, [0, 1, 2, 3])
+    bench.column = TbColumn(bench, p_command=0.3)
+    await bench.run(2)
+    bench.check_reads = True
+    start = len(bench.model.marks)
+    await bench.run(2500)
+    await bench.drain()
+    check_tally(bench, start, "after the reset", mixed=True)
+    bench.finish()
+
+
+@cocotb.test()
+async def xp_mark_gang(dut):
+    bench = await start_gang_bench(
+        dut, 1608, 80000, (1, 0, 1, 0), MODE_FOUR, FOUR_BASES, FOUR_SIZES, ct_enable=1, threshold=2
+    )
+    model = bench.model
+    # Class 0 marks every first word, the others from a share of their slice words
+    set_marking(bench, 1, [0, 4, 8, 12])
+    roles = [(1, 0, 1, 0), (1, 2, 1, 2), (1, 1, 1, 0), (1, 0, 0, 0), (1, 3, 0, 0), (0, 0, 1, 0),
+             (0, 0, 1, 2)]
+    for gang in roles:
+        slow = gang[0] and not gang[2]
+        options = {"p_gap": 0.5, "p_packet": 0.2} if slow else {"p_gap": 0.3}
+        set_gang_role(bench, gang, FOUR_SIZES, [0, 1, 2, 3], **options)
+        start = len(model.marks)
+        reads = model.first_reads
+        for p_command in (0.3, 0.9):
+            bench.column.p_command = p_command
+            await bench.run(3000)
+        await bench.drain()
+        decided, marked = mark_tally(model, start)
+        bench.log.info("gang %s: %d first words read, %d decided, %d marked", gang,
+                       model.first_reads - reads, decided, marked)
+        if model.leader and (marked < 5 or decided - marked < 5):
+            bench.error(f"stimulus: leader {gang} decided {marked} marked, "
+                        f"{decided - marked} not")
+        if not model.leader and decided:
+            bench.error(f"model decided {decided} first words of member {gang}")
+
+    # Slice words count in H, so three 3-beat slices in 16 reach threshold 8 and two do not
+    for gang in [(1, 0, 1, 0), (0, 0, 1, 0)]:
+        set_gang_role(bench, gang, [0] * 4, [0])
+        bench.model.sizes = [16, 0, 0, 0]
+        bench.model.bases = [0, 0, 0, 0]
+        bench.mode = MODE_ONE
+        bench.configure()
+        dut.s_apply.value = 1
+        await bench.run(1, source_on=False)
+        dut.s_apply.value = 0
+        set_marking(bench, 1, [8, 0, 0, 0])
+        bench.column.p_command = 0.0
+        source = SliceSource(bench, [10**6] * 4, [0], gang[0], gang[1] or gang[3], p_mark=0,
+                             p_error=0)
+        for count, marked in ((2, False), (3, True)):
+            for _ in range(count):
+                await send_slice(bench, source, 0, 10)
+            await wait_pushed(bench, 0, count)
+            index = len(model.marks)
+            await command_packet(bench, 0, OP_READ)
+            check_decision(bench, index, f"gang {gang}, {count} slices of 3 words in 16",
+                           3 * count, marked)
+            bench.column.p_command = 1.0
+            await bench.drain()
+            bench.column.p_command = 0.0
     bench.finish()

@@ -10,6 +10,9 @@ TAG_MOD = 1 << D["TAG_W"]
 RD_LAT = D["XP_RD_LAT"]
 CODE_W = D["CODE_W"]
 AGED_BIT = CODE_W + D["SIDE_AGED"]
+CONGESTED_BIT = CODE_W + D["SIDE_CONGESTED"]
+# Sixteenths of a region that a marking threshold counts in
+MARK_SCALE = 16
 # Age ticks a packet must be held across before its first word reads as aged
 AGED_TICKS = 2
 
@@ -102,6 +105,8 @@ class XpointModel:
         self.ct_enable = 0
         self.ct_threshold = 1
         self.hol_timeout = 0
+        self.mark_enable = 0
+        self.mark_thresholds = [0] * CLASSES
         self.set_gang(False, 0, False, 0)
         self.reset()
 
@@ -151,6 +156,9 @@ class XpointModel:
         self.last_heads = deque()
         self.aged_reads = 0
         self.first_reads = 0
+        self.last_write = None
+        self.marks = []
+        self.mark_due = {}
 
     # Age tick, taken before the row word and the command of its cycle
     def age_tick(self):
@@ -163,13 +171,33 @@ class XpointModel:
             for packet in state.packets:
                 packet.ticks += 1
 
-    def first_read(self, packet, word):
-        """The read data of a first word, marked aged when the leader held it across two ticks."""
+    def first_read(self, cycle, packet, word):
+        """The read data of a first word, with the leader's aged and congested side bits."""
         self.first_reads += 1
         if self.leader and packet.ticks >= AGED_TICKS:
             self.aged_reads += 1
-            return word | (1 << AGED_BIT)
+            word |= 1 << AGED_BIT
+        if self.leader and self.mark_decision(cycle, packet):
+            word |= 1 << CONGESTED_BIT
         return word
+
+    def held_words(self, cycle, cls):
+        """Words of a class held at a command: written in earlier cycles, less those freed."""
+        held = self.classes[cls].used
+        if self.last_write == (cycle, cls):
+            held -= 1
+        return held
+
+    def mark_decision(self, cycle, packet):
+        """Mark when marking is on and 16 H reaches the class threshold times its region."""
+        held = self.held_words(cycle, packet.cls)
+        size = self.sizes[packet.cls]
+        threshold = self.mark_thresholds[packet.cls]
+        marked = bool(self.mark_enable) and MARK_SCALE * held >= threshold * size
+        decision = (cycle, packet.cls, held, size, threshold, marked)
+        self.marks.append(decision)
+        self.mark_due[cycle + RD_LAT] = decision
+        return marked
 
     def error(self, text):
         self.bench.error(text)
@@ -205,6 +233,7 @@ class XpointModel:
         packet.words.append((side << CODE_W) | code)
         packet.write_cycles.append(cycle)
         self.classes[packet.cls].used += 1
+        self.last_write = (cycle, packet.cls)
         if last:
             packet.error = error
             packet.complete_cycle = cycle
@@ -246,6 +275,7 @@ class XpointModel:
             packet.words.append((side << CODE_W) | code)
             packet.write_cycles.append(cycle)
             self.classes[packet.cls].used += 1
+            self.last_write = (cycle, packet.cls)
         if end:
             if packet.written != packet.declared:
                 self.error(
@@ -278,7 +308,7 @@ class XpointModel:
                 return
             word = packet.words[index]
             if index == 0:
-                word = self.first_read(packet, word)
+                word = self.first_read(cycle, packet, word)
             self.expect_rd[cycle + RD_LAT] = word
             packet.read_count += 1
             state.used -= 1
@@ -307,7 +337,7 @@ class XpointModel:
                 return
             word = packet.words[index]
             if index == 0:
-                word = self.first_read(packet, word)
+                word = self.first_read(cycle, packet, word)
             self.expect_rd[cycle + RD_LAT] = word
             packet.read_count += 1
             state.used -= 1
@@ -403,9 +433,19 @@ class XpointModel:
     # Per-cycle output checks
     def check_read(self, cycle, valid, data):
         expected = self.expect_rd.pop(cycle, None)
+        decision = self.mark_due.pop(cycle, None)
         if expected is None:
             if valid or data:
                 self.error(f"read data valid={valid} data={data:#x} with no read due")
+        elif valid and (data ^ expected) == 1 << CONGESTED_BIT and decision is not None:
+            cycle_read, cls, held, size, threshold, marked = decision
+            self.error(
+                f"congested side bit {int(not marked)}, expected {int(marked)} for the class "
+                f"{cls} first word read at cycle {cycle_read} with H={held}, Z={size}, "
+                f"threshold {threshold}, marking {'on' if self.mark_enable else 'off'}"
+            )
+        elif valid and (data ^ expected) == 1 << CONGESTED_BIT:
+            self.error("congested side bit set on a word that is no leader's first word")
         elif not valid or data != expected:
             self.error(f"read data: expected {expected:#x}, seen valid={valid} data={data:#x}")
 
