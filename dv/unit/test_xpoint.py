@@ -9,7 +9,7 @@ from cocotb.handle import HierarchyArrayObject, HierarchyObject
 
 from unit_bench import Bench, get
 from unit_defs import D, encode_descriptor, encode_word, field, pack, secded_check
-from xpoint_model import TICK, WIN_DEPTH, XpointModel
+from xpoint_model import RD_LAT, TICK, WIN_DEPTH, XpointModel
 
 CLASSES = D["CLASSES"]
 MAX_WORDS = D["MAX_WORDS"]
@@ -2093,9 +2093,9 @@ def check_tally(bench, start, label, marked_all=False, marked_none=False, mixed=
 async def mark_phase(bench, sizes, classes, thresholds, cycles, label, enable=1, **options):
     """Random traffic under one marking setting, a slow column first and then a fast one."""
     set_marking(bench, enable, thresholds)
+    bench.source = RowSource(bench, sizes, classes, **options)
     await bench.run(4, source_on=False)
     start = len(bench.model.marks)
-    bench.source = RowSource(bench, sizes, classes, **options)
     for p_command in (0.3, 0.9):
         bench.column.p_command = p_command
         await bench.run(cycles // 2)
@@ -2481,4 +2481,56 @@ async def xp_mark_gang(dut):
             bench.column.p_command = 1.0
             await bench.drain()
             bench.column.p_command = 0.0
+    bench.finish()
+
+
+# Core cycles that a new marking setting may take from the crosspoint's inputs to its
+# decision. The register block drives a commit two cycles after the completing cycle and
+# the column registers it once, so the crosspoint must judge with it from its second cycle
+# on its inputs to meet the fifth cycle after the commit.
+MARK_INPUT_BOUND = 2
+
+
+@cocotb.test()
+async def xp_mark_setting_change(dut):
+    bench = await start_bench(dut, 1609, 30000, MODE_FOUR, EVEN_BASES, EVEN_SIZES)
+    bench.source = RowSource(bench, [0] * 4, [0])
+    bench.column = TbColumn(bench, p_command=0.0)
+    model = bench.model
+    cls = 0
+    settings = {"on": (1, [0] * CLASSES), "off": (0, [0] * CLASSES),
+                "threshold 17": (1, [17] * CLASSES)}
+    outcomes = []
+    for old, new in (("off", "on"), ("on", "off"), ("threshold 17", "on"), ("on", "threshold 17")):
+        for delay in range(4):
+            set_marking(bench, *settings[old])
+            await bench.run(4, source_on=False)
+            packet = plain_packet(bench, cls, 4)
+            await send_words(bench, packet, packet.words)
+            await wait_pushed(bench, cls, 1)
+            await bench.run(3, source_on=False)
+
+            # Drive the new setting a number of cycles before the first read
+            enable, thresholds = settings[new]
+            dut.cfg_mark_enable.value = enable
+            dut.cfg_mark_threshold.value = pack(thresholds, D["MARK_THR_W"])
+            for _ in range(delay):
+                await bench.run(1, source_on=False)
+            model.mark_enable, model.mark_thresholds = enable, list(thresholds)
+            if delay < MARK_INPUT_BOUND:
+                model.mark_either.add(bench.cycle + RD_LAT)
+            seen = len(model.mark_seen)
+            index = len(model.marks)
+            await command_packet(bench, cls, OP_READ)
+            await bench.run(RD_LAT + 2, source_on=False)
+            wanted = model.marks[index][5] if index < len(model.marks) else None
+            if delay < MARK_INPUT_BOUND:
+                shown = model.mark_seen[seen][1] if len(model.mark_seen) > seen else None
+                used = "new" if shown == wanted else "old" if shown is not None else "none"
+            else:
+                used = "new"
+            outcomes.append(f"{old}->{new} +{delay}: {used}")
+            await bench.drain()
+    bench.log.info("setting used by the first read, by cycles on the inputs before it: %s",
+                   ", ".join(outcomes))
     bench.finish()

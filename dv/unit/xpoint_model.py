@@ -159,6 +159,9 @@ class XpointModel:
         self.last_write = None
         self.marks = []
         self.mark_due = {}
+        # Read data cycles whose congested bit may follow either setting, and what it showed
+        self.mark_either = set()
+        self.mark_seen = []
 
     # Age tick, taken before the row word and the command of its cycle
     def age_tick(self):
@@ -434,6 +437,10 @@ class XpointModel:
     def check_read(self, cycle, valid, data):
         expected = self.expect_rd.pop(cycle, None)
         decision = self.mark_due.pop(cycle, None)
+        if cycle in self.mark_either and expected is not None and valid:
+            self.mark_either.discard(cycle)
+            self.mark_seen.append((cycle, (data >> CONGESTED_BIT) & 1))
+            expected = (expected & ~(1 << CONGESTED_BIT)) | (data & (1 << CONGESTED_BIT))
         if expected is None:
             if valid or data:
                 self.error(f"read data valid={valid} data={data:#x} with no read due")
