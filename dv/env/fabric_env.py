@@ -16,6 +16,7 @@ from adapter import Adapter, GangAdapter, SetTracker, decode_credit
 from drain import set_row_modes
 from gang import (LANES, REG_GANG, REG_GANG_STATUS, STATUS_ACTIVE_MASK, STATUS_PENDING_SHIFT,
                   GangEgress, RowShadows, self_check, split_packet)
+from marking import COL_MARK_WRITABLE
 from mcq_defs import D, MODE_ONE, XP_DEPTH
 from mcq_regs import regs
 from model import (DELIVER, DROP_PROTOCOL, FabricModel, OutputQueuedReference, build_packet,
@@ -122,7 +123,9 @@ class FabricEnv:
 
         # Statistics and interrupt model
         self.stats = StatsModel(self.num_ports)
+        self.stats.marking_possible = self.model.marking_possible
         self.row_shadows = RowShadows(self.num_ports)
+        self.col_mark_shadows = [regs.COL_MARK_RESET] * self.num_ports
         self.stats_seen = {}
         self.stats_failed = set()
         self.stats_checked_at = None
@@ -352,6 +355,8 @@ class FabricEnv:
         level = int(self.dut.core_rst_n.value)
         if level != self.core_rst_seen:
             self.stats.core_reset(self.cycle)
+            self.model.marking_reset(self.cycle)
+            self.col_mark_shadows = [regs.COL_MARK_RESET] * self.num_ports
             self.core_rst_seen = level
 
     def _monitor_ingress(self):
@@ -887,6 +892,19 @@ class FabricEnv:
         """Pass a write that the switch accepted to the models that follow registers."""
         self.stats.register_write(address, value & mask, self.cycle)
         self.row_shadows.write(address, value, mask, self.is_member)
+        self._follow_col_mark(address, value & mask, mask)
+
+    # Apply a column's COL_MARK shadow to the model at its commit
+    def _follow_col_mark(self, address, value, mask):
+        offset = address - regs.REG_COL_MARK(0)
+        if 0 <= offset < self.num_ports * regs.REG_COL_MARK_STRIDE:
+            column = offset // regs.REG_COL_MARK_STRIDE
+            kept = self.col_mark_shadows[column] & ~mask
+            self.col_mark_shadows[column] = (kept | value) & COL_MARK_WRITABLE
+        elif address == regs.REG_COL_COMMIT and value & regs.COMMIT_GO:
+            column = (value & regs.COMMIT_INDEX_MASK) >> regs.COMMIT_INDEX_SHIFT
+            if column < self.num_ports:
+                self.model.set_col_mark(column, self.col_mark_shadows[column], self.cycle)
 
 
 def settle_count(rng, count):

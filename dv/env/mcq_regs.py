@@ -374,4 +374,29 @@ def width(mask):
     return shifted.bit_length()
 
 
-regs = Header()
+# Names of the congestion marking registers as the register table gives them,
+# used only where the header does not define them yet
+SPECIFIED = {
+    "MCQ_REG_COL_MARK_BASE": (None, "0x300u"),
+    "MCQ_REG_COL_MARK_STRIDE": (None, "4u"),
+    "MCQ_REG_COL_MARK": (["col"], "(MCQ_REG_COL_MARK_BASE + MCQ_REG_COL_MARK_STRIDE * (col))"),
+    "MCQ_REG_STAT_OUT_CONGESTED_OFFSET": (None, "0x0C8u"),
+    "MCQ_COL_MARK_ENABLE": (None, "(1u << 31)"),
+    "MCQ_COL_MARK_THR_W": (None, "5u"),
+    "MCQ_COL_MARK_THR_SHIFT": (["cls"], "(8u * (cls))"),
+    "MCQ_COL_MARK_THR_MASK": (["cls"], "(0x1Fu << (8u * (cls)))"),
+    "MCQ_COL_MARK_RESET": (None, "0x00000000u"),
+}
+
+
+def add_specified(header, specified=SPECIFIED):
+    """Define the names that the header lacks, and list them in header.specified."""
+    header.specified = []
+    for name, (params, body) in specified.items():
+        if name not in header.macros:
+            header.macros[name] = Macro(name, params, body, 0)
+            header.specified.append(name[len(PREFIX):])
+    return header
+
+
+regs = add_specified(Header())

@@ -5,6 +5,7 @@ from typing import NamedTuple
 
 from crc16 import crc16
 from gang import LANES, beats_of, group_of, reassemble, split_packet
+from marking import decode_col_mark
 from mcq_defs import D, MAX_BYTES, MIN_BYTES, WORD_BYTES, WORD_W
 
 # Outcomes the model predicts for a packet
@@ -43,6 +44,9 @@ RES_LSB = D["HDR_RES_LSB"]
 RES_BITS = (1 << D["HDR_RES_W"]) - 1
 RES_SATURATED = D["RES_SATURATED"]
 HEADER_W = D["HDR_W"]
+
+# Link cycles after a COL_MARK commit write within which the old setting may still apply
+MARK_COMMIT_SETTLE = 4
 
 # Residence bound: the fixed offset in core and link cycles, each with one core
 # cycle more for a start on two words and for an input gang, the crossing term
@@ -112,6 +116,8 @@ class Packet:
     residence_seen: dict = field(default_factory=dict)
     residence_timing: dict = field(default_factory=dict)
     lane_in: dict = field(default_factory=dict)
+    congested: dict = field(default_factory=dict)
+    congested_seen: dict = field(default_factory=dict)
 
     @property
     def declared_words(self):
@@ -324,6 +330,8 @@ class FabricModel:
         self.stamp_window = None
         self.stamp_residence = False
         self.residence_window = None
+        self.col_mark = {}
+        self.marking_spans = {}
 
     # Gang state
     def is_ganged(self, port):
@@ -352,6 +360,35 @@ class FabricModel:
         if self.residence_window is not None and self.residence_window != residence:
             residence = None
         packet.residence = residence
+
+    # Congestion marking per column, with the link cycles in which it may be on
+    def set_col_mark(self, column, value, cycle):
+        """Follow a COL_MARK value applied to a column by a commit in a link cycle.
+
+        A span of possible marking opens at the commit that enables it and
+        closes a few cycles after the one that disables it, because the new
+        setting reaches the crosspoints only after the write.
+        """
+        was = decode_col_mark(self.col_mark.get(column, 0))[1]
+        now = decode_col_mark(value)[1]
+        self.col_mark[column] = value
+        spans = self.marking_spans.setdefault(column, [])
+        if now and not was:
+            spans.append([cycle, None])
+        elif was and not now and spans:
+            spans[-1][1] = cycle + MARK_COMMIT_SETTLE
+
+    def marking_possible(self, column, first, last):
+        """Whether the column may have marked a packet between two link cycles."""
+        for start, end in self.marking_spans.get(column, ()):
+            if start <= last and (end is None or end >= first):
+                return True
+        return False
+
+    def marking_reset(self, cycle):
+        for column in list(self.col_mark):
+            self.set_col_mark(column, 0, cycle)
+        self.col_mark = {}
 
     # Plane check, a case of header rule 2
     def wrong_plane(self, packet, plane_id=None, check=None):

@@ -2,6 +2,7 @@
 
 from collections import Counter, defaultdict, deque
 
+from marking import mark_of, with_mark
 from model import (DELIVER, DELIVER_ERRORED, DROP_DISABLED, DROP_PROTOCOL, MAYBE, OPTIONAL,
                    errored_frame, header_variants, ident_of, residence_of, stamped_header,
                    with_residence)
@@ -27,6 +28,7 @@ class Scoreboard:
         self.cut = defaultdict(set)
         self.aliases = {}
         self.stamped = 0
+        self.congested = 0
 
     def error(self, text):
         self.errors.append(text)
@@ -89,16 +91,17 @@ class Scoreboard:
             outcome = DELIVER
         if port in packet.altered:
             stored, poisoned = packet.altered[port]
-            self._altered(words, tuser, self._pick(packet, port, words, stored), poisoned, where)
+            self._altered(words, tuser, self._pick(packet, port, words, stored, cycle), poisoned,
+                          where)
             return
         if outcome == DELIVER_ERRORED:
-            self._errored(words, tuser, self._pick(packet, port, words, errored_frame(packet)),
-                          where)
+            self._errored(words, tuser,
+                          self._pick(packet, port, words, errored_frame(packet), cycle), where)
             return
         if outcome != DELIVER and outcome not in OPTIONAL:
             self.error(f"{where} delivered, model predicts drop ({outcome})")
             return
-        expected = self._pick(packet, port, words, packet.words[:packet.declared_words])
+        expected = self._pick(packet, port, words, packet.words[:packet.declared_words], cycle)
         if len(words) != len(expected):
             self.error(f"{where}: {len(words)} words, expected {len(expected)}")
         for index, (seen, want) in enumerate(zip(words, expected)):
@@ -109,7 +112,7 @@ class Scoreboard:
             self.error(f"{where}: tuser {tuser}, expected all zero")
 
     # Choose the stamped or the sent header, as the copy's stamp decision allows
-    def _pick(self, packet, port, words, expected):
+    def _pick(self, packet, port, words, expected, cycle=None):
         # Take the residence field as delivered where stamping may be on, for the
         # residence checker to hold against the port times
         expected = list(expected)
@@ -117,6 +120,7 @@ class Scoreboard:
             packet.residence_seen[port] = residence_of(words[0])
             if packet.residence is not False:
                 expected[0] = with_residence(expected[0], residence_of(words[0]))
+            expected[0] = self._mark(packet, port, words[0], expected[0], cycle)
         variants = header_variants(packet, port, expected)
         chosen = variants[-1]
         for variant in variants:
@@ -134,6 +138,24 @@ class Scoreboard:
             if seen or (seen is None and wanted and words[0] == stamped):
                 self.stamped += 1
         return chosen
+
+    # Set the mark bit that the switch adds, as predicted, or as seen where marking may be on
+    def _mark(self, packet, port, seen, want, cycle):
+        sent = mark_of(want)
+        decided = packet.congested.get(port)
+        if decided is None:
+            first = packet.sent_cycle if packet.sent_cycle is not None else 0
+            last = cycle if cycle is not None else first
+            if self.model is not None and self.model.marking_possible(port, first, last):
+                decided = bool(mark_of(seen))
+                packet.congested_seen[port] = None if sent else decided
+            else:
+                packet.congested_seen[port] = False
+        else:
+            packet.congested_seen[port] = decided
+        if packet.congested_seen[port]:
+            self.congested += 1
+        return with_mark(want, bool(decided))
 
     def _errored(self, words, tuser, expected, where):
         if words != expected:

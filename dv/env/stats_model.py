@@ -144,6 +144,8 @@ class StatsModel:
         self.credit_violations = []
         self.reset_at = -1
         self.res_read_at = [-1] * num_ports
+        # Set by the environment to the model's test of whether a column may mark
+        self.marking_possible = None
 
     # Clear everything on a core reset
     def core_reset(self, cycle):
@@ -231,6 +233,7 @@ class StatsModel:
 
             # Sent or discarded at each output of the mask
             for port in packet.outputs(self.num_ports):
+                self.congestion(values, packet, port, cut, now, certain)
                 if port in packet.delivered or port in cut.get(packet.ident, ()):
                     values[stat_address(port, regs.REG_STAT_OUT_PKTS_OFFSET, cls)].add(1, certain)
                     values[stat_address(port, regs.REG_STAT_OUT_BYTES_LO_OFFSET, cls)].add(
@@ -272,6 +275,32 @@ class StatsModel:
         return values, causes
 
 
+    def congestion(self, values, packet, port, cut, now, certain):
+        """Count a copy in OUT_CONGESTED if the switch marked it.
+
+        A copy is counted exactly where a test predicted its mark or the
+        header showed it. A copy whose header cannot tell (the sender's bit
+        set) or that was cut or dropped after its read may be counted while
+        its column may mark.
+        """
+        address = stat_address(port, regs.REG_STAT_OUT_CONGESTED_OFFSET)
+        decided = packet.congested.get(port)
+        if decided is None and port in packet.congested_seen:
+            decided = packet.congested_seen[port]
+            if decided is None:
+                values[address].add(1, False)
+                return
+        if decided is not None:
+            if decided:
+                values[address].add(1, certain)
+            return
+        first = packet.sent_cycle if packet.sent_cycle is not None else 0
+        if self.marking_possible is not None and self.marking_possible(port, first, now):
+            read = port in cut.get(packet.ident, ()) or discard_reason(packet, port) == DISABLED
+            if read or packet.outcome not in (DROP_MARKED, DROP_ERROR, DRAIN_DISCARD,
+                                              CREDIT_REFUSED):
+                values[address].add(1, False)
+
     def residence_bounds(self, packets, port):
         """Bounds of MAX_RES on one output from the packets delivered since the last read.
 
@@ -308,7 +337,8 @@ class StatsModel:
         for name in ("IN_PROTO", "IN_DISABLED", "IN_MARKED", "IN_CREDIT_VIOL", "IN_LINK_LOSS",
                      "IN_LENGTH", "OUT_DISC_MARKED", "OUT_DISC_ERRORED", "OUT_DISC_TIMEOUT",
                      "OUT_DISC_DISABLED", "OUT_DISC_DRAIN", "OUT_POISONED", "ECC_DATA_CORR",
-                     "ECC_DATA_UNCORR", "ECC_DESC_CORR", "ECC_DESC_UNCORR", "IN_PLANE"):
+                     "ECC_DATA_UNCORR", "ECC_DESC_CORR", "ECC_DESC_UNCORR", "IN_PLANE",
+                     "OUT_CONGESTED"):
             addresses.append(stat_address(port, regs[f"REG_STAT_{name}_OFFSET"]))
         return addresses
 

@@ -69,6 +69,12 @@ COLUMNS = {
     "COL_QUANTA": (0x204, SH, 0x2828_2828, ALL_ONES),
 }
 
+# Column marking registers at a stride of 4
+MARK_STRIDE = 4
+MARKS = {
+    "COL_MARK": (0x300, SH, 0x0000_0000, 0x9F1F_1F1F),
+}
+
 # Statistics of port p at 0x1000 + 256p, class counters at a stride of 32
 STAT_BASE = 0x1000
 STAT_STRIDE = 256
@@ -81,7 +87,7 @@ PORT_COUNTERS = {
     "IN_LINK_LOSS": 0x90, "IN_LENGTH": 0x94, "OUT_DISC_MARKED": 0x98, "OUT_DISC_ERRORED": 0x9C,
     "OUT_DISC_TIMEOUT": 0xA0, "OUT_DISC_DISABLED": 0xA4, "OUT_DISC_DRAIN": 0xA8,
     "OUT_POISONED": 0xAC, "MAX_RES": 0xB0, "ECC_DATA_CORR": 0xB4, "ECC_DATA_UNCORR": 0xB8,
-    "ECC_DESC_CORR": 0xBC, "ECC_DESC_UNCORR": 0xC0, "IN_PLANE": 0xC4,
+    "ECC_DESC_CORR": 0xBC, "ECC_DESC_UNCORR": 0xC0, "IN_PLANE": 0xC4, "OUT_CONGESTED": 0xC8,
 }
 
 # Fields and codes of the register descriptions
@@ -107,7 +113,7 @@ FLAGS = {
     "COMMIT_GO": 1 << 31, "DRAIN_DISCARD": 1 << 8, "DRAIN_RESUME": 1 << 30, "DRAIN_GO": 1 << 31,
     "INJECT_DOUBLE": 1 << 24, "INJECT_ARM": 1 << 31, "STAT_BYTES_HI_MASK": 0x0000_FFFF,
     "INT_MASK": 0x0000_00FF, "GLOBAL_PENDING_GANG": 1 << 1, "PLANE_CHECK": 1 << 8,
-    "STAMP_SOURCE": 1 << 0, "STAMP_RESIDENCE": 1 << 1,
+    "STAMP_SOURCE": 1 << 0, "STAMP_RESIDENCE": 1 << 1, "COL_MARK_ENABLE": 1 << 31,
 }
 CAUSES = ("PROTOCOL", "CREDIT_VIOL", "DESC_UNCORR", "DATA_UNCORR", "CORRECTED", "DRAIN_DONE",
           "TIMEOUT", "LINK_LOSS")
@@ -163,7 +169,7 @@ def spec_map(ports):
             fields = bits.get(name, port_bits)
         registers.append(Register(name, regs[f"REG_{name}"], kind, reset, fields))
     for index in range(ports):
-        for table in (ROWS, COLUMNS):
+        for table in (ROWS, COLUMNS, MARKS):
             for name, (_, kind, reset, fields) in table.items():
                 address = regs[f"REG_{name}"](index)
                 registers.append(Register(f"{name}({index})", address, kind, reset, fields))
@@ -179,18 +185,19 @@ def spec_map(ports):
 
 def unmapped_addresses(ports):
     """Word addresses that the register table leaves free, and unaligned ones."""
-    addresses = [0x008, 0x00C, 0x02C, 0x068, 0x06C, 0x07C, 0x080, 0x0FC, 0x300, 0x400, 0x7FC, 0x810,
-                 0x814, 0xFFC, 0x8000, 0xFFFC]
+    addresses = [0x008, 0x00C, 0x02C, 0x068, 0x06C, 0x07C, 0x080, 0x0FC, 0x380, 0x3FC, 0x400,
+                 0x7FC, 0x810, 0x814, 0xFFC, 0x8000, 0xFFFC]
     if ports < 32:
         for base in (0x100, 0x200):
             addresses += [base + 8 * ports, base + 8 * ports + 4, base + 0xF8, base + 0xFC]
+        addresses += [0x300 + MARK_STRIDE * ports, 0x37C]
         addresses += [STAT_BASE + STAT_STRIDE * ports, STAT_BASE + STAT_STRIDE * ports + 0xB0]
     addresses.append(STAT_BASE + STAT_STRIDE * 32)
     for port in sorted({0, ports - 1}):
         block = STAT_BASE + STAT_STRIDE * port
         for cls in range(CLASSES):
             addresses += [block + CLASS_STRIDE * cls + 0x18, block + CLASS_STRIDE * cls + 0x1C]
-        addresses += [block + 0xC8, block + 0xCC, block + 0xFC]
+        addresses += [block + 0xCC, block + 0xD0, block + 0xFC]
     unaligned = [0x001, 0x002, 0x003, 0x011, 0x026, 0x102, 0x207, 0x801, 0x1002, 0x10B3]
     return addresses, unaligned
 
@@ -354,7 +361,9 @@ def check_header(check):
 
     for name, (offset, _, _, _) in GLOBALS.items():
         same(f"REG_{name}", regs[f"REG_{name}"], offset)
-    for table, stride in ((ROWS, ROW_STRIDE), (COLUMNS, COLUMN_STRIDE)):
+    for name in regs.specified:
+        check.check(False, f"MCQ_{name} is not defined in the header")
+    for table, stride in ((ROWS, ROW_STRIDE), (COLUMNS, COLUMN_STRIDE), (MARKS, MARK_STRIDE)):
         for name, (offset, _, _, _) in table.items():
             for index in range(32):
                 same(f"REG_{name}({index})", regs[f"REG_{name}"](index), offset + stride * index)
@@ -379,6 +388,8 @@ def check_header(check):
         same(f"ROW_REGION_SIZE_MASK({cls})", regs.ROW_REGION_SIZE_MASK(cls), 0xFF << (8 * cls))
         same(f"COL_QUANTUM_SHIFT({cls})", regs.COL_QUANTUM_SHIFT(cls), 8 * cls)
         same(f"COL_QUANTUM_MASK({cls})", regs.COL_QUANTUM_MASK(cls), 0xFF << (8 * cls))
+        same(f"COL_MARK_THR_SHIFT({cls})", regs.COL_MARK_THR_SHIFT(cls), 8 * cls)
+        same(f"COL_MARK_THR_MASK({cls})", regs.COL_MARK_THR_MASK(cls), 0x1F << (8 * cls))
     same("ID_VALUE", regs.ID_VALUE, ID_VALUE)
     for size in PARAM_RESET:
         same(f"PARAM_RESET({size})", regs.PARAM_RESET(size), PARAM_RESET[size])
@@ -396,7 +407,7 @@ def check_header(check):
     }
     for name, register in resets.items():
         same(f"{name}_RESET", regs[f"{name}_RESET"], GLOBALS[register][2])
-    for table in (ROWS, COLUMNS):
+    for table in (ROWS, COLUMNS, MARKS):
         for name, (_, _, reset, _) in table.items():
             same(f"{name}_RESET", regs[f"{name}_RESET"], reset)
     check.env.log.info("registers: header names compared with the register table")
@@ -684,10 +695,11 @@ async def check_strides(check):
             regs.REG_ROW_REGION(index): 0x8040_2010 ^ (index * 0x0103_0507),
             regs.REG_COL_MODE(index): (index & 1) | ((index % 15 + 1) << 4),
             regs.REG_COL_QUANTA(index): 0x0101_0101 * (index + 1) ^ 0x0010_2030,
+            regs.REG_COL_MARK(index): (0x0102_0304 * (index + 1) ^ 0x8010_0811) & 0x9F1F_1F1F,
         }
         for address, value in values.items():
             await check.put(check.by_address[address], value)
-    for table in (ROWS, COLUMNS):
+    for table in (ROWS, COLUMNS, MARKS):
         for name in table:
             for index in range(ports):
                 register = check.by_address[regs[f"REG_{name}"](index)]
