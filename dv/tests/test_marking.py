@@ -1,19 +1,25 @@
 """Congestion marking at a held output, per class and against the sender's bit."""
 
+import os
+
 import cocotb
 
 from drain import commit_command, drain_row, set_row_modes
 from fabric_env import FabricEnv
+from gang import LANES, beats_of
 from marking import (COL_MARK_WRITABLE, MARK_FLAG, THRESHOLD_NEVER, OccupancyLedger,
                      decode_col_mark, encode_col_mark, mark_decision)
 from mcq_defs import CLASSES, MAX_WORDS, MIN_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO
 from mcq_regs import regs
+from test_gang_traffic import ONE_GANG
 from traffic import sparse_masks, stream
 
+PORTS = int(os.environ.get("MCQ_NUM_PORTS", "32"))
 WORD_BYTES = 32
 
 # Plug of the held output: more words than the egress FIFO and the port
-# register take, so the rest waits in the plug's crosspoint
+# register take, so the rest waits in the plug's crosspoint. An output gang
+# takes slices, a quarter of the words on each lane.
 PLUG_PACKETS = 3
 PLUG_WORDS = MAX_WORDS
 EGRESS_WORDS = 16
@@ -22,13 +28,26 @@ EGRESS_WORDS = 16
 WRITE_SETTLE = 32
 
 
+def at(*sizes):
+    """Register a test at the listed port counts only."""
+    def register(function):
+        return cocotb.test()(function) if PORTS in sizes else function
+    return register
+
+
 def length_of(rng, words):
     """A random byte length in 4-byte steps that takes exactly `words` words."""
     low = max(MIN_BYTES, WORD_BYTES * (words - 1) + 4)
     return rng.randrange(low, WORD_BYTES * words + 1, 4)
 
 
-def fill_words(rng, anchors, limit, head=True):
+def slice_length(rng, beats):
+    """A random byte length whose packet takes exactly `beats` slices of a gang."""
+    words = rng.randint(LANES * (beats - 1) + 1, min(LANES * beats, MAX_WORDS))
+    return length_of(rng, words)
+
+
+def fill_words(rng, anchors, limit, head=True, largest=MAX_WORDS):
     """Word counts in arrival order whose drained holds meet each anchor exactly.
 
     For each anchor t a one-word packet holds exactly t words when read and
@@ -40,8 +59,8 @@ def fill_words(rng, anchors, limit, head=True):
     for anchor in sorted(anchors):
         if anchor - 1 < total or anchor > limit:
             raise ValueError(f"anchor {anchor} does not fit after {total} words within {limit}")
-        while anchor - 1 - total > MAX_WORDS:
-            words = rng.randint(1, MAX_WORDS)
+        while anchor - 1 - total > largest:
+            words = rng.randint(1, largest)
             tail.append(words)
             total += words
         if anchor - 1 > total:
@@ -50,7 +69,7 @@ def fill_words(rng, anchors, limit, head=True):
         tail.append(1)
         total += 1
     while head and total < limit:
-        words = rng.randint(1, min(MAX_WORDS, limit - total))
+        words = rng.randint(1, min(largest, limit - total))
         tail.append(words)
         total += words
         if rng.random() < 0.15:
@@ -85,7 +104,8 @@ class HeldFill:
     """Fill crosspoints of one held output, then release it with no further write.
 
     A plug from another input fills the egress FIFO first, so no packet of the
-    fill is read before every one of its words is written.
+    fill is read before every one of its words is written. Occupancy is in
+    slices where the input or the output is a gang.
     """
 
     def __init__(self, env, out, plug_src):
@@ -95,25 +115,39 @@ class HeldFill:
         self.ledger = OccupancyLedger()
         self.plug = []
         self.fill = []
+        self.lanes = [out + lane for lane in range(LANES)] if env.is_ganged(out) else [out]
+
+    def sliced(self, src):
+        return self.env.is_ganged(src) or self.env.is_ganged(self.out)
+
+    def units(self, packet):
+        words = packet.declared_words
+        return beats_of(words) if self.sliced(packet.src) else words
+
+    def length(self, src, units):
+        rng = self.env.rng
+        return slice_length(rng, units) if self.sliced(src) else length_of(rng, units)
 
     async def hold(self):
         env = self.env
-        env.sinks[self.out].pause = True
-        for _ in range(PLUG_PACKETS):
+        for lane in self.lanes:
+            env.sinks[lane].pause = True
+        count = PLUG_PACKETS * (LANES if len(self.lanes) > 1 else 1)
+        for _ in range(count):
             packet = env.new_packet(self.plug_src, 1 << self.out, 0,
                                     length_of(env.rng, PLUG_WORDS))
             env.offer(packet)
             self.plug.append(packet)
         await self.written(self.plug)
-        env.log.info("hold: output %d held, plug of %d words from input %d", self.out,
-                     PLUG_PACKETS * PLUG_WORDS, self.plug_src)
+        env.log.info("hold: output %d held, plug of %d packets from input %d", self.out,
+                     count, self.plug_src)
 
-    def send(self, src, cls, words, sender_bits=None):
-        """Offer packets of the given word counts from one input and class."""
+    def send(self, src, cls, units, sender_bits=None):
+        """Offer packets that take the given words or slices, from one input and class."""
         env = self.env
         packets = []
-        for index, count in enumerate(words):
-            packet = env.new_packet(src, 1 << self.out, cls, length_of(env.rng, count))
+        for index, count in enumerate(units):
+            packet = env.new_packet(src, 1 << self.out, cls, self.length(src, count))
             if sender_bits is not None and sender_bits[index]:
                 packet.words[0] |= MARK_FLAG
             env.offer(packet)
@@ -144,14 +178,14 @@ class HeldFill:
                     packet.congested[out] = marks[packet.ident]
 
         # A plug packet holds at least one word and at most its own and the later ones
-        remaining = sum(packet.declared_words for packet in self.plug)
+        remaining = sum(self.units(packet) for packet in self.plug)
         region = region_of(env, self.plug_src, 0)
         for packet in self.plug:
             low = mark_decision(1, region, thresholds[0], enabled)
             high = mark_decision(remaining, region, thresholds[0], enabled)
             if low == high:
                 packet.congested[self.out] = high
-            remaining -= packet.declared_words
+            remaining -= self.units(packet)
 
     async def release(self):
         """Release the output after every fill word is written, drain and check."""
@@ -161,7 +195,8 @@ class HeldFill:
         marked, plain = counts(self.fill, self.out)
         env.log.info("hold: %d fill packets written, %d to be marked and %d not, releasing "
                      "output %d", len(self.fill), marked, plain, self.out)
-        env.sinks[self.out].pause = False
+        for lane in self.lanes:
+            env.sinks[lane].pause = False
         await env.drain(limit=8000)
         self.check_plug()
         self.ledger.clear()
@@ -175,11 +210,11 @@ class HeldFill:
         if not self.fill or None in seen:
             return
         first = min(seen)
-        ahead = sum(packet.declared_words for packet in self.plug
+        ahead = sum(env.model.output_slots(packet, self.out) for packet in self.plug
                     if packet.delivered.get(self.out, first) < first)
         if ahead < EGRESS_WORDS:
-            env.error(f"hold: only {ahead} plug words left output {self.out} ahead of the fill, "
-                      f"so the fill may have been read before it was complete")
+            env.error(f"hold: only {ahead} plug words a lane left output {self.out} ahead of the "
+                      f"fill, so the fill may have been read before it was complete")
 
 
 def expect_mixed(env, packets, out, what):
@@ -190,13 +225,14 @@ def expect_mixed(env, packets, out, what):
                   f"expected both")
 
 
-def boundary(env, packets, out, anchor, what):
+def boundary(env, packets, out, anchor, what, units=None):
     """Expect the packet that holds exactly `anchor` words to be marked and the next not."""
+    units = units or (lambda packet: packet.declared_words)
     holds = []
-    remaining = sum(packet.declared_words for packet in packets)
+    remaining = sum(units(packet) for packet in packets)
     for packet in packets:
         holds.append((remaining, packet))
-        remaining -= packet.declared_words
+        remaining -= units(packet)
     at = [packet for held, packet in holds if held == anchor]
     below = [packet for held, packet in holds if held == anchor - 1]
     if not at or not below:
@@ -229,7 +265,7 @@ async def marking_env(dut, seed, cycles, mode=MODE_ONE):
     return env
 
 
-@cocotb.test()
+@at(4)
 async def test_held_fill(dut):
     """One input fills a held output in one class, marks exact at the boundary and when full."""
     env = await marking_env(dut, 4101, 40000)
@@ -261,7 +297,7 @@ async def test_held_fill(dut):
     env.finish()
 
 
-@cocotb.test()
+@at(4)
 async def test_class_thresholds(dut):
     """Rows in one-, two- and four-class mode fill one held output under four thresholds."""
     env = await marking_env(dut, 4102, 60000)
@@ -291,7 +327,7 @@ async def test_class_thresholds(dut):
     env.finish()
 
 
-@cocotb.test()
+@at(4)
 async def test_repartition(dut):
     """The same fill before and after the row is drained to other region sizes."""
     env = await marking_env(dut, 4103, 60000)
@@ -320,7 +356,7 @@ async def test_repartition(dut):
     env.finish()
 
 
-@cocotb.test()
+@at(4)
 async def test_sender_bit(dut):
     """Packets sent with the mark bit leave with it, and count only where the switch marks."""
     env = await marking_env(dut, 4104, 60000)
@@ -363,7 +399,7 @@ async def test_sender_bit(dut):
     env.finish()
 
 
-@cocotb.test()
+@at(4)
 async def test_enable_and_limits(dut):
     """Marking off, threshold 0 and thresholds of 17 to 31 under random multicast traffic."""
     env = await marking_env(dut, 4105, 60000, mode=MODE_FOUR)
@@ -414,4 +450,36 @@ async def test_enable_and_limits(dut):
         env.error(f"COL_MARK of column {column} written all ones reads {seen:#010x}, expected "
                   f"{COL_MARK_WRITABLE:#010x}")
     await env.write_reg(regs.REG_COL_MARK(column), encode_col_mark(*column_setting(env, column)))
+    env.finish()
+
+
+@at(8)
+async def test_gangs(dut):
+    """Slices of an output gang under the leader's COL_MARK, and of an input gang at a port."""
+    env = await marking_env(dut, 4106, 60000)
+    env.stats_every_port = True
+    await env.set_gangs(ONE_GANG)
+    gang, port, plug = 0, 4, 5
+    threshold = 6
+
+    # Give the member columns settings that would mark every packet if they were used
+    await set_marks(env, gang, [threshold, 0, 0, 0], True)
+    for member in range(gang + 1, gang + LANES):
+        await set_marks(env, member, [0, 0, 0, 0], True)
+    await set_marks(env, port, [threshold, 0, 0, 0], True)
+    region = region_of(env, port, 0)
+    anchor = threshold * region // 16
+
+    # Fill the held output gang from a port, then a held port from the input gang
+    for src, out, plug_src in ((port + 2, gang, plug), (gang, port, plug)):
+        fill = HeldFill(env, out, plug_src)
+        await fill.hold()
+        units = fill_words(env.rng, [anchor], region, largest=beats_of(MAX_WORDS))
+        env.log.info("gangs: input %d to output %d, %d packets of %d slices in all", src, out,
+                     len(units), sum(units))
+        packets = fill.send(src, 0, units)
+        await fill.release()
+        what = f"input {src} to output {out}"
+        expect_mixed(env, packets, out, what)
+        boundary(env, packets, out, anchor, what, fill.units)
     env.finish()
