@@ -1012,8 +1012,8 @@ low word is read between the two.
    * - 0xC8
      - ``OUT_CONGESTED``
      - Packets of output ``p`` that the switch marked as congested, counted
-       when the read command of the first word reaches the crosspoint, as
-       ``MAX_RES`` takes its residence (see *Congestion marking*)
+       once per packet whose first word the output reads, as ``MAX_RES``
+       takes its residence (see *Congestion marking*)
 
 Offsets 0x18 and 0x1C of each class block and above 0xC8 are unmapped. A
 packet discarded for more than one reason is counted once, under the first
@@ -1466,8 +1466,9 @@ crosspoint and class. The credit port of each lane returns the counts of its
 own row, and the four counts of a set advance together. The four rows of an
 input gang use the leader's ``ROW_MODE`` and ``ROW_REGION``, and the credit
 words of every lane carry the leader's mode and epoch. The four columns of an
-output gang use the leader's ``COL_MODE``, ``COL_QUANTA`` and ``COL_MARK``. The members'
-own row and column settings are ignored while the gang is active. The credit
+output gang use the leader's ``COL_MODE``, ``COL_QUANTA`` and ``COL_MARK``.
+The members' own row and column settings are ignored while the gang is
+active. The credit
 round trip of a gang flow is 96 link cycles, as for a port, which is about 96
 slice words of the 128 in one-class mode.
 
@@ -1570,8 +1571,9 @@ loads. While a group is ganged, the member rows and columns use the leader's
 active settings, and after the split every row and column uses its own. A
 commit meets a gang as follows:
 
-- A column commit (``COL_MODE``, ``COL_QUANTA``) loads the named column's
-  own active settings at once, for the leader or a member, ganged or not.
+- A column commit (``COL_MODE``, ``COL_QUANTA``, ``COL_MARK``) loads the
+  named column's own active settings at once, for the leader or a member,
+  ganged or not.
 - A row commit to the leader while the group is ganged is applied at the
   gang's next drain end, as for a port, and stays the leader row's own
   setting after the split. If the group splits before that drain end, the
@@ -1928,7 +1930,9 @@ at the ports changes.
 
 The switch only ever sets the bit. A packet that you send with bit 85 set
 leaves with it set, whether marking is on or not, and is counted in
-``OUT_CONGESTED`` only if the switch marks it too.
+``OUT_CONGESTED`` only if the switch marks it too. The exception is a header
+word with an uncorrectable error that covers bit 85, which leaves errored
+with the bit as read.
 
 Marking rule
 ~~~~~~~~~~~~
@@ -1941,18 +1945,19 @@ following values:
 - H, the words that the packet's class holds in the crosspoint;
 - Z, the size of that class's region in words, from the row's applied
   ``ROW_REGION``;
-- k, the threshold of the packet's class in the column's ``COL_MARK``.
+- T, the threshold of the packet's class in the column's ``COL_MARK``.
 
 The packet is marked when the column's marking is on and 16 H is at least
-k Z. A threshold of 0 marks every packet, 16 marks a packet only when its
+T Z. A threshold of 0 marks every packet, 16 marks a packet only when its
 region is full, and a threshold of 17 or more never marks. For example, in a
 four-class row with regions of 32 words and a threshold of 8, a packet is
 marked when its class holds 16 words or more as its first word is read.
 
 H counts every word written into the class's region in an earlier core cycle,
 filler words included, less every word already freed. A word is freed in the
-core cycle in which its read command reaches the crosspoint, and a discarded
-packet is freed whole in the cycle of its discard command. A class leaves its
+core cycle in which its read command reaches the crosspoint, a discarded
+packet is freed whole in the cycle of its discard command, and the words that
+a row drain clears from a stopped crosspoint leave the count with the clear. A class leaves its
 crosspoint in arrival order, so H for a packet Q is the words of Q that are
 written so far plus the words written so far of every later packet of the
 same input, output and class. Every earlier packet of that class is gone. A
@@ -1988,20 +1993,21 @@ Settings and gangs
 ``COL_MARK`` is applied with the column's other settings by ``COL_COMMIT``.
 A read command that reaches a crosspoint of the column in the fifth core
 cycle after the core cycle in which the commit write completes, or later, is
-judged under the new enable and thresholds, and one that reaches it in that
-cycle or earlier under the old ones. In between either can apply. A packet
+judged under the new enable and thresholds, and one that reaches it in the
+cycle in which the write completes, or earlier, under the old ones. In between either can apply. A packet
 is judged once, so it is never split between the two.
 
 A gang packet is decided by the crosspoint that holds its word 0, the one of
 the leader row for an input gang and of the lane 0 column for an output gang,
 so the mark travels in lane 0's header word. There H and Z are counted in
 slice words, against the region of the leader's ``ROW_REGION`` for an input
-gang. The slices of a set are copies, so every crosspoint of the set would
-decide alike. The four columns of an output gang use the leader's
+gang. Only that crosspoint decides, because the other slices of the set can
+be a word behind it while a packet is written. The four columns of an output gang use the leader's
 ``COL_MARK``, and the gang counts its marked packets once, at the leader.
 
 ``OUT_CONGESTED`` counts each packet that the switch marks once at its
-output, in the cycle of the decision. A marked packet that the stuck-egress
+output. A read of the counter shows the packet from the eighth core cycle
+after the decision on, and may show it earlier. A marked packet that the stuck-egress
 rule then drops (see *Containment*) is still counted.
 
 Requests that meet
