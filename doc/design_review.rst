@@ -573,8 +573,7 @@ one-cycle loop at 450 MHz.
 Rows 49 to 53 came from a review of plane spraying, residence stamping and
 congestion marking before their RTL was written, by a reader given only the
 requirements and the architecture plan. Rows 50 and 51 concern residence
-stamping. Congestion marking is not built yet, so its header bit is only
-reserved.
+stamping, and row 52 congestion marking.
 
 .. list-table::
    :header-rows: 1
@@ -645,8 +644,12 @@ reserved.
        changes which rows are marked.
      - Feature silently off
      - The threshold is a fraction of the row's region size in sixteenths,
-       compared as used words x 16 against k x region size.
-     - Not yet built: congestion marking is a later feature
+       compared as held words x 16 against the threshold x region size.
+     - ``test_marking`` (``test_class_thresholds`` with rows of one, two
+       and four classes side by side, ``test_repartition`` across a
+       repartition of one row), the crosspoint bench (``xp_mark_one_class``,
+       ``xp_mark_two_class``, ``xp_mark_four_class``, ``xp_mark_boundary``),
+       ``a_mark_rule``
    * - 53
      - A packet cut by link loss after cut-through began leaves errored and
        is counted nowhere as lost, while in store-and-forward the same
@@ -661,3 +664,49 @@ reserved.
      - ``test_planes`` (one plane's output disabled and one plane's input
        link lost, in cut-through and store-and-forward, losses balanced per
        output copy)
+
+Rows 54 to 56 came from a review of the congestion marking RTL against the
+specification, by a reader who had no part in either, working cases through
+the crosspoint, the column reader, the register block and the gang paths.
+No functional fault was found in the RTL. The specification was changed for
+rows 54 and 55.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 54
+     - A port row sends to an output gang. The next packet of the class
+       writes word 0 into the lane 0 column in one cycle and word 1 into
+       the lane 1 column in the next, and a first-word read arrives in
+       between. The lane 0 crosspoint counts two held words and the lane 1
+       crosspoint one, so the claim that every crosspoint of a set would
+       decide alike was false.
+     - Wrong specification
+     - Only the crosspoint that holds word 0 decides, and the specification
+       says so instead of claiming that the slices agree.
+     - ``test_marking`` (``test_gangs``), ``test_marking_load``
+       (``test_gang_drained``), ``xp_mark_gang``
+   * - 55
+     - A crosspoint stopped by a descriptor double-bit error holds 17
+       unpushed words, and a row drain with discard clears them with no
+       discard command. The specification's held words still counted them
+       and marked the next packet, while the crosspoint has freed them.
+     - Wrong specification
+     - Words cleared by a row drain leave the count with the clear.
+     - Not tested at the ports; the crosspoint bench checks the clear
+       (``xp_gang_stopped_clear``) with marking off
+   * - 56
+     - The threshold product is built from the command's class by five
+       shifted adds and a rounding add in the cycle before the read, and was
+       estimated at 1.3 to 3.6 ns against a 2.22 ns period.
+     - Timing risk
+     - None needed: ``make synth`` at 32 ports gives the crosspoint 630 ps
+       of core setup slack at the slow corner, and its worst path is the
+       existing region path, not the mark.
+     - ``make synth``
