@@ -1438,9 +1438,9 @@ crosspoint of 128 words sustains the permutation target in one-class mode.
 Protocol models
 ---------------
 
-Two Murphi models in ``model/`` check the credit protocol and the column
-pipeline that reads and writes it. ``make model`` runs them with rumur outside
-CI. Each run is limited to five minutes of CPU time, because its wall time
+Three Murphi models in ``model/`` check the credit protocol, the credit
+protocol with thresholds shared between classes, and the column pipeline
+that reads and writes it. ``make model`` runs them with rumur outside CI. Each run is limited to five minutes of CPU time, because its wall time
 depends on the load of the machine.
 
 ``credit_protocol.m`` has one adapter, one crosspoint with two classes of
@@ -1484,26 +1484,29 @@ discards are checked in the second configuration only.
      - Result
    * - ``credit_protocol``
      - 2,867,696
-     - 144 s
-     - 456 s
+     - 122 s
+     - 88 s
+     - No violation
+   * - ``shared_threshold``, four share settings
+     - 4,982,735
+     - 166 s
+     - 112 s
      - No violation
    * - ``column_pipeline``, one crosspoint with two classes
      - 414,119
-     - 201 s
-     - 269 s
+     - 154 s
+     - 118 s
      - No violation
    * - ``column_pipeline_rows``, two crosspoints sharing class 1
      - 231,986
-     - 118 s
-     - 225 s
+     - 91 s
+     - 72 s
      - No violation
 
-The credit model's figures are from a full ``make model`` run, and the
-pipeline figures from a second run of the two pipeline targets after the
-registered window-head pick was added. Both used two threads per run on a
-shared 8-core machine with a load average of about 30. Every run stayed
-inside the CPU-time limit, and the wall times show the load rather than the
-models.
+The figures are from one full ``make model`` run with two threads per run on
+a shared 8-core machine with a load average of about 10. Earlier runs under
+a load of about 30 took up to 201 s of CPU time, so every run stays inside
+the limit with some margin.
 
 Writing the pipeline model needed four decisions:
 
@@ -1560,6 +1563,102 @@ so it does not show that timed-out packets leave while egress stays held. Two
 rows with two classes each and truncation inside a packet of more than two
 words did not finish within five minutes of wall time when they were last
 tried, and they were not tried again under the CPU-time limit.
+
+Shared class thresholds
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``shared_threshold.m`` checks thresholds shared between the classes of a
+row, a later feature, before its RTL is written. With sharing, each class
+keeps its region size as a reserve R_c and can borrow from the pool S, the
+words of the crosspoint above the sum of the reserves. The occupancy used_c
+of a class is the declared words of its packets in the crosspoint, charged
+at the first word and freed when the packet leaves, so a truncated packet
+holds its declared words until it leaves. Class c borrows
+b_c = max(0, used_c - R_c) words, and U is the sum of b_c over the classes.
+A 3-bit code k per class gives alpha = 2^(k - 3), and code 0 allows no
+borrowing. A packet of L words of class c is accepted when
+b_c' = max(0, used_c + L - R_c) is at most alpha (S - U) and
+U - b_c + b_c' is at most S, with U taken before the packet. The adapter
+applies this rule on its own view of occupancy in place of the region fit.
+The crosspoint checks it on its own occupancy at the first word and refuses
+a packet that fails it as a credit violation. With every code at zero the
+rule is the region fit.
+
+Both sides compare 4 b_c' with alpha4 (S - U), where alpha4 is alpha in
+quarters, 2^(k - 1) for codes 1 to 7 and 0 for code 0. The compare is exact
+down to alpha of 1/4 and needs shifts only.
+
+The model scales the crosspoint from 128 words to 8. Each class has a
+reserve of 2 words, one maximum packet, which is also the smallest reserve
+at full size. The pool is then 4 words and a class can hold up to 6 packets. Packets are 1 or 2 words and
+counts are 3 bits. The sideband, the two row drains with the epoch rule,
+header drops and an adapter out of step are as in ``credit_protocol.m``,
+with both classes used throughout. Alpha is a ratio of words, so the codes
+keep their values. On a pool of 4 words a class alone borrows at most 1, 2,
+3 and 4 words at codes 1 to 4, and codes 5 to 7 all let it fill the pool.
+The model therefore starts in one of four settings of the two codes: 2 and 5
+(alpha 1/2 and 4), 3 and 3 (alpha 1), 1 and 4 (alpha 1/4 and 2), and 0 and 7
+(no borrowing and 16). Every drain end applies any of the four with the
+adapter reset. Each class leaves in arrival order, and sends, departures,
+header drops, sideband losses and drains interleave freely.
+
+The model checks that:
+
+* an adapter that follows the rule is never refused;
+* the crosspoint never holds more than 8 words, and its classes never borrow
+  more than the pool;
+* the adapter's view is the crosspoint's plus the departures it has not yet
+  heard of, so it is never below the crosspoint's, and every departure
+  advances its count once and is taken once;
+* counts never alias;
+* a class never borrows more than alpha (S + 2) / (1 + alpha) words, where
+  2 is the maximum packet;
+* a packet that fits what is left of its class's reserve is always accepted,
+  so no class is locked out by the other;
+* a class at code 0 is accepted exactly when its packet fits its reserve,
+  whatever the code of the other class;
+* every charge returns, and the row never deadlocks.
+
+Its covers, each of which fails the run if it is never reached, show that
+codes 1, 2 and 3 each borrow up to that bound, that one class fills the pool,
+that both classes borrow with the pool full, that alpha refuses an adapter in
+step while pool words are free, and that the crosspoint refuses a packet.
+
+The model found no violation. A packet that passes on the adapter's view
+passes at the crosspoint, because the rule passes more easily as the
+occupancy of either class falls. With the pool bound (U - b_c + b_c' at
+most S) removed, the run fails in 6 steps. At codes 0 and 7, class 1 sends
+five packets of 1 word and then one of 2 words, which the alpha compare
+passes (5 words against 16 x 1), and class 1 then borrows 5 words, one of
+them from the reserve of class 0. The alpha compare implies the pool bound
+at codes up to 3 but not at codes 4 to 7, where alpha is above 1, so both
+compares are needed. With the crosspoint taking class 1 as one word fuller
+than it is, an adapter in step is refused in 4 steps.
+
+Writing the model needed three decisions:
+
+* Every count is held relative to the credit unit's own count, which stays
+  at zero, and a departure steps back the adapter's last count and the count
+  of the word in flight instead. The differences that the adapter takes are
+  unchanged, and up to 64 shifted copies of each state become one. With
+  absolute counts, one setting with one drain had explored 16 million states
+  after 276 s of CPU time and was still growing.
+* The crosspoint keeps only the declared words of each packet. A packet
+  closed by its last word, by a link error or by a filler word leaves the
+  same state, so one rule closes it. Written words never exceed declared
+  words, so the size check also bounds the words taken from storage.
+* The adapter keeps the declared words that it holds per crosspoint and
+  class, from its FIFO of word counts, rather than free words, because the
+  limit of a class moves with the other class. It takes new codes only with
+  its reset after the drain that applies them, as it takes new regions.
+
+The model leaves out one-class and four-class rows and mode changes, unequal
+reserves, multicast and input gangs (it has one crosspoint), and congestion
+marking against the admission limit. It counts words but does not place
+them, so the storage that lets classes leave shared words out of order, and
+its lists of free and used words, are not in it. Packets arrive and leave one at a time, so a first-word check that
+misses a packet accepted in the cycle before is not caught, and the
+throughput and share targets are not checked.
 
 Synthesis and timing
 --------------------

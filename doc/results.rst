@@ -1127,7 +1127,7 @@ seed 1 and with the three tests of ``dv/env/gate.py`` only.
 Protocol models
 ---------------
 
-``make model`` runs two Murphi models with rumur (C compiled with ``-O2
+``make model`` runs three Murphi models with rumur (C compiled with ``-O2
 -mcx16``, two threads), each limited to five minutes of CPU time. *Protocol
 models* in *Memmingen-CICQ architecture* lists their sizes, checks, findings
 and decisions, and what each leaves out.
@@ -1146,7 +1146,15 @@ and decisions, and what each leaves out.
        with the epoch toggled at every end: no overfill, no free of space that
        is not free, agreement when quiet, no count aliasing, no deadlock
      - 2,867,696
-     - 144 s
+     - 122 s
+     - No violation
+   * - ``model/shared_threshold.m``, four share settings
+     - The credit model with two classes sharing a crosspoint of 8 words,
+       reserves of 2 and alpha from 1/4 to 16: no refusal of an adapter that
+       follows the rule, no overfill, adapter view above the crosspoint's by
+       unheard departures only, no count aliasing, no lockout, no deadlock
+     - 4,982,735
+     - 166 s
      - No violation
    * - ``model/column_pipeline.m``, one crosspoint with two classes
      - Push, tags, progress export, windows, next registers, class pick,
@@ -1155,15 +1163,16 @@ and decisions, and what each leaves out.
        packet both read and discarded, every discard marked or expired,
        in-order frees, no open packet discarded, no deadlock
      - 414,119
-     - 201 s
+     - 154 s
      - No violation
    * - ``model/column_pipeline.m``, two crosspoints sharing class 1
      - The same, with the window-head pick registered one cycle ahead
      - 231,986
-     - 118 s
+     - 91 s
      - No violation
 
-The models were run by ``make model`` on the scheduler rules before the column
-took its own copy of the timeout limit, which the models do not contain.
+The figures are from one full ``make model`` run on the commit that added
+the shared-threshold model. The pipeline models do not contain the column's
+own copy of the timeout limit.
 ``make model`` needs the Debian package rumur, which ``.ci/run`` does not
 install, because the models run outside CI.

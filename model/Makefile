@@ -15,7 +15,7 @@ WALL_LIMIT ?= 1800
 
 RUMUR_FLAGS = --threads $(THREADS) --deadlock-detection stuck --colour off
 MODEL_CFLAGS = -O2 -mcx16
-MODELS = credit_protocol column_pipeline column_pipeline_rows
+MODELS = credit_protocol shared_threshold column_pipeline column_pipeline_rows
 
 # Second pipeline run: two rows sharing class 1, as one full run does not finish in the limit
 ROWS_EDIT = s/SECOND_ROW_ACTIVE : false;/SECOND_ROW_ACTIVE : true;/; s/FIRST_ROW_CLASS0 : true;/FIRST_ROW_CLASS0 : false;/
@@ -50,7 +50,7 @@ $(MODELS): %: $(BUILD)/%.bin
 	TIMEFORMAT="model: $@ ran for %R s and used %U s user and %S s system CPU time"; \
 	time ( ulimit -t $(TIME_LIMIT); \
 	  timeout $(WALL_LIMIT) stdbuf -oL $(BUILD)/$@.bin 2>&1 | tee $(BUILD)/$@.log \
-	    | grep --line-buffered -E "[0-9]00000 states explored|constraints remaining|error|failed|violated|No error found|states, " ; \
+	    | grep --line-buffered -E "[0-9]00000 states explored|constraints remaining|cover|error|failed|violated|No error found|states, " ; \
 	  echo $${PIPESTATUS[0]} > $(BUILD)/$@.status ); \
 	status=$$(cat $(BUILD)/$@.status 2>/dev/null || echo missing); \
 	if [ "$$status" = 152 ] || [ "$$status" = 137 ]; then echo "model: $@ FAILED, ran past $(TIME_LIMIT) s of CPU time"; exit 1; fi; \
