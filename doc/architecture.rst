@@ -1484,29 +1484,29 @@ discards are checked in the second configuration only.
      - Result
    * - ``credit_protocol``
      - 2,867,696
-     - 122 s
-     - 88 s
+     - 125 s
+     - 90 s
      - No violation
    * - ``shared_threshold``, four share settings
      - 4,982,735
-     - 166 s
-     - 112 s
+     - 163 s
+     - 110 s
      - No violation
    * - ``column_pipeline``, one crosspoint with two classes
      - 414,119
-     - 154 s
-     - 118 s
+     - 162 s
+     - 124 s
      - No violation
    * - ``column_pipeline_rows``, two crosspoints sharing class 1
      - 231,986
-     - 91 s
+     - 93 s
      - 72 s
      - No violation
 
-The figures are from one full ``make model`` run with two threads per run on
-a shared 8-core machine with a load average of about 10. Earlier runs under
-a load of about 30 took up to 201 s of CPU time, so every run stays inside
-the limit with some margin.
+The figures are from one full ``make model`` run on commit 10fb22b, with two
+threads per run on a shared 8-core machine with a load average of about 8.
+Earlier runs under a load of about 30 took up to 201 s of CPU time, so every
+run stays inside the limit with some margin.
 
 Writing the pipeline model needed four decisions:
 

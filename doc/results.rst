@@ -1146,7 +1146,7 @@ and decisions, and what each leaves out.
        with the epoch toggled at every end: no overfill, no free of space that
        is not free, agreement when quiet, no count aliasing, no deadlock
      - 2,867,696
-     - 122 s
+     - 125 s
      - No violation
    * - ``model/shared_threshold.m``, four share settings
      - The credit model with two classes sharing a crosspoint of 8 words,
@@ -1154,7 +1154,7 @@ and decisions, and what each leaves out.
        follows the rule, no overfill, adapter view above the crosspoint's by
        unheard departures only, no count aliasing, no lockout, no deadlock
      - 4,982,735
-     - 166 s
+     - 163 s
      - No violation
    * - ``model/column_pipeline.m``, one crosspoint with two classes
      - Push, tags, progress export, windows, next registers, class pick,
@@ -1163,16 +1163,15 @@ and decisions, and what each leaves out.
        packet both read and discarded, every discard marked or expired,
        in-order frees, no open packet discarded, no deadlock
      - 414,119
-     - 154 s
+     - 162 s
      - No violation
    * - ``model/column_pipeline.m``, two crosspoints sharing class 1
      - The same, with the window-head pick registered one cycle ahead
      - 231,986
-     - 91 s
+     - 93 s
      - No violation
 
-The figures are from one full ``make model`` run on the commit that added
-the shared-threshold model. The pipeline models do not contain the column's
+The figures are from one full ``make model`` run on commit 10fb22b. The pipeline models do not contain the column's
 own copy of the timeout limit.
 ``make model`` needs the Debian package rumur, which ``.ci/run`` does not
 install, because the models run outside CI.

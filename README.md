@@ -223,7 +223,7 @@ results* gives the runs and the tables behind each row below.
 | Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 285 ps in the scheduler, the least | 9adf3c1 | `make synth` |
 | Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
 | Synthesized 4-port netlist in Icarus Verilog | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets and 136 counters as the model expects | 9adf3c1 | `make gate` |
-| Murphi models of the credit protocol, shared class thresholds and the column pipeline | no violation in 2,867,696, 4,982,735, 414,119 and 231,986 states | the commit that added the shared-threshold model | `make model` |
+| Murphi models of the credit protocol, shared class thresholds and the column pipeline | no violation in 2,867,696, 4,982,735, 414,119 and 231,986 states | 10fb22b | `make model` |
 | CI on a clean clone, 8 cores | passed in 21 minutes 22 seconds | f8e7510 | `.ci/run` |
 
 ## Known issues
