@@ -72,7 +72,10 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # on PLANE_WINDOW. The residence tests time every input and output pair at 32
 # ports, one permutation of the outputs at a time, and run their gang cases at 8
 # ports and the rest at 4 ports. Under make measure they time every pair alone
-# in both column modes and add uniform load at 32 ports.
+# in both column modes and add uniform load at 32 ports. The marking tests run
+# uniform load and the commit under traffic at 4 ports, and incast and the gangs
+# at 8 ports. Under make measure they run uniform load at 32 ports on the full
+# window.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -106,10 +109,12 @@ TOP_TESTS ?= \
 	test_gang_split:8 \
 	test_plane_check:8 \
 	test_residence:8 \
+	test_marking_load:8 \
 	test_gang_smoke:4 \
 	test_classes:4 \
 	test_plane_check:4 \
 	test_residence:4 \
+	test_marking_load:4 \
 	test_soak:4 \
 	test_smoke:4 \
 	test_errors:4 \
@@ -146,6 +151,7 @@ MEASURE_TESTS ?= \
 	test_gang_latency \
 	test_plane_set \
 	test_residence \
+	test_marking_load \
 	test_planes:8x2 \
 	test_planes:4x4 \
 	test_planes_gang:8x2
@@ -187,7 +193,7 @@ top:
 measure:
 	MCQ_CONTAIN_FULL=1 MCQ_PLANE_FULL=1 MCQ_CONTAIN_CYCLES=1000 MCQ_HOLD_CYCLES=10000 MCQ_TIMEOUT_TICKS=2 \
 	  MCQ_BURST_PACKETS=128 MCQ_PLANE_SET_PACKETS=10 MCQ_RES_FULL=1 MCQ_RES_PAIR_ROUNDS=2 \
-	  MCQ_RES_PAIRS_ALONE=1 \
+	  MCQ_RES_PAIRS_ALONE=1 MCQ_MARK_FULL=1 \
 	  $(MAKE) top TOP_TESTS="$(MEASURE_TESTS)" LOGS=$(MEASURE_LOGS) WINDOW=20000 WARMUP=2000 \
 	  LOSS_CYCLES=6000 SHARE_CYCLES=20000 PROBES=1000 LATENCY_ROUNDS=32 \
 	  DRAIN_WINDOW=4000 DRAIN_WARMUP=1000 PLANE_WINDOW=20000
