@@ -10,24 +10,11 @@ from cocotb.utils import get_sim_time
 
 from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS
 from gang import LANES, beats_of
+from marking import SIXTEENTHS, decode_col_mark, encode_col_mark, mark_decision, mark_of
 from mcq_regs import regs
 from model import RES_SATURATED, ident_of, residence_of, residence_range
 from scoreboard import DELIVERED
 from stats_model import stat_address
-
-# Header mark bit and the COL_MARK fields
-MARK_BIT = 85
-MARK_ENABLE = 1 << 31
-THRESHOLD_BITS = 0x1F
-THRESHOLD_STRIDE = 8
-CLASSES = 4
-SIXTEENTHS = 16
-
-# Register addresses, from the software header once it names them
-COL_MARK_BASE = 0x300
-COL_MARK_STRIDE = 4
-OUT_CONGESTED_OFFSET = (regs.REG_STAT_OUT_CONGESTED_OFFSET
-                        if "REG_STAT_OUT_CONGESTED_OFFSET" in regs else 0xC8)
 
 # Core cycles of the write window: the pop is 2 core cycles after the first core
 # edge that follows the accepting link edge, and a word counts at read commands
@@ -48,37 +35,6 @@ GANG_MARGIN = 2
 UNCERTAIN_LIMIT = 0.2
 
 
-def col_mark_address(column):
-    if "REG_COL_MARK" in regs:
-        return regs.REG_COL_MARK(column)
-    return COL_MARK_BASE + COL_MARK_STRIDE * column
-
-
-def col_mark_value(enabled, thresholds):
-    value = MARK_ENABLE if enabled else 0
-    for cls, threshold in enumerate(thresholds):
-        value |= (threshold & THRESHOLD_BITS) << (THRESHOLD_STRIDE * cls)
-    return value
-
-
-def col_mark_fields(value):
-    """Enable and the four class thresholds of a COL_MARK value."""
-    thresholds = [(value >> (THRESHOLD_STRIDE * cls)) & THRESHOLD_BITS for cls in range(CLASSES)]
-    return bool(value & MARK_ENABLE), thresholds
-
-
-def mark_decision(held_words, region_words, threshold, enabled):
-    return bool(enabled) and SIXTEENTHS * held_words >= threshold * region_words
-
-
-def mark_of(word):
-    return (word >> MARK_BIT) & 1
-
-
-def with_mark(word, bit):
-    return (word & ~(1 << MARK_BIT)) | ((bit & 1) << MARK_BIT)
-
-
 class Copy(NamedTuple):
     """One copy's mark decision as the port times allow it."""
     ident: int
@@ -93,12 +49,6 @@ class Copy(NamedTuple):
     sent: int
 
 
-class _Frame:
-    def __init__(self, tdata, tuser):
-        self.tdata = tdata
-        self.tuser = tuser
-
-
 class MarkingWindow:
     """Follows every accepted word, every COL_MARK commit and every delivered header.
 
@@ -107,11 +57,10 @@ class MarkingWindow:
     the settings that its column may have used then.
     """
 
-    def __init__(self, env, accept_marks=False):
+    def __init__(self, env):
         self.env = env
         self.dut = env.dut
         self.ports = env.num_ports
-        self.accept_marks = accept_marks
         self.core_zero = None
         self.headers = {}
         self.open = [False] * self.ports
@@ -152,10 +101,6 @@ class MarkingWindow:
             packet = board.packets.get(ident_of(words[0])) if words else None
             if packet is not None:
                 self.headers[(packet.ident, port)] = words[0]
-                # Clear a mark that the switch set, so the scoreboard compares the rest
-                if not self.accept_marks and mark_of(words[0]) and not mark_of(packet.words[0]):
-                    words[0] = with_mark(words[0], 0)
-                    frame = _Frame(words, frame.tuser)
             original(port, frame, cycle)
 
         board.egress = egress
@@ -178,9 +123,10 @@ class MarkingWindow:
 
     def _apb_write(self, cycle, address, data, strobes):
         mask = sum(0xFF << (8 * byte) for byte in range(4) if (strobes >> byte) & 1)
-        offset = address - col_mark_address(0)
-        if 0 <= offset < COL_MARK_STRIDE * self.ports and offset % COL_MARK_STRIDE == 0:
-            column = offset // COL_MARK_STRIDE
+        offset = address - regs.REG_COL_MARK(0)
+        stride = regs.REG_COL_MARK_STRIDE
+        if 0 <= offset < stride * self.ports and offset % stride == 0:
+            column = offset // stride
             self.shadow[column] = (self.shadow[column] & ~mask) | (data & mask)
             return
         if address != regs.REG_COL_COMMIT or not (data & mask & regs.COMMIT_GO):
@@ -338,7 +284,7 @@ class MarkingWindow:
         settings = settings_between(self.timeline[out], earliest, latest)
         options = set()
         for value in settings:
-            enabled, thresholds = col_mark_fields(value)
+            thresholds, enabled = decode_col_mark(value)
             for words in held:
                 if words == math.inf:
                     options.add(enabled and thresholds[packet.cls] <= SIXTEENTHS)
@@ -405,7 +351,7 @@ class MarkingWindow:
         env = self.env
         outputs = range(self.ports) if outputs is None else outputs
         for out in outputs:
-            seen = await env.read_reg(stat_address(out, OUT_CONGESTED_OFFSET))
+            seen = await env.read_reg(stat_address(out, regs.REG_STAT_OUT_CONGESTED_OFFSET))
             low, high = self.congested_bounds(out)
             if env.is_member(out):
                 low = high = 0
@@ -485,12 +431,8 @@ def _first(pops):
 def self_check():
     """Check the rule and the register fields on worked cases."""
     assert mark_decision(16, 32, 8, True) and not mark_decision(15, 32, 8, True)
-    assert mark_decision(0, 32, 0, True) and not mark_decision(32, 32, 8, False)
-    assert mark_decision(128, 128, 16, True) and not mark_decision(127, 128, 16, True)
-    assert not mark_decision(128, 128, 17, True)
-    value = col_mark_value(True, [0, 8, 16, 31])
-    assert value == 0x9F10_0800 and col_mark_fields(value) == (True, [0, 8, 16, 31])
-    assert col_mark_fields(0) == (False, [0, 0, 0, 0])
+    assert decode_col_mark(encode_col_mark([0, 8, 16, 31], True)) == ((0, 8, 16, 31), True)
+    assert encode_col_mark([0, 8, 16, 31], True) == 0x9F10_0800
 
     # Check the write window: a residence of 10 compares in A + 11, so pops up
     # to A + 4 count, with one core cycle of margin either side

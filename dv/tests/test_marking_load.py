@@ -11,8 +11,8 @@ from drain import commit_command, set_row_modes
 from fabric_env import FabricEnv, knob
 from gang import LANES, beats_of
 from latency import set_column
-from marking_window import (COMMIT_DELAY, MarkingWindow, col_mark_address, col_mark_value,
-                            self_check, with_mark)
+from marking import drained_holds, encode_col_mark, with_mark
+from marking_window import COMMIT_DELAY, MarkingWindow, self_check
 from mcq_defs import MAX_BYTES, MIN_BYTES, MODE_FOUR
 from mcq_regs import regs
 from residence import ResidenceMonitor, check_residence
@@ -76,7 +76,7 @@ async def marking_env(dut, seed, **kwargs):
 
 async def set_marks(env, column, enabled, thresholds):
     """Write COL_MARK of a column and commit the column, failing on a refused access."""
-    writes = ((col_mark_address(column), col_mark_value(enabled, thresholds)),
+    writes = ((regs.REG_COL_MARK(column), encode_col_mark(thresholds, enabled)),
               (regs.REG_COL_COMMIT, commit_command(column)))
     for address, value in writes:
         _, error, _, _, _ = await apb_transfer(env, address, value)
@@ -89,7 +89,7 @@ def preset(env, packets, share=PRESET_SHARE):
     """Send a share of packets with the mark bit already set, as an earlier stage would."""
     for packet in packets:
         if env.rng.random() < share:
-            packet.words[0] = with_mark(packet.words[0], 1)
+            packet.words[0] = with_mark(packet.words[0])
         yield packet
 
 
@@ -287,17 +287,15 @@ def fill_plan(env, rng):
 
 
 def drained_ledger(env, packets):
-    """Words held at each copy's read once every packet is written: its own and every later one."""
+    """Words held at each copy's read once every packet is written, by (ident, output)."""
     flows = defaultdict(list)
     for packet in packets:
         flows[(packet.src, packet.outputs(env.num_ports)[0], packet.cls)].append(packet)
     held = {}
     for (_, out, _), flow in flows.items():
         flow.sort(key=lambda packet: packet.sent_cycle)
-        total = 0
-        for packet in reversed(flow):
-            total += slice_units(env, packet, out)
-            held[(packet.ident, out)] = total
+        holds = drained_holds([slice_units(env, packet, out) for packet in flow])
+        held.update({(packet.ident, out): words for packet, words in zip(flow, holds)})
     return held
 
 
