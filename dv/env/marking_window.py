@@ -73,6 +73,7 @@ class MarkingWindow:
         self.timeline = {column: [(None, 0)] for column in range(self.ports)}
         self.commits = []
         self.copies = []
+        self.outside_exact = 0
         self.counts = Counter()
         self._hook_scoreboard()
         self.tasks = [cocotb.start_soon(self._core_loop()), cocotb.start_soon(self._link_loop())]
@@ -262,22 +263,14 @@ class MarkingWindow:
                     self._judge_copy(packet, key[1], flow[index:], pops)
         return self.copies
 
-    def _judge_copy(self, packet, out, later, pops):
-        header = self.headers.get((packet.ident, out))
-        if header is None:
-            self.env.error(f"marking: no header recorded for packet {packet.ident} at output "
-                           f"{out}")
-            return None
-        own = pops[(packet.ident, out)]
-        arrival = own[0] if own else None
-        low, high = self._residence(packet, out, header)
-        margin = GANG_MARGIN if packet.src_gang else MARGIN
+    def _options(self, packet, out, arrival, residence, flow, margin):
+        """Words held, compare cycles, settings and decisions that a margin allows."""
+        low, high = residence
         if arrival is None:
             held = (0, math.inf)
             earliest, latest = 0, None
         else:
-            held = held_range(arrival, low, high, [pops[(other.ident, out)] for other in later],
-                              margin)
+            held = held_range(arrival, low, high, flow, margin)
             earliest = arrival - margin + low + 1
             latest = None if high is None else arrival + margin + high + 1
         region = self._region(packet.src, packet.cls)
@@ -290,17 +283,37 @@ class MarkingWindow:
                     options.add(enabled and thresholds[packet.cls] <= SIXTEENTHS)
                 else:
                     options.add(mark_decision(words, region, thresholds[packet.cls], enabled))
+        return held, (earliest, latest), region, settings, frozenset(options)
+
+    def _judge_copy(self, packet, out, later, pops):
+        header = self.headers.get((packet.ident, out))
+        if header is None:
+            self.env.error(f"marking: no header recorded for packet {packet.ident} at output "
+                           f"{out}")
+            return None
+        own = pops[(packet.ident, out)]
+        arrival = own[0] if own else None
+        residence = self._residence(packet, out, header)
+        flow = [pops[(other.ident, out)] for other in later]
+        margin = GANG_MARGIN if packet.src_gang else MARGIN
+        held, compare, region, settings, options = self._options(packet, out, arrival, residence,
+                                                                 flow, margin)
         sent = mark_of(packet.words[0])
         seen = None if sent else bool(mark_of(header))
-        copy = Copy(packet.ident, packet.src, out, packet.cls, held, (earliest, latest), region,
-                    frozenset(options), seen, sent)
+        copy = Copy(packet.ident, packet.src, out, packet.cls, held, compare, region, options,
+                    seen, sent)
         self.copies.append(copy)
         if seen is not None and seen not in options:
             self.env.error(f"marking: packet {packet.ident} from input {packet.src} class "
                            f"{packet.cls} at output {out}: mark {int(seen)}, expected "
                            f"{int(not seen)} with {held[0]} to {held[1]} words held of {region}, "
-                           f"compare in core cycles {earliest} to {latest}, COL_MARK "
+                           f"compare in core cycles {compare[0]} to {compare[1]}, COL_MARK "
                            f"{[hex(value) for value in sorted(settings)]}")
+
+        # Count the copies that the window without margin would refuse, for information
+        exact = self._options(packet, out, arrival, residence, flow, 0)[4]
+        if seen is not None and seen not in exact:
+            self.outside_exact += 1
         return copy
 
     def summary(self, name, limit=UNCERTAIN_LIMIT):
@@ -324,6 +337,8 @@ class MarkingWindow:
         if held:
             self.env.log.info("%s: words held at the compare of the copies known exactly, from "
                               "%d to %d, median %d", name, held[0], held[-1], held[len(held) // 2])
+        self.env.log.info("%s: %d copies fall outside the window taken with no margin, which "
+                          "only the margin allows", name, self.outside_exact)
         if share > limit:
             self.env.error(f"{name}: {100 * share:.1f}% of the copies are uncertain, above "
                            f"{100 * limit:.0f}%, so the check is empty")

@@ -211,8 +211,8 @@ def near_commits(window):
 @at(4)
 async def test_commit_mid_traffic(dut):
     """COL_MARK enable and thresholds committed under traffic, each compare under its setting."""
-    rounds = knob("MCQ_MARK_COMMITS", 6)
-    period = knob("MCQ_MARK_COMMIT_PERIOD", 300)
+    rounds = knob("MCQ_MARK_COMMITS", 16)
+    period = knob("MCQ_MARK_COMMIT_PERIOD", 200)
     env, monitor, window = await marking_env(dut, 4103, mode=MODE_FOUR, credit_delay=24,
                                              cycle_limit=period * (rounds + 2) + 30000)
     ports = env.num_ports
