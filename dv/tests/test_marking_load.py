@@ -309,11 +309,13 @@ async def test_gang_drained(dut):
     await set_row_modes(env, [leader], MODE_FOUR, LEADER_REGIONS)
     await set_row_modes(env, range(leader + 1, leader + LANES), MODE_FOUR, MEMBER_REGIONS)
     await env.set_gangs(1 << GANGED_GROUP)
+    env.set_lane_skew(GANGED_GROUP, "random")
     monitor = ResidenceMonitor(env)
     window = MarkingWindow(env)
     await env.commit_stamping(True)
     ends = endpoints(env)
-    env.log.info("gangs: gang %d beside ports %s, leader regions %s, member rows %s", leader,
+    env.log.info("gangs: gang %d beside ports %s, lanes skewed at random, leader regions %s, "
+                 "member rows %s", leader,
                  [port for port in ends if port != leader], LEADER_REGIONS, MEMBER_REGIONS)
 
     # Give the members a setting that marks everything, which the gang must ignore
