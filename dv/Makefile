@@ -72,11 +72,11 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # on PLANE_WINDOW. The residence tests time every input and output pair at 32
 # ports, one permutation of the outputs at a time, and run their gang cases at 8
 # ports and the rest at 4 ports. Under make measure they time every pair alone
-# in both column modes and add uniform load at 32 ports. The drained marking
-# tests run at 4 ports only, because a held output fills the same way at every
-# size. The marking tests under load run uniform load and the commit under
-# traffic at 4 ports, and incast and the gangs at 8 ports. Under make measure
-# they run uniform load at 32 ports on the full window.
+# in both column modes and add uniform load at 32 ports. The marking tests fill
+# held outputs at 4 ports, and their gang case runs at 8 ports. The marking
+# tests under load run uniform load and the commit under traffic at 4 ports,
+# and incast and the gangs at 8 ports. Under make measure they run uniform load
+# at 32 ports on the full window.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -110,6 +110,7 @@ TOP_TESTS ?= \
 	test_gang_split:8 \
 	test_plane_check:8 \
 	test_residence:8 \
+	test_marking:8 \
 	test_marking_load:8 \
 	test_gang_smoke:4 \
 	test_classes:4 \
