@@ -1954,15 +1954,16 @@ four-class row with regions of 32 words and a threshold of 8, a packet is
 marked when its class holds 16 words or more as its first word is read.
 
 H counts every word written into the class's region in an earlier core cycle,
-filler words included, less every word already freed. A word is freed in the
-core cycle in which its read command reaches the crosspoint, a discarded
-packet is freed whole in the cycle of its discard command, and the words that
-a row drain clears from a stopped crosspoint leave the count with the clear. A class leaves its
-crosspoint in arrival order, so H for a packet Q is the words of Q that are
-written so far plus the words written so far of every later packet of the
-same input, output and class. Every earlier packet of that class is gone. A
-packet refused for lack of room is not written and never counts. Each copy of
-a multicast packet is decided in its own crosspoint.
+filler words included, less every word freed in an earlier core cycle. A word
+is freed in the core cycle in which its read command reaches the crosspoint, a
+discarded packet is freed whole in the cycle of its discard command, and the
+words that a row drain clears from a stopped crosspoint leave the count with
+the clear. A class leaves its crosspoint in arrival order, so H for a packet Q
+is the words of Q that are written so far plus the words written so far of
+every later packet of the same input, output and class. Every earlier packet
+of that class is gone. A packet refused for lack of room is not written and
+never counts. Each copy of a multicast packet is decided in its own
+crosspoint.
 
 The decision does not depend on the column's mode. In a cut-through column
 a packet whose first word is read before its last word is written counts
@@ -1972,14 +1973,17 @@ Write window
 ~~~~~~~~~~~~
 
 A word is written into the crosspoint 6 core cycles after the core cycle in
-which it is taken out of the ingress FIFO (its pop cycle P), so it counts in
-H at every read command that reaches the crosspoint in cycle P + 7 or later
-and at none before. For the first word of a packet, P is the arrival that
-*Residence* defines. For every word, P begins 2 T_c after the first core
-clock edge that follows the link edge that accepted the word, as in the
-first row of the table in *Port-to-port time*. A synchronizer can resolve
-one core cycle late, so a test that places a word against a compare from the
-port times needs a margin of one core cycle on each side.
+which it is taken out of the ingress FIFO (its pop cycle P), so it counts in H
+at every read command that reaches the crosspoint in cycle P + 7 or later and
+at none before. For the first word of a packet, P is the arrival that
+*Residence* defines. For every word, P begins 2 T_c after the first core clock
+edge that follows the link edge that accepted the word, as in the first row of
+the table in *Port-to-port time*. For a beat of an input gang, P is the cycle
+in which the beat is taken out of the four lanes together, which waits for the
+latest lane and adds the core cycle of the lock step (the last row of that
+table). A synchronizer can resolve one core cycle late, so a test that places
+a word against a compare from the port times needs a margin of one core cycle
+on each side.
 
 With residence stamping on, the read command of a packet's first word
 reaches the crosspoint in core cycle A + F + 1, where A is the packet's
@@ -1991,7 +1995,8 @@ Settings and gangs
 ~~~~~~~~~~~~~~~~~~
 
 ``COL_MARK`` is applied with the column's other settings by ``COL_COMMIT``.
-A read command that reaches a crosspoint of the column in the fifth core
+The commit write completes in the core cycle of its APB access phase with
+``s_apb_pready`` high. A read command that reaches a crosspoint of the column in the fifth core
 cycle after the core cycle in which the commit write completes, or later, is
 judged under the new enable and thresholds, and one that reaches it in the
 cycle in which the write completes, or earlier, under the old ones. In between either can apply. A packet
