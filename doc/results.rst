@@ -648,6 +648,53 @@ units at once. The cell counts in the tables are after placement and timing
 repair, so they include buffers. The times are wall times on a machine shared
 with other work, and the memory is the flow's peak.
 
+Residence and marking RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ingress was laid out again on commit 48a68ff, which holds the plane check
+and the residence stamp. Congestion marking leaves the ingress unchanged, so
+the row stands for the marking RTL too. It ran with ``NUM_CORES=4`` and no
+other layout beside it, while simulations and a synthesis shared the machine.
+``syn/pnr_summary.py`` passed on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 7 6 5 6 7 6 6 6 6 4 6 14 8
+
+   * - Unit
+     - Commit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Wall time, peak memory
+     - Make
+   * - mcq_ingress
+     - 48a68ff
+     - 24906
+     - 0
+     - 4355
+     - 42%
+     - 516
+     - 54
+     - 1155
+     - 24
+     - 0
+     - 0
+     - 53 min, 10.2 GB (4 threads)
+     - ``make pnr``
+
+Detailed route took five passes (7,847, 846, 561, 14 and 0 violations). The
+crosspoint, the column reader, the register block and the statistics unit
+have not been laid out on the residence or marking RTL, and keep their rows
+below.
+
 Plane RTL
 ~~~~~~~~~
 

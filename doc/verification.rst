@@ -195,6 +195,28 @@ lossy sideband tap.
        bit, and an age tick that finds packets held at the last tick
      - ``mcq_xpoint_check``, ``mcq_xpoint_guard_check``
      - crosspoint bench, crosspoint and column reader bench
+   * - ``c_mark_packet``, ``c_mark_exact``, ``c_mark_one_below``,
+       ``c_mark_gang``: a packet marked, one marked with 16 H exactly equal
+       to T Z, one left unmarked a word below the least count that marks,
+       and a gang leader marking
+     - ``mcq_xpoint_cover``
+     - crosspoint bench (``xp_mark_boundary``, ``xp_mark_gang`` and the
+       random marking tests), ``test_marking``
+   * - ``c_header_marked``, ``c_header_mark_kept``: a header word written
+       with the switch's mark, and a sender's mark kept
+     - ``mcq_colread_check``
+     - column reader bench (``test_mark_header``), ``test_marking``
+   * - ``c_mark_commit``, ``c_mark_member``: a ``COL_COMMIT`` that changes
+       the marking settings, and a member column of an output gang carrying
+       its leader's
+     - ``mcq_cfg_cover``
+     - register block bench (``test_col_mark_commit_latency``,
+       ``test_col_mark_gang``), ``test_marking``
+   * - ``c_congested_all``, ``c_congested_read``: every column counting a
+       marked packet in one cycle, and a count in the cycle of a read of the
+       counter
+     - ``mcq_stats_cover``
+     - statistics bench (``test_out_congested``)
    * - Register map: every register at its reset value after the power-on
        reset, a link reset alone and a core reset alone, walking ones and
        zeros and byte strobes on every writable field, reserved bits, ignored
@@ -2023,6 +2045,90 @@ assertions on.
        ``[103:88]``, the source field written when source stamping is on,
        and every other bit as corrected. A header with neither stamp leaves
        as corrected
+
+Marking tests
+~~~~~~~~~~~~~
+
+Congestion marking is tested at the ports by ``test_marking`` and
+``test_marking_load``, at 4 ports with their gang cases at 8 ports, and in
+the crosspoint, column reader, register block and statistics benches. The
+rule, the ``COL_MARK`` fields and a ledger of the words held per input,
+output and class are in ``dv/env/marking.py``, and the scoreboard takes bit
+85 as the sender's bit or the predicted mark. Where marking can be on and a
+test predicts no mark, it accepts either value, and ``OUT_CONGESTED`` is then
+checked as a range.
+
+``test_marking`` predicts every mark exactly. Each case holds an output's
+``m_axis_tready`` low while one input fills its crosspoint, waits until every
+word is written and then releases the output with no further writes, so the
+held words at every read are the packet's words and those of the packets
+behind it. Another input first fills the egress FIFO, so that no measured
+packet is read before the release. The fills are sized so that one packet
+sits exactly at 16 H = T Z and the next a word below it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_held_fill``
+     - 24 packets of random sizes at threshold 9, and a region filled
+       exactly at threshold 16
+   * - ``test_class_thresholds``
+     - Rows in one-, two- and four-class mode side by side, a different
+       threshold per class
+   * - ``test_repartition``
+     - One row drained and repartitioned twice, the marks following the new
+       region size
+   * - ``test_sender_bit``
+     - Bit 85 sent set leaves set with marking off and on, and is counted
+       only when the switch marks the packet too
+   * - ``test_enable_and_limits``
+     - Marking off, threshold 0 (every copy marked), thresholds 17 to 31
+       (none), and the reserved bits of ``COL_MARK``
+   * - ``test_gangs`` (8 ports)
+     - A port filling a held output gang whose members are set to mark
+       everything, and an input gang filling a held port, counted in slice
+       words
+
+``test_marking_load`` places every decision in time. With residence
+stamping on, the read command of a copy reaches its crosspoint in core cycle
+A + F + 1, and the tracker in ``dv/env/marking_window.py`` places the pop of
+every word from its accepting link edge. A copy is certainly marked, or
+certainly not, when every word within one core cycle of the window gives the
+same answer, and the test fails if more than 20% of the copies are
+uncertain. Every certain copy must match, and ``OUT_CONGESTED`` must equal
+the marked copies of each output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``test_uniform_marks``
+     - Uniform random unicast and multicast at 95% load, four classes, a
+       mix of thresholds and column modes, at 4 ports in ``make test`` and
+       at 32 ports under ``make measure``
+   * - ``test_incast_marks`` (8 ports)
+     - Eight inputs into one output at full load, the marked share of each
+       input reported
+   * - ``test_commit_mid_traffic``
+     - 64 ``COL_MARK`` commits under load. A copy read from the fifth core
+       cycle after a commit is judged under the new setting, one read up to
+       the completing cycle under the old one
+   * - ``test_gang_drained`` (8 ports)
+     - Held fills of an output gang and of an input gang with the lanes
+       skewed at random, exact in slice words
+
+With the margin set to zero no copy disagrees in any run, and the test logs
+that count. A window moved by one core cycle at either edge fails the
+uniform or the commit test without the margin, but passes with it, so the
+tests do not pin the windows to the cycle. The unit benches check the
+compare to the cycle: ``xp_mark_open_packet`` and ``xp_mark_setting_change``
+in the crosspoint bench, with the boundary, discard and gang cases beside
+them.
 
 Full statistics read
 ~~~~~~~~~~~~~~~~~~~~
