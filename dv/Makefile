@@ -76,7 +76,9 @@ export MCQ_DRAIN_WARMUP = $(DRAIN_WARMUP)
 # held outputs at 4 ports, and their gang case runs at 8 ports. The marking
 # tests under load run uniform load and the commit under traffic at 4 ports,
 # and incast and the gangs at 8 ports. Under make measure they run uniform load
-# at 32 ports on the full window.
+# at 32 ports on the full window. The latency targets with marking on run at 4
+# ports here and at 32 ports under make measure, with every pair and the full
+# count of class 0 probes.
 TOP_TESTS ?= \
 	test_drain \
 	test_latency \
@@ -118,6 +120,7 @@ TOP_TESTS ?= \
 	test_residence:4 \
 	test_marking:4 \
 	test_marking_load:4 \
+	test_marking_targets:4 \
 	test_soak:4 \
 	test_smoke:4 \
 	test_errors:4 \
@@ -155,6 +158,7 @@ MEASURE_TESTS ?= \
 	test_plane_set \
 	test_residence \
 	test_marking_load \
+	test_marking_targets \
 	test_planes:8x2 \
 	test_planes:4x4 \
 	test_planes_gang:8x2

@@ -122,22 +122,29 @@ async def test_byte_shares_large(dut):
     await byte_shares(dut, 707, LARGE_QUANTA)
 
 
-@cocotb.test()
-async def test_class0_bound(dut):
-    env = FabricEnv(dut, seed=702, mode=MODE_FOUR, region_sizes=FOUR_REGIONS,
-                    credit_delay=CREDIT_DELAY, cycle_limit=200000)
-    await env.start()
-    monitor = LatencyMonitor(env)
+def prepared(packets, prepare):
+    for packet in packets:
+        if prepare is not None:
+            prepare(packet)
+        yield packet
+
+
+async def class0_probes(env, monitor, rng, prepare=None):
+    """Probe every output with class 0 while classes 1 to 3 load it, and check the bound.
+
+    prepare, when given, sees every packet of the load and every probe
+    before it is offered. Returns the probes as (packet, output) and their
+    delays in core cycles.
+    """
     ports = env.num_ports
-    rng = random.Random(702)
     everyone = list(range(ports))
     probes = knob("MCQ_PROBES", 300)
 
     # Load every output from every input with classes 1 to 3
     start = env.cycle
     for src in everyone:
-        env.attach(src, stream(env, env.rng, src, everyone, "random", load=1.0, start=start,
-                               classes=[1, 2, 3]))
+        env.attach(src, prepared(stream(env, env.rng, src, everyone, "random", load=1.0,
+                                        start=start, classes=[1, 2, 3]), prepare))
     await env.cycles(knob("MCQ_PROBE_WARMUP", 500))
 
     # Probe each output with one class 0 packet at a time from a random input
@@ -153,6 +160,8 @@ async def test_class0_bound(dut):
             if packet is None and len(sent) < probes:
                 packet = env.new_packet(rng.randrange(ports), 1 << out, 0,
                                         rng.randrange(32, 321, 4), arrival=env.cycle)
+                if prepare is not None:
+                    prepare(packet)
                 send_first(env, packet)
                 waiting[out] = packet
                 sent.append((packet, out))
@@ -179,6 +188,16 @@ async def test_class0_bound(dut):
             env.error(f"class 0 probe {packet.ident} from input {packet.src} to output {out} "
                       f"took {delay:.1f} core cycles, limit {CLASS0_LIMIT}")
     env.log.info("class 0: %s (limit %d)", summary(delays), CLASS0_LIMIT)
+    return sent, delays
+
+
+@cocotb.test()
+async def test_class0_bound(dut):
+    env = FabricEnv(dut, seed=702, mode=MODE_FOUR, region_sizes=FOUR_REGIONS,
+                    credit_delay=CREDIT_DELAY, cycle_limit=200000)
+    await env.start()
+    monitor = LatencyMonitor(env)
+    await class0_probes(env, monitor, random.Random(702))
     monitor.stop()
     env.finish()
 

@@ -20,8 +20,11 @@ def shifts(ports, rounds):
     return [(index * ports) // rounds for index in range(rounds)]
 
 
-async def permutation_rounds(env, monitor, rounds):
-    """One 10-word packet from every input per round, each round a permutation."""
+async def permutation_rounds(env, monitor, rounds, prepare=None):
+    """One 10-word packet from every input per round, each round a permutation.
+
+    prepare, when given, sees every packet before it is offered.
+    """
     ports = env.num_ports
     samples = []
     offsets = shifts(ports, rounds)
@@ -29,6 +32,8 @@ async def permutation_rounds(env, monitor, rounds):
         packets = []
         for src in range(ports):
             packet = env.new_packet(src, 1 << ((src + shift) % ports), 0, MAX_BYTES)
+            if prepare is not None:
+                prepare(packet)
             env.offer(packet)
             packets.append(packet)
 
