@@ -18,6 +18,7 @@ TIME_MASK = (1 << D["TIME_W"]) - 1
 RES_LSB = D["HDR_RES_LSB"]
 RES_W = D["HDR_RES_W"]
 SATURATED = D["RES_SATURATED"]
+TICK_PERIOD = 1 << D["AGE_BIT"]
 LANE_MASK = (1 << LANE_W) - 1
 
 CLEAN = "clean"
@@ -135,6 +136,15 @@ def residence_value(word, command_time):
     if (word >> AGED_BIT) & 1 or value >= 1 << RES_W:
         return SATURATED
     return value
+
+
+def age_tick_due(time):
+    """Whether the age tick pulses at a count of core cycles from the core reset.
+
+    The tick comes in the cycle after each toggle of the time base bit, so never in the
+    first tick period, whose bit has not toggled since the reset.
+    """
+    return time > TICK_PERIOD and time % TICK_PERIOD == 1
 
 
 def stamp_residence(data, value):

@@ -6,9 +6,10 @@ from cocotb.triggers import FallingEdge, Timer
 
 from colread_model import (CODE_EXAMPLES, CORRECTED, DATA_POSITIONS, ERROR_BIT, GANG_LANES,
                            LANE_CODE_W, LANE_MASK, LANE_W, LANES, PARITY_BIT, SATURATED,
-                           STAMP_LSB, TIME_MASK, UNCORRECTABLE, AGED_BIT, ColreadModel,
-                           GangPacket, Packet, Word, check_bit, data_bit, header, lane_check,
-                           lane_decode, lane_encode, residence_value, word_decode)
+                           STAMP_LSB, TICK_PERIOD, TIME_MASK, UNCORRECTABLE, AGED_BIT,
+                           ColreadModel, GangPacket, Packet, Word, age_tick_due, check_bit,
+                           data_bit, header, lane_check, lane_decode, lane_encode,
+                           residence_value, word_decode)
 from unit_bench import CORE_PERIOD_PS, Bench, CheckError, get
 from unit_defs import D
 
@@ -69,6 +70,7 @@ class ColreadBench(Bench):
         self.residence_values = []
         self.header_stamps = []
         self.latency = {}
+        self.age_ticks = []
 
     # Keep running after many errors, so that a failed test still drains its reads and the
     # read checker sees no command left without its data when the next test starts
@@ -373,6 +375,26 @@ class ColreadBench(Bench):
         # Residence times, one per first word
         if get(dut.m_evt_res_valid):
             self.check_residence(get(dut.m_evt_res_time))
+
+        # Check the age tick, due only in the cycle after a toggle of the time base bit
+        tick = get(dut.m_age_tick)
+        if tick:
+            self.age_ticks.append(self.count)
+        if tick != int(age_tick_due(self.count)):
+            self.error(f"m_age_tick {tick} at count {self.count} from the core reset")
+
+    # Load the time base and the checker's copy of it while the reader is idle
+    # Counting to a toggle of the age bit takes 2^22 core cycles, far too long for a run, so
+    # the count is loaded shortly before one. The target must have the age bit of the count it
+    # replaces, because the reader keeps the bit's last value to find the toggle.
+    def load_time(self, target):
+        if (target >> D["AGE_BIT"]) & 1 != (self.count >> D["AGE_BIT"]) & 1:
+            raise CheckError(f"stimulus: time base load of {target:#x} moves the age bit")
+        self.expect_settled(f"before the time base load of {target:#x}")
+        self.dut.now_reg.value = target
+        self.dut.u_mcq_colread_check.time_reg.value = target
+        self.log.info("time base loaded with %#x at cycle %d", target, self.cycle)
+        self.count = target
 
     # Match a residence time against the command count and the stamp as read
     def check_residence(self, time):
@@ -1189,4 +1211,35 @@ async def test_gang_residence_stamp(dut):
         bench.log.info("gang lane %d: %d headers stamped", lane, stamped)
         if (stamped == 0) != (lane != 0):
             bench.error(f"gang lane {lane}: {stamped} headers stamped")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_age_tick(dut):
+    """The age tick pulses once after each toggle of the time base bit, never after a reset."""
+    bench = await start_bench(dut, 20, 20000, ready_level=0.8)
+    rng = bench.rng
+
+    def traffic(label, count):
+        for number in range(count):
+            bench.send(random_packet(rng, bench.ports, name=f"{label} {number}"))
+
+    # Send traffic from the first cycle after the reset
+    traffic("after reset", 20)
+    await bench.run("traffic from the first cycle after the reset")
+
+    # Send traffic across a rising and a falling toggle of the age bit
+    for toggle in (TICK_PERIOD, 2 * TICK_PERIOD):
+        bench.load_time(toggle - 40)
+        traffic(f"across {toggle:#x}", 30)
+        await bench.run(f"traffic across the toggle at {toggle:#x}")
+
+    # Reset the core alone, which restarts the time base at zero
+    await bench.core_reset()
+    traffic("after core reset", 20)
+    await bench.run("traffic from the first cycle after the core reset")
+    expected = [TICK_PERIOD + 1, 2 * TICK_PERIOD + 1]
+    bench.log.info("age ticks at counts %s, expected %s", bench.age_ticks, expected)
+    if bench.age_ticks != expected:
+        bench.error(f"age ticks at counts {bench.age_ticks}, expected {expected}")
     bench.finish()
