@@ -291,9 +291,75 @@ Mutants
 -------
 
 *Mutants* in *Memmingen-CICQ verification* describes the draws and the
-equivalence proofs. Each row of the gang draw (m38 to m47) was run alone or
-beside one other with ``mutate.py run``, on the loaded 8-core machine, after
-the unmutated 8-port model was built:
+equivalence proofs. The table has 54 rows. Of them, 42 are killed, 10 are
+proved equivalent and 2 are waived, and none survived, but the rows come
+from two runs on different RTL, as below.
+
+The residence draw (m56 to m62) was run with ``python3 dv/mutants/mutate.py
+run --jobs 2 --proof-jobs 2`` and the row ids, the command behind ``make
+mutants`` for those rows only. It ran on the RTL of commit 48a68ff, except
+that ``rtl/include/mcq_defs.vh`` was that of f71837e. That file adds the
+congestion marking macros and also moves ``MCQ_REG_STAT_LAST`` from 0xC4 to
+0xC8, which ``mcq_stats`` reads as the last mapped field of a port's
+statistics, so the statistics unit is not quite that of 48a68ff. In the first
+run m59, m60 and m61 were killed and the other four survived their tests.
+The second run had the three eqy configs and ``test_age_tick``, and the row
+of m62 named that test. The 8-core machine was shared with other jobs at a
+load average above 20, which the times below include.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 32 12 32 16
+
+   * - Row
+     - Line
+     - Result
+     - Test or proof
+     - Time
+   * - m56
+     - ``mcq_column.v`` reset of the age tick copy
+     - Equivalent
+     - ``eqy/m56.eqy``
+     - 286 s
+   * - m57
+     - ``mcq_top.v`` lane select of a port
+     - Equivalent
+     - ``eqy/m57.eqy``
+     - 160 s
+   * - m58
+     - ``mcq_ingress_core.v`` reset of the kept stamped flag
+     - Equivalent
+     - ``eqy/m58.eqy``
+     - 132 s
+   * - m59
+     - ``mcq_ingress.v`` FIFO data into the core
+     - Killed
+     - ``test_min_to_one`` at 4 ports
+     - 21 s
+   * - m60
+     - ``mcq_xpoint_guard.v`` count of held packets
+     - Killed
+     - ``xp_age_guard``
+     - 8 s
+   * - m61
+     - ``mcq_xpoint_guard.v`` count at the tick before last
+     - Killed
+     - ``xp_age_guard``
+     - 13 s
+   * - m62
+     - ``mcq_colread.v`` reset of the age tick
+     - Killed
+     - ``test_age_tick`` (column reader bench)
+     - 8 s
+
+The other 47 rows were last run together on the RTL of 9adf3c1, as below,
+and have not been run on the residence RTL. Rows m23, m37, m42, m46 and m54
+lie in lines that residence stamping moved, and their recorded lines were
+moved with them. The 54 rows have not run together in one ``make mutants``.
+
+Each row of the gang draw (m38 to m47) was run alone or beside one other
+with ``mutate.py run``, on the loaded 8-core machine, after the unmutated
+8-port model was built:
 
 .. list-table::
    :header-rows: 1
@@ -1081,6 +1147,19 @@ held 2, 4 and 1 link cycles, in the second lanes 0 and 2 are held 4 and 3 link
 cycles, and in the third 0 to 4 link cycles are drawn per lane and packet.
 Every packet is compared word for word after reassembly from the four lanes,
 and the statistics once at the end.
+
+All three tests passed in ``make gate NUM_CORES=2`` on the RTL of commit
+48a68ff, except that ``rtl/include/mcq_defs.vh`` was that of f71837e, which
+adds the congestion marking macros and moves ``MCQ_REG_STAT_LAST`` to 0xC8
+(*Mutants* above). The netlist has residence stamping, the plane check and
+source stamping, all three off as after reset, because no test of ``make
+gate`` turns them on. Every control output was known after reset, 16 of 16
+smoke packets and 36 of 36 gang packets agreed with the model, and each test
+read 136 counters and 4 residence times with none wrong. The run took 16
+minutes 37 seconds of wall time on the shared 8-core machine beside the
+mutant runs: 7 minutes 45 seconds to synthesize the 11 units one at a time,
+42 s to compile and 490 s to simulate (34 s, 138 s and 289 s for the three
+tests).
 
 All three tests passed in ``make -j3 gate`` on commit 9adf3c1, with the plane
 check and source stamping in the netlist (both off, as after reset), in 429

@@ -1965,6 +1965,13 @@ example, ``make -C dv/unit ingress``.
        with young stamps. The field of every stamped header and every
        ``MAX_RES`` event are checked against the bench's model, and only
        lane 0 of an output gang may write the field
+   * - Column reader, ``test_age_tick``, and the age tick in every column
+       reader test
+     - Traffic from the first cycle after the reset, then the time base
+       loaded 40 core cycles before a rising and a falling toggle of bit 22
+       with traffic across each, then a core reset alone and traffic again.
+       ``m_age_tick`` must pulse exactly in the cycle after each toggle and
+       in no other cycle, the first after each reset included
    * - Register block, ``test_residence_commit``
      - ``STAMP_CTRL`` bit 1 is a shadow that only a ``GLOBAL_COMMIT`` with
        go makes active, with bit 0 beside it
@@ -2244,10 +2251,10 @@ build with a gang beside four ports.
 Draws
 ~~~~~
 
-The table has 40 rows. Rows m15, m17, m18, m21, m12, m04 and m07 left it
-because their lines are gone (m04 and m07 were crosspoint lines rewritten for
-port ganging). m31 to m35 were drawn in the statistics and drain units, and
-m36 and m37 in the crosspoint. The recorded lines of m22 and m24 follow their
+The table had 40 rows after the gang draw. Rows m15, m17, m18, m21, m12, m04
+and m07 left it because their lines are gone (m04 and m07 were crosspoint
+lines rewritten for port ganging). m31 to m35 were drawn in the statistics
+and drain units, and m36 and m37 in the crosspoint. The recorded lines of m22 and m24 follow their
 ingress lines, which moved, and those of m35, m43 and m47 follow their lines
 in ``mcq_contain`` and ``mcq_top``.
 
@@ -2305,21 +2312,72 @@ with the gang block vector. m49 changes the reset value of the gang
 acknowledge register, whose first cycle after reset no one reads, and is
 proved equivalent (``dv/mutants/eqy/m49.eqy``).
 
+Residence stamping was drawn on in the same way, over the same units:
+
+.. code-block:: sh
+
+   python3 dv/mutants/mutate.py draw --since 9adf3c1 --total 10 --seed 7 \
+     --units common ingress xpoint osched colread credit cfg top contain stats
+
+The script found 181 changed code lines in the top, 144 in the ingress, 86
+in the crosspoint (with ``mcq_xpoint_guard``), 34 in the column reader, 26
+in the register block and none in the statistics unit, which residence
+stamping left as it was. It shared the ten rows out as 3 to the top, 3 to
+the ingress, 2 to the crosspoint and 1 each to the column reader and the
+register block, and drew 7 (m56 to m62), four of them in control logic. Most changed lines of the top, the ingress and the register block are
+port connections, declarations and field copies that no operator changes.
+The top had one line of each kind to offer, the ingress one line outside
+control logic and the register block none, so one control row of the top,
+one other row of the ingress and the register block's row were not drawn.
+The table now has 54 rows, 29 of them in control logic.
+
+Three of the seven change a reset value. m56 resets the column's copy of
+the age tick to one, and m58 the stamped flag that the ingress keeps for the
+words after the first, and both are proved equivalent. m62 resets the
+column reader's own age tick to one. The guards see that tick in the second
+cycle after a core reset, and it would count only a packet whose first word
+was accepted in the first cycle, which the reset row-bus stages of the
+ingress rule out at the top. ``test_age_tick`` of the column reader bench
+kills it at the reader's port. m57 widens the lane select of a port to three
+bits, of which the port takes two, and is proved equivalent.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-Six rows have an eqy config in ``dv/mutants/eqy/``: m24, m33, m34, m39, m42
-and m44. The m24 proof compares the row-bus fields qualified by their valid
-bit and ties the gang ports to port mode, and the m33 and m34 proofs compare
-every output and register of ``mcq_stats``. The m39 proof carries the beat
-count from reset with PDR. The m42 proof reads the crosspoints, the scheduler
-and the egress FIFO as black boxes, because the mutated row only reaches an
-input that the column reader leaves unread. The m44 proof leaves out the
-discard's last flag, which every crosspoint leaves unread.
+Ten rows have an eqy config in ``dv/mutants/eqy/``: m24, m33, m34, m39,
+m42, m44, m49, m56, m57 and m58. The m24 proof compares the row-bus fields
+qualified by their valid bit and ties the gang ports to port mode, and the
+m33 and m34 proofs compare every output and register of ``mcq_stats``. The
+m39 proof carries the beat count from reset with PDR. The m42 proof reads
+the crosspoints, the scheduler and the egress FIFO as black boxes, because
+the mutated row only reaches an input that the column reader leaves unread.
+The m44 proof leaves out the discard's last flag, which every crosspoint
+leaves unread. The m58 proof is the m24 proof with the path of the stamped
+flag left unmatched in place of the packet words.
+
+eqy compares no input of a black box, so a mutant whose effect can only
+reach such an input needs that input turned into an output with ``expose
+-evert``. The m57 proof reads every unit below the top as a black box and
+keeps the lane inputs of the four ``mcq_port`` instances as outputs of the
+top. The m56 proof reads a 4-port column with its crosspoints whole and
+their RAMs, the scheduler and the column reader as black boxes. It keeps the
+read data into the column reader, which carries the aged bit, and leaves the
+tick copy and the guard counts unmatched, so that PDR carries them from
+reset into the aged-bit registers. The sat strategy alone fails there.
+
+Each of the m56, m57 and m58 configs fails on a copy with a real fault on
+the same path: m56 on a column whose tick copy is inverted (the aged-bit
+registers of all four crosspoints differ), m57 on a top that ties every lane
+input to zero (ports 1 to 3 differ), and m58 on an ingress that inverts the
+kept flag onto the row bus.
 
 The m42 proof takes the column as one partition. Split at every matched net,
 it gave about 4,400 partitions, one Yosys process each, and ran past the 900 s
 proof limit in one CI run on a loaded machine. As one partition it took 111 s
 (``python3 dv/mutants/mutate.py prove m42`` on a machine with a load of 13),
 and the same config fails on a copy whose column drives one bit of its
-row-empty output low.
+row-empty output low. A collected partition can miss a difference between
+outputs that are constants in both designs, though. A 2-bit output tied to 3
+in one design and to 0 in the other passed as one collected partition, so
+the m56, m57 and m58 configs are split at their matched nets, and the m42
+config has not been checked against a fault of that kind.

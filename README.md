@@ -218,11 +218,11 @@ results* gives the runs and the tables behind each row below.
 | Column proofs at 4 ports: order, exactly once, cut-through, egress gap, progress | bounded to depths 21, 14, 15, 30 and 40, every cover reached by step 20 | aa415d0 | `make formal` |
 | Crosspoint and scheduler alone | proved by k-induction, the scheduler's progress as an induction step with a base case to depth 22 | aa415d0 | `make formal` |
 | Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | aa415d0 | `make formal` |
-| Mutants, 47 rows | 38 killed, 7 proved equivalent, 2 waived, none survived | 9adf3c1 | `make mutants` |
+| Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | m56 to m62 on the RTL of 48a68ff with the include file of f71837e, the other 47 on 9adf3c1 | `make mutants` (m56 to m62 through `mutate.py run`) |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
 | Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 285 ps in the scheduler, the least | 9adf3c1 | `make synth` |
 | Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
-| Synthesized 4-port netlist in Icarus Verilog | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets and 136 counters as the model expects | 9adf3c1 | `make gate` |
+| Synthesized 4-port netlist in Icarus Verilog, with residence stamping off | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets, 136 counters and 4 residence times as the model expects | RTL of 48a68ff with the include file of f71837e | `make gate` |
 | Murphi models of the credit protocol and the column pipeline | no violation in 2,867,696, 414,119 and 231,986 states | scheduler rules before the column copied the timeout limit | `make model` |
 | CI on a clean clone, 8 cores | passed in 21 minutes 22 seconds | f8e7510 | `.ci/run` |
 
@@ -244,8 +244,8 @@ reading. The last column names the section that gives the detail.
 | A probe whose outcome at a gang switch is free, and a split racing it, are checked only by `test_gang_commit_under_load` | `test_gang_commit_no_stranded` sends only probes whose outcome is fixed | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | The testbench's gang teardown does not follow a member row commit that was pending before the gang formed, nor one written through the timed bus of `test_gang_contain` | It records only commits written while the row is a member, through the shared register write; `test_gang_split` sets its adapters itself | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | Congestion marking is not built, and its header bit is reserved | It is the next item of the work, planned on the 128-bit header and the column reader's rewrite stage | *Fabric header* in *Memmingen-CICQ interface* |
-| Residence stamping has not been through `make synth` of the whole design, `make pnr` or `make gate`; only the crosspoint and the column reader were synthesized at 32 ports | It was merged after the synthesis of the plane RTL, and its layouts wait for the ingress, column reader and statistics layouts of that RTL | *Synthesis and timing* in *Memmingen-CICQ results* |
-| Residence stamping has no mutant rows in the table yet | Its draw and the equivalence proofs of its reset-value rows were not finished in time for this landing | *Mutants* in *Memmingen-CICQ results* |
+| Residence stamping has not been through `make synth` of the whole design or `make pnr`, only the crosspoint and the column reader were synthesized at 32 ports, and `make gate` runs it with the enable off | It was merged after the synthesis of the plane RTL, its layouts wait for the ingress, column reader and statistics layouts of that RTL, and no gate-level test turns the enable on | *Synthesis and timing* and *Gate-level check* in *Memmingen-CICQ results* |
+| The 47 mutant rows drawn before residence stamping have not been run on its RTL, and the 54 rows have not run together in one `make mutants` | Only the seven rows of the residence draw were run on that RTL | *Mutants* in *Memmingen-CICQ results* |
 | No top-level test commits the residence enable under traffic at an input gang | `test_residence_commit_mid_traffic` runs at 4 ports, and only the ingress bench commits it under gang traffic | *Residence tests* in *Memmingen-CICQ verification* |
 | The plane suite adds about 10 minutes of test time to `make test`, and uniform load on 2 planes runs under `make measure` only | The reorder makes short windows noisy, so the throughput tests need long ones | *Plane tests* in *Memmingen-CICQ verification* |
 | The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
