@@ -712,7 +712,6 @@ module mcq_xpoint (
       .class_used   (class_used),
       .write_valid  (word_write),
       .write_class  (write_class),
-      .s_cmd_class  (s_cmd_class),
       .cmd_class    (cmd_class_reg),
       .decide       (mark_decide),
       .marked       (rd_marked)

@@ -51,8 +51,10 @@ register address, stride and field.
 
 Every feature of the requirements is in the RTL, wired into `mcq_top` and run
 by top-level tests against the reference model, and no known data corruption
-or hang is open for ports that are not ganged. Port ganging, the first item of
-the later work, is built and tested as the features table gives. The known
+or hang is open for ports that are not ganged. Of the later work, port
+ganging, plane spraying, residence stamping and congestion marking are built
+and tested as the features table gives, and dynamic shared thresholds are not
+built. The known
 issues at the end list each check that is weaker than asked for and each
 target that is missed or measured only in part, with its reason.
 
@@ -102,6 +104,7 @@ concern port ganging. None of them is a known data corruption or hang.
 | Port ganging: four aligned ports as one 400 Gb/s port, with lanes, pads, lane errors, per-lane egress credit, the two-step gang commit, gang drains and statistics at the leader | Built and tested at 8 ports (one gang and four ports, and two gangs) in nine top-level modules and the unit benches, at 4 ports in `test_gang_smoke`, and at 32 ports (four gangs and sixteen ports, and eight gangs) in the traffic set, multicast, throughput and latency tests. Bounded proofs at 4 ports, two of them also by induction. Meets both clocks in `make synth` at 32 ports. Every leaf unit laid out at 4 ports in `make pnr` |
 | Plane spraying, the switch's part: the 128-bit fabric header, `PLANE_ID` with the plane check as a header rule 2 case and its `IN_PLANE` counter, and source stamping in the column reader (`STAMP_CTRL`), all off after reset | Built and tested at 4 and 8 ports (`test_plane_check`), at 32 ports with the traffic set and the cut-through pairs (`test_plane_set`), and end to end on 2 planes of 8 ports and 4 planes of 4 ports with spraying and reorder in the adapter model (`test_planes`, `test_planes_faults`), and with group 1 ganged on both planes of 8 ports beside four ports (`test_planes_gang`) |
 | Residence stamping: a 24-bit core time base and arrival stamp, a per-packet stamped flag decided at the ingress header check (`STAMP_CTRL` bit 1), an age guard in every crosspoint, and the residence written into header bits [103:88] by the column reader, saturating at 0xFFFF as `MAX_RES` now does, off after reset | Built and tested in the ingress, crosspoint and column reader benches, in a bench of one crosspoint and one column reader held past 2^24 core cycles, and at the top at 4, 8 and 32 ports (`test_residence`), with the port-to-port bound checked on every stamped packet |
+| Congestion marking: `COL_MARK` per output with an enable and a threshold per class in sixteenths of the class's region, decided by the crosspoint at the read command of a packet's first word (16 held words against the threshold times the region size), header bit 85 set by the column reader and never cleared, `OUT_CONGESTED` per output, off after reset | Built and tested in the crosspoint, column reader, register block and statistics benches, and at the top at 4 and 8 ports with exact marks behind held outputs (`test_marking`), under load, incast, commits and at gangs (`test_marking_load`), and with the latency targets (`test_marking_targets`); uniform load and the latency targets also at 32 ports under `make measure` |
 
 The port count is set per build by the define `MCQ_NUM_PORTS` (32 by default,
 4 for the small build, 8 for most gang tests).
@@ -245,7 +248,10 @@ reading. The last column names the section that gives the detail.
 | Three gang tests take part of their expected outcome from the design | The specification does not fix the cycle at which a header or command meets the new gang state | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | A probe whose outcome at a gang switch is free, and a split racing it, are checked only by `test_gang_commit_under_load` | `test_gang_commit_no_stranded` sends only probes whose outcome is fixed | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | The testbench's gang teardown does not follow a member row commit that was pending before the gang formed, nor one written through the timed bus of `test_gang_contain` | It records only commits written while the row is a member, through the shared register write; `test_gang_split` sets its adapters itself | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
-| Congestion marking is not built, and its header bit is reserved | It is the next item of the work, planned on the 128-bit header and the column reader's rewrite stage | *Fabric header* in *Memmingen-CICQ interface* |
+| Dynamic shared thresholds, the last item of the later work, are not built | Only the Murphi model of their admission rule in the credit protocol is written, and it runs in `make model` | *Protocol models* in *Memmingen-CICQ architecture* |
+| The top-level marking tests place each decision with one core cycle of margin, so a window off by one cycle at either edge would pass them | The pops and compares are timed from the ports across the clock crossing, and only the crosspoint bench checks the compare to the cycle | *Marking tests* in *Memmingen-CICQ verification* |
+| No test marks a packet after a row drain clears a stopped crosspoint, or with a filler word, a discard or a refused packet in its held words under load, and the marks of classes 1 to 3 at thresholds 1 to 16 under full load are not checked in `test_marking_class0_bound` | The held-fill tests cover the rule with complete packets only, and the load tests need residence stamping on to place each compare | *Marking tests* in *Memmingen-CICQ verification* |
+| Congestion marking has no mutant rows, and `make pnr` has not been run on the crosspoint, the column reader, the register block or the statistics unit with it | Its draw waits for the next mutant landing, and the layouts are run one unit at a time | *Mutants* and *Place and route* in *Memmingen-CICQ results* |
 | Residence stamping has not been through `make synth` of the whole design or `make pnr`, only the crosspoint and the column reader were synthesized at 32 ports, and `make gate` runs it with the enable off | It was merged after the synthesis of the plane RTL, its layouts wait for the ingress, column reader and statistics layouts of that RTL, and no gate-level test turns the enable on | *Synthesis and timing* and *Gate-level check* in *Memmingen-CICQ results* |
 | The 47 mutant rows drawn before residence stamping have not been run on its RTL, and the 54 rows have not run together in one `make mutants` | Only the seven rows of the residence draw were run on that RTL | *Mutants* in *Memmingen-CICQ results* |
 | No top-level test commits the residence enable under traffic at an input gang | `test_residence_commit_mid_traffic` runs at 4 ports, and only the ingress bench commits it under gang traffic | *Residence tests* in *Memmingen-CICQ verification* |
@@ -270,6 +276,7 @@ reading. The last column names the section that gives the detail.
 | In four-class mode a count whose healing word is lost as well can take up to 128 link cycles to arrive | This is the known limit of the specification, which the credit-loss tests hold | *Word selection* in *Memmingen-CICQ interface* |
 | `test_hol_timeout_commit_zero` cannot place a discard to the cycle, and `test_sideband_rate` does not check the round robin among changed groups | The first sees a discard only as a sideband count, whose delay is bounded but not known to the cycle | *Limits of three directed tests* in *Memmingen-CICQ verification* |
 | `test_drain_end_race` takes the earliest drain end that its reads show | Reads of `DRAIN_STATUS` can disagree by two core cycles | *Limits of three directed tests* in *Memmingen-CICQ verification* |
+| The equivalence proof of mutant m42 takes the column as one collected partition, and a probe of eqy passed such a partition with a 2-bit output tied to different constants in the two designs, so m42 may be counted equivalent without being so | The proof was not checked against a planted fault on its own path, as the proofs of m56 to m58 were | *Equivalence proofs* in *Memmingen-CICQ verification* |
 | Mutants m23 and m14 are waived, the limit of two | m23 could matter only with a link clock faster than the core clock, and eqy could not prove m14 redundant | *Mutants* in *Memmingen-CICQ results* |
 | `make lint` at 32 ports needs about 6 GB for Verilator | Verilator lints the 32-port design whole | The `make lint` row of *Running* |
 | The port count is a build define (`MCQ_NUM_PORTS`) instead of a top-level parameter | Verilator 5.052 cannot compile a parameterized module as a hierarchical block, and the 32-port model does not build in useful time without them | *Sizes and clocks* in *Memmingen-CICQ architecture* |
