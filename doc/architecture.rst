@@ -1277,17 +1277,21 @@ same one from which the residence is counted.
 
    * - Cycle
      - Step
+   * - Every cycle
+     - Each class's limit ``ceil(T Z / 16)`` is built from its threshold T
+       and region size Z by five shifted adds and a rounding add, and
+       registered (9 bits a class). A disabled column loads all ones, which
+       no count reaches. The settings change only at a commit or a row
+       apply, so the limits are ready long before any command needs them
    * - X
-     - The command's class selects k from the column's copy and Z from the
-       row's region sizes. k Z is built from five shifted adds of Z,
-       rounded up to whole words (``ceil(kZ / 16)``) and registered as the
-       9-bit mark limit. A disabled column loads all ones, which no count
-       reaches
+     - The crosspoint registers whether a word was written in this cycle and
+       its class
    * - X + 1
-     - The command is applied and the RAM is read. The registered count of
-       the class is compared with the limit, gated by the first flag of the
-       command and the crosspoint's leader role, and the result is
-       registered as the mark flag
+     - The command is applied and the RAM is read. The registered command
+       class selects its count and its limit, the count is compared with the
+       limit, plus one word when a word of that class was written in X,
+       gated by the first flag of the command and the crosspoint's leader
+       role, and the result is registered as the mark flag
    * - X + 2
      - The read data leaves with side bit 28 from the mark flag
    * - X + 5
@@ -1300,13 +1304,17 @@ same one from which the residence is counted.
 The count that the compare sees in X + 1 already has the free of the
 previous command (applied in X) removed, which the rule requires, but it
 also holds a word of the class written in X, which the rule leaves out. The
-limit is therefore raised by one word in X when such a write happens, so the
-compare gives exactly 16 H >= k Z with H as of cycle X.
+compare therefore needs one word more when such a write happened, so it
+gives exactly 16 H >= T Z with H as of cycle X.
 
-The multiply runs from the command bus, which is registered in the
-scheduler, and the compare from two local registers, so neither stage
-limits the 450 MHz core clock. Each crosspoint adds 10 flops (the 9-bit
-limit and the mark flag), 10,240 at 32 ports.
+The first build selected T and Z by the command's class in X and multiplied
+them in the same cycle. ``make synth`` at 32 ports timed that path at -374 ps
+in the column, because the command class of a gang member comes from the
+leader column through a multiplexer that drives all 32 crosspoints. Keeping
+a limit per class takes the command's class off the multiply, so it only
+selects a register in X + 1 from the crosspoint's own command register.
+Each crosspoint adds 40 flops (four 9-bit limits, the written flag and class
+of X, and the mark flag), 40,960 at 32 ports.
 
 Settings
 ~~~~~~~~
