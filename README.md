@@ -207,6 +207,8 @@ runs* in *Memmingen-CICQ results*).
 | Residence stamping on, unloaded, every one of the 1,024 pairs at 32 ports, cut-through | port-to-port time less the offset less the residence between zero and the egress wait plus 2 link cycles, and at most 30 core cycles of latency | 1,024 of 1,024 stamped within the bound (0.74 to 2.04 core cycles above the offset), worst latency 26.5 core cycles, `MAX_RES` equal to the model | `test_residence_unloaded_pairs` | `make test` | aa415d0 |
 | Residence stamping on, two outputs held for 66,816 core cycles at 4 ports | the later packets of the held queue read 0xFFFF, and `MAX_RES` saturates | 21 packets saturated, 445 stamped within the bound, `MAX_RES` 0xFFFF on both outputs | `test_residence_held_egress` | `make test` | aa415d0 |
 | A crosspoint and a column reader holding a packet for 2^24 + 20,000 core cycles | 0xFFFF in the header and in the residence event, the packets behind it exact | 0xFFFF, and exact residences behind it | `test_residence` bench | `make test` | aa415d0 |
+| Congestion marking under uniform random unicast and multicast at 95% load, four classes, mixed thresholds and column modes, residence stamping on, every copy placed in time | every copy certainly at or above its threshold marked and every one certainly below not, `OUT_CONGESTED` equal to the marked copies | 43,637 certainly marked and 63,451 certainly not, all as the rule gives, 259 uncertain (0.2%), `OUT_CONGESTED` equal on every output | `test_uniform_marks` | `make measure` (this module only) | RTL of 6847dc8 |
+| Incast of eight inputs into one output at full load, 8 ports, marking on | certain copies as above, the marked share of each input reported | 199 certainly marked and 263 certainly not, all as the rule gives, 2 uncertain, marked share 36% to 50% by input | `test_incast_marks` | `make test` | RTL of 6847dc8 |
 | Congestion marking on at every output with threshold 0 for every class, unloaded cut-through latency at threshold 1, every one of the 1,024 pairs, 10-word packets | at most 30 core cycles, every packet marked | worst 25.3, mean 25.3 core cycles (1,024 pairs), 1,024 of 1,024 copies marked | `test_marking_cut_through_pairs` | `make measure` (this module only) | e40701c |
 | Congestion marking on at every output with mixed thresholds, class 0 probes while classes 1 to 3 load every output from every input at full load, egress ready | at most 52 core cycles | worst 49.5, mean 37.3 core cycles over 1,000 probes, 363 probes marked as predicted, 4,205 of 10,399 copies of classes 1 to 3 marked | `test_marking_class0_bound` | `make measure` (this module only) | e40701c |
 
