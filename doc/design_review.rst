@@ -669,7 +669,7 @@ Rows 54 to 56 came from a review of the congestion marking RTL against the
 specification, by a reader who had no part in either, working cases through
 the crosspoint, the column reader, the register block and the gang paths.
 No functional fault was found in the RTL. The specification was changed for
-rows 54 and 55.
+rows 54 and 55, and the RTL for row 56.
 
 .. list-table::
    :header-rows: 1
@@ -703,10 +703,16 @@ rows 54 and 55.
        (``xp_gang_stopped_clear``) with marking off
    * - 56
      - The threshold product is built from the command's class by five
-       shifted adds and a rounding add in the cycle before the read, and was
-       estimated at 1.3 to 3.6 ns against a 2.22 ns period.
-     - Timing risk
-     - None needed: ``make synth`` at 32 ports gives the crosspoint 630 ps
-       of core setup slack at the slow corner, and its worst path is the
-       existing region path, not the mark.
-     - ``make synth``
+       shifted adds and a rounding add in the cycle before the read. The
+       command class of a gang member's column comes from the leader column
+       through a multiplexer that drives all 32 crosspoints, and the review
+       estimated the path at 1.3 to 3.6 ns against a 2.22 ns period.
+     - Timing miss
+     - ``make synth`` at 32 ports confirmed it: -374 ps in the column and
+       -94 ps at the top. Each crosspoint now keeps one registered limit per
+       class, built from the settings alone, and the command's class only
+       selects one from the crosspoint's own command register. The column
+       then has 373 ps and the crosspoint 764 ps.
+     - ``make synth``, the crosspoint bench (``xp_mark_boundary``,
+       ``xp_mark_setting_change``), ``test_marking_load``
+       (``test_commit_mid_traffic``)

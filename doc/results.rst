@@ -467,13 +467,29 @@ the crosspoint at the fast corner, and the least crossing slack 1,134 ps in
 the ingress. The whole design has 13,950,763 cells, 1,910,575 flops and 6,144
 macros in 3,539,472 um2.
 
-The residence stamping RTL has not been through a whole run. A partial run,
-``make synth TIMED_UNITS="mcq_xpoint mcq_colread"`` at 32 ports on the RTL of
-commit 78d20c0, which has the crosspoint's age guard and the column reader's
-saturating residence but not the ingress side, gave ``mcq_xpoint`` 942 ps of
-core setup slack (7,733 cells, 698 flops) and ``mcq_colread`` 1,234 ps (29,501
-cells, 8,359 flops). The crosspoint's worst path does not pass through the
-guard.
+A whole run on commit 4b66859, which adds residence stamping and congestion
+marking, took 26 minutes with two jobs beside a layout and a CI run. Every
+unit and the top meet both clocks at both corners with at least a tenth of the
+period as core setup slack: ``mcq_xpoint`` 764 ps (9,122 cells, 738 flops),
+``mcq_osched`` 285 ps, ``mcq_colread`` 1,234 ps (28,823 cells, 8,371 flops),
+``mcq_ingress`` 981 ps (25,461 cells, 6,780 flops), ``mcq_credit`` 1,402 ps,
+``mcq_cfg`` 912 ps (52,599 cells, 11,766 flops), ``mcq_contain`` 1,028 ps,
+``mcq_stats`` 1,101 ps (334,662 cells, 48,914 flops), ``mcq_column`` 373 ps,
+``mcq_port`` 981 ps and ``mcq_top`` 376 ps. The least hold slack is 27 ps in
+the crosspoint at the fast corner, and the least crossing slack 1,113 ps in
+the ingress. The whole design has 16,323,571 cells, 2,061,713 flops and 6,144
+macros in 3,817,690 um2, against 13,950,763 cells and 1,910,575 flops on
+commit 9adf3c1. The crosspoint's age guard accounts for about 100 flops and
+its marking limits for 40, and the four limit multipliers for most of the
+1,433 cells that the crosspoint gained with marking.
+
+The run before it, on commit 6847dc8, built the marking limit from the
+command's class in the cycle before the read. The crosspoint alone had 630 ps,
+but the column failed at -374 ps (288 endpoints) and the top at -94 ps (32
+endpoints), on paths from the gang lane setting through the multiplexer that
+gives a member column its leader's commands, into the multiply of every
+crosspoint. Commit 4b66859 keeps one limit per class instead (*Congestion
+marking* in *Memmingen-CICQ architecture*).
 
 A whole run on commit ed63ca5, which registers the settings that
 ``mcq_cfg`` selects for a gang member and the head-of-line timeout flag of the

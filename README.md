@@ -227,7 +227,7 @@ results* gives the runs and the tables behind each row below.
 | Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | aa415d0 | `make formal` |
 | Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | m56 to m62 on the RTL of 48a68ff with the include file of f71837e, the other 47 on 9adf3c1 | `make mutants` (m56 to m62 through `mutate.py run`) |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
-| Synthesis at 32 ports, ASAP7, slow and fast corners | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 285 ps in the scheduler, the least | 9adf3c1 | `make synth` |
+| Synthesis at 32 ports, ASAP7, slow and fast corners, with residence stamping and congestion marking | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 764 ps in the crosspoint, 285 ps in the scheduler, the least | 4b66859 | `make synth` |
 | Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
 | Synthesized 4-port netlist in Icarus Verilog, with residence stamping off | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets, 136 counters and 4 residence times as the model expects | RTL of 48a68ff with the include file of f71837e | `make gate` |
 | Murphi models of the credit protocol, shared class thresholds and the column pipeline | no violation in 2,867,696, 4,982,735, 414,119 and 231,986 states | 10fb22b | `make model` |
@@ -254,7 +254,7 @@ reading. The last column names the section that gives the detail.
 | The top-level marking tests place each decision with one core cycle of margin, so a window off by one cycle at either edge would pass them | The pops and compares are timed from the ports across the clock crossing, and only the crosspoint bench checks the compare to the cycle | *Marking tests* in *Memmingen-CICQ verification* |
 | No test marks a packet after a row drain clears a stopped crosspoint, or with a filler word, a discard or a refused packet in its held words under load, and the marks of classes 1 to 3 at thresholds 1 to 16 under full load are not checked in `test_marking_class0_bound` | The held-fill tests cover the rule with complete packets only, and the load tests need residence stamping on to place each compare | *Marking tests* in *Memmingen-CICQ verification* |
 | Congestion marking has no mutant rows, and `make pnr` has not been run on the crosspoint, the column reader, the register block or the statistics unit with it | Its draw waits for the next mutant landing, and the layouts are run one unit at a time | *Mutants* and *Place and route* in *Memmingen-CICQ results* |
-| Residence stamping has not been through `make synth` of the whole design or `make pnr`, only the crosspoint and the column reader were synthesized at 32 ports, and `make gate` runs it with the enable off | It was merged after the synthesis of the plane RTL, its layouts wait for the ingress, column reader and statistics layouts of that RTL, and no gate-level test turns the enable on | *Synthesis and timing* and *Gate-level check* in *Memmingen-CICQ results* |
+| Residence stamping has not been through `make pnr` on the crosspoint, the column reader or the register block, and `make gate` runs it with the enable off and has not run on the marking RTL | The layouts run one unit at a time, and no gate-level test turns the enable on | *Place and route* and *Gate-level check* in *Memmingen-CICQ results* |
 | The 47 mutant rows drawn before residence stamping have not been run on its RTL, and the 54 rows have not run together in one `make mutants` | Only the seven rows of the residence draw were run on that RTL | *Mutants* in *Memmingen-CICQ results* |
 | No top-level test commits the residence enable under traffic at an input gang | `test_residence_commit_mid_traffic` runs at 4 ports, and only the ingress bench commits it under gang traffic | *Residence tests* in *Memmingen-CICQ verification* |
 | The plane suite adds about 10 minutes of test time to `make test`, and uniform load on 2 planes runs under `make measure` only | The reorder makes short windows noisy, so the throughput tests need long ones | *Plane tests* in *Memmingen-CICQ verification* |
