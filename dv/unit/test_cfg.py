@@ -968,3 +968,88 @@ async def test_col_mark_gang(dut):
         await gang_switch(bench.gangs.active & ~(1 << group), group)
         await check_marks(bench, model, f"group {group} split")
     bench.finish()
+
+
+# Reset values of the column registers in the register map
+COL_MODE_RESET = 0x0000_0010
+COL_QUANTA_RESET = 0x2828_2828
+COL_MARK_RESET = 0x0000_0000
+RESET_WATCH = 2 * MARK_APPLY_BOUND
+
+
+def column_outputs(mode, quanta, mark):
+    """Active column settings that register words give, as field and width per output."""
+    thresholds = sum(((mark >> (MARK_THR_STRIDE * cls)) & ((1 << MARK_THR_W) - 1))
+                     << (MARK_THR_W * cls) for cls in range(CLASSES))
+    return {
+        "cfg_col_ct_enable": ((mode >> regs.COL_MODE_CT_SHIFT) & 1, 1),
+        "cfg_col_ct_threshold": ((mode & regs.COL_MODE_THR_MASK) >> regs.COL_MODE_THR_SHIFT,
+                                 THR_W),
+        "cfg_col_quanta": (quanta, QUANTA_W),
+        "cfg_col_mark_enable": (int(bool(mark & MARK_ENABLE)), 1),
+        "cfg_col_mark_threshold": (thresholds, MARK_THRS_W),
+    }
+
+
+def wrong_outputs(bench, expected):
+    wrong = []
+    for name, (value, width) in expected.items():
+        seen = get(getattr(bench.dut, name))
+        for port in range(bench.ports):
+            field = (seen >> (port * width)) & ((1 << width) - 1)
+            if field != value:
+                wrong.append(f"{name}[{port}] {field:#x} expected {value:#x}")
+    return wrong
+
+
+async def check_reset_columns(bench, what):
+    """Watch the column outputs for some cycles with no access, then read the shadows back."""
+    expected = column_outputs(COL_MODE_RESET, COL_QUANTA_RESET, COL_MARK_RESET)
+    for cycle in range(RESET_WATCH):
+        wrong = wrong_outputs(bench, expected)
+        if wrong:
+            bench.error(f"{what}, cycle {cycle} after the reset: {len(wrong)} wrong, "
+                        f"first {wrong[:3]}")
+            break
+        await bench.tick()
+    for column in range(bench.ports):
+        for address, value in ((regs.REG_COL_MODE(column), COL_MODE_RESET),
+                               (regs.REG_COL_QUANTA(column), COL_QUANTA_RESET),
+                               (col_mark(column), COL_MARK_RESET)):
+            seen = await bench.read(address)
+            if seen != value:
+                bench.error(f"{what}: {address:#05x} reads {seen:#010x}, expected {value:#010x}")
+    wrong = wrong_outputs(bench, expected)
+    if wrong:
+        bench.error(f"{what}, after the reads: {len(wrong)} wrong, first {wrong[:3]}")
+    bench.log.info("reset columns: %s checked for %d cycles and read back", what, RESET_WATCH)
+
+
+@cocotb.test()
+async def test_col_reset_settings(dut):
+    """A core reset gives every column the reset values of its registers, before any commit."""
+    bench = CfgBench(dut, cocotb.RANDOM_SEED + 30, 20000)
+    await bench.start()
+    await bench.reset()
+    await check_reset_columns(bench, "first reset")
+
+    # Commit every field set, so the next reset has all to clear
+    mode = 1 << regs.COL_MODE_CT_SHIFT | regs.COL_MODE_THR_MASK
+    quanta = 0xFFFF_FFFF
+    mark = MARK_FIELDS
+    for column in range(bench.ports):
+        await bench.write(regs.REG_COL_MODE(column), mode)
+        await bench.write(regs.REG_COL_QUANTA(column), quanta)
+        await bench.write(col_mark(column), mark)
+        if await bench.write(regs.REG_COL_COMMIT, regs.COMMIT_GO | column):
+            bench.error(f"COL_COMMIT of column {column}: pslverr")
+    for _ in range(MARK_APPLY_BOUND + 1):
+        await bench.tick()
+    wrong = wrong_outputs(bench, column_outputs(mode, quanta, mark))
+    if wrong:
+        bench.error(f"every field committed: {len(wrong)} wrong, first {wrong[:3]}")
+    bench.log.info("reset columns: every field committed on %d columns", bench.ports)
+
+    await bench.reset()
+    await check_reset_columns(bench, "reset after the commits")
+    bench.finish()

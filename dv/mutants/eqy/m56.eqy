@@ -24,6 +24,7 @@ read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/common/mcq_secded_dec
 read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/xpoint/mcq_xpoint_class.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/xpoint/mcq_xpoint_age.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/xpoint/mcq_xpoint_guard.v
+read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/xpoint/mcq_xpoint_mark.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/xpoint/mcq_xpoint_push.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/xpoint/mcq_xpoint.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igold/rtl/include gold/rtl/top/mcq_column.v
@@ -41,6 +42,7 @@ read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/common/mcq_secded_dec
 read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/xpoint/mcq_xpoint_class.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/xpoint/mcq_xpoint_age.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/xpoint/mcq_xpoint_guard.v
+read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/xpoint/mcq_xpoint_mark.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/xpoint/mcq_xpoint_push.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/xpoint/mcq_xpoint.v
 read_verilog -DMCQ_NUM_PORTS=4 -Igate/rtl/include gate/rtl/top/mcq_column.v
