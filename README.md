@@ -253,7 +253,7 @@ reading. The last column names the section that gives the detail.
 | Dynamic shared thresholds, the last item of the later work, are not built | Only the Murphi model of their admission rule in the credit protocol is written, and it runs in `make model` | *Protocol models* in *Memmingen-CICQ architecture* |
 | The top-level marking tests place each decision with one core cycle of margin, so a window off by one cycle at either edge would pass them | The pops and compares are timed from the ports across the clock crossing, and only the crosspoint bench checks the compare to the cycle | *Marking tests* in *Memmingen-CICQ verification* |
 | No test marks a packet after a row drain clears a stopped crosspoint, or with a filler word, a discard or a refused packet in its held words under load, and the marks of classes 1 to 3 at thresholds 1 to 16 under full load are not checked in `test_marking_class0_bound` | The held-fill tests cover the rule with complete packets only, and the load tests need residence stamping on to place each compare | *Marking tests* in *Memmingen-CICQ verification* |
-| Congestion marking has no mutant rows, and `make pnr` has not been run on the crosspoint, the column reader, the register block or the statistics unit with it | Its draw waits for the next mutant landing, and the layouts are run one unit at a time | *Mutants* and *Place and route* in *Memmingen-CICQ results* |
+| Congestion marking has no mutant rows in the table, and `make pnr` has not been run on the crosspoint, the column reader or the register block with it | A draw of five rows on its lines (seed 8) was run outside the table: four were killed or proved equivalent, and m67, the reset value of the column's copy of the marking enable, survived its test and its eqy proof did not finish, so the draw was not added. The layouts run one unit at a time | *Mutants* and *Place and route* in *Memmingen-CICQ results* |
 | Residence stamping has not been through `make pnr` on the crosspoint, the column reader or the register block, and `make gate` runs it with the enable off and has not run on the marking RTL | The layouts run one unit at a time, and no gate-level test turns the enable on | *Place and route* and *Gate-level check* in *Memmingen-CICQ results* |
 | The 47 mutant rows drawn before residence stamping have not been run on its RTL, and the 54 rows have not run together in one `make mutants` | Only the seven rows of the residence draw were run on that RTL | *Mutants* in *Memmingen-CICQ results* |
 | No top-level test commits the residence enable under traffic at an input gang | `test_residence_commit_mid_traffic` runs at 4 ports, and only the ingress bench commits it under gang traffic | *Residence tests* in *Memmingen-CICQ verification* |
