@@ -293,7 +293,24 @@ Mutants
 *Mutants* in *Memmingen-CICQ verification* describes the draws and the
 equivalence proofs. The table has 54 rows. Of them, 42 are killed, 10 are
 proved equivalent and 2 are waived, and none survived, but the rows come
-from two runs on different RTL, as below.
+from two runs on different RTL, as below. The final CI run of the landing
+runs all 54 rows together on the marking RTL (*Continuous integration*).
+
+A draw on the congestion marking lines, ``mutate.py draw --since f71837e
+--total 6 --seed 8`` over every unit, gave five rows and was run outside the
+table. m63 (the reset value of the marking unit's written flag) was proved
+equivalent by eqy, m64 (the leader term of the mark decision) and m66 (a
+threshold field width in the register block) were killed by the crosspoint
+and register block benches, and m65 (the reset value of the active
+``COL_MARK`` enable) by the new register block test
+``test_col_reset_settings``, which checks every column's active settings
+after a reset. m67, the reset value of the column's copy of the marking
+enable, survived ``test_held_fill``. Reading the RTL finds it unobservable,
+because no read command reaches a crosspoint in the first cycle after a
+reset, but its eqy proof, which needs the scheduler whole, did not finish
+within the 900-second limit of a proof. The draw was therefore not added to
+the table, and ``test_col_reset_settings`` is kept in the register block
+bench.
 
 The residence draw (m56 to m62) was run with ``python3 dv/mutants/mutate.py
 run --jobs 2 --proof-jobs 2`` and the row ids, the command behind ``make
