@@ -752,9 +752,11 @@ Residence and marking RTL
 
 The ingress was laid out again on commit 48a68ff, which holds the plane check
 and the residence stamp. Congestion marking leaves the ingress unchanged, so
-the row stands for the marking RTL too. It ran with ``NUM_CORES=4`` and no
-other layout beside it, while simulations and a synthesis shared the machine.
-``syn/pnr_summary.py`` passed on it.
+the row stands for the marking RTL too. The statistics unit was laid out on
+commit 9314fbd, which adds ``OUT_CONGESTED`` to the plane and residence RTL,
+and its files are unchanged since. Each ran with ``NUM_CORES=4`` and no other
+layout beside it, while simulations, a synthesis and, for the statistics
+unit, a CI run shared the machine. ``syn/pnr_summary.py`` passed on both.
 
 .. list-table::
    :header-rows: 1
@@ -788,11 +790,25 @@ other layout beside it, while simulations and a synthesis shared the machine.
      - 0
      - 53 min, 10.2 GB (4 threads)
      - ``make pnr``
+   * - mcq_stats
+     - 9314fbd
+     - 40514
+     - 0
+     - 5683
+     - 53%
+     - 865
+     - 87
+     - 1327
+     - 42
+     - 0
+     - 0
+     - 1 h 14 min, 12.0 GB (4 threads)
+     - ``make pnr``
 
-Detailed route took five passes (7,847, 846, 561, 14 and 0 violations). The
-crosspoint, the column reader, the register block and the statistics unit
-have not been laid out on the residence or marking RTL, and keep their rows
-below.
+Detailed route took five passes on the ingress (7,847, 846, 561, 14 and 0
+violations) and six on the statistics unit (7,491, 695, 277, 2, 2 and 0).
+The crosspoint, the column reader and the register block have not been laid
+out on the residence or marking RTL, and keep their rows below.
 
 Plane RTL
 ~~~~~~~~~

@@ -228,7 +228,7 @@ results* gives the runs and the tables behind each row below.
 | Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | m56 to m62 on the RTL of 48a68ff with the include file of f71837e, the other 47 on 9adf3c1 | `make mutants` (m56 to m62 through `mutate.py run`) |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
 | Synthesis at 32 ports, ASAP7, slow and fast corners, with residence stamping and congestion marking | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 764 ps in the crosspoint, 285 ps in the scheduler, the least | 4b66859 | `make synth` |
-| Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
+| Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 48a68ff (ingress), 9314fbd (statistics), 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
 | Synthesized 4-port netlist in Icarus Verilog, with residence stamping off | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets, 136 counters and 4 residence times as the model expects | RTL of 48a68ff with the include file of f71837e | `make gate` |
 | Murphi models of the credit protocol, shared class thresholds and the column pipeline | no violation in 2,867,696, 4,982,735, 414,119 and 231,986 states | 10fb22b | `make model` |
 | CI on a clean clone, 8 cores | passed in 21 minutes 22 seconds | f8e7510 | `.ci/run` |
@@ -242,7 +242,6 @@ reading. The last column names the section that gives the detail.
 | Issue | Reason | Detail |
 |---|---|---|
 | Port ganging is tested at 8 ports in nine top-level modules, at 4 ports in one and at 32 ports in three, and only two gang proofs are unbounded | Closing the other gang proofs needs the column's exactly-once ledger and the egress numbering through the data path | *Gang proofs* in *Memmingen-CICQ verification* |
-| `make pnr` has not been run on `mcq_ingress` and `mcq_stats` since the plane check changed them, nor on any unit with residence stamping | A layout of these units takes one to two and a half hours each, and they are laid out one at a time | *Place and route* in *Memmingen-CICQ results* |
 | Three gang checks are weaker than the port's: the progress bound in an output gang's columns, the words held across an output gang, and the queue checker after slice mode | A column sees only its own lane's `tready`, and a checker bound to `mcq_top` cannot reach into the columns | *Gang proofs* in *Memmingen-CICQ verification* |
 | `c_gang_store_forward` carries a coverage exclusion and is hit by the scheduler bench only | No port row pushes an incomplete packet to an output gang, so it cannot be reached at the ports | *Test plan and cover points* in *Memmingen-CICQ verification* |
 | The tests check the link-reset hold of a gang switch, not the lane race that it prevents, and its margin against the markers comes from reading the RTL | The four synchronizers of a group are alike in simulation, so the race cannot be shown | *Link reset at a gang switch* in *Memmingen-CICQ verification* |
