@@ -18,6 +18,13 @@ count, and a target starts when enough of the budget is free. Lint,
 elaboration and the proofs end early, so the tests then have the machine to
 themselves.
 
+``bash .ci/run`` on a clean clone of commit 5af72ff, which adds congestion
+marking, with an empty HOME and nothing else running passed in 24 minutes 44
+seconds on an 8-core machine on 2026-12-23: lint 9:39, elab 6:24, coverage
+24:33 (246 top-level tests passed and 3 expected failures), formal 13:14 (30
+of 30) and mutants 14:45 (54 rows). A run of an earlier commit of the same
+work, with a layout and a synthesis beside it, took 51 minutes 15 seconds.
+
 ``bash .ci/run`` on a clean clone with an empty HOME passed in 21 minutes 22
 seconds on an 8-core machine on 2026-12-22, on commit f8e7510, with nothing
 else running, within its aim of 30 minutes on 8 cores. It passed in 19 minutes
@@ -118,10 +125,18 @@ in *Memmingen-CICQ verification*).
 Coverage and proofs
 -------------------
 
-The coverage and proof figures are from a clean-clone ``.ci/run`` of commit
-aa415d0, which adds residence stamping, with the targets ``lint elab coverage
-formal`` only, on an 8-core machine shared with a layout and mutant runs. It
-passed in 43 minutes 37 seconds, a time that says nothing of CI alone. The column proofs tie every gang port off, and the gang proofs of the
+The coverage and proof figures below are from a clean-clone ``.ci/run`` of
+commit aa415d0, which adds residence stamping, with the targets ``lint elab
+coverage formal`` only, on an 8-core machine shared with a layout and mutant
+runs. It passed in 43 minutes 37 seconds, a time that says nothing of CI
+alone. The clean-clone CI run of commit 5af72ff, which adds congestion
+marking, gave 99.8% of lines (2,267 of 2,271), 99.6% of branches (889 of 893)
+and 111 of 111 cover points, with every column proof at the depths below and
+30 of 30 proof tasks passed. Its holes are the osched branches below, the
+guard of ``mcq_ingress_gang.v``, now at lines 292 and 293, and lines 256 and
+257 of the same file, a lane that is closed on the last beat of a packet
+that it fills, which the tests of that commit do not reach. Every line of the
+column reader is hit in that run. The column proofs tie every gang port off, and the gang proofs of the
 last four proof rows cover ganging at 4 ports. *Formal proofs*, *Unbounded
 unit proofs* and *Gang proofs* in *Memmingen-CICQ verification* give the
 harnesses, depths and task times.
@@ -293,8 +308,9 @@ Mutants
 *Mutants* in *Memmingen-CICQ verification* describes the draws and the
 equivalence proofs. The table has 54 rows. Of them, 42 are killed, 10 are
 proved equivalent and 2 are waived, and none survived, but the rows come
-from two runs on different RTL, as below. The final CI run of the landing
-runs all 54 rows together on the marking RTL (*Continuous integration*).
+from two runs on different RTL, as below. The clean-clone CI run of commit
+5af72ff then ran all 54 rows together on the marking RTL and gave the same
+outcome (*Continuous integration*).
 
 A draw on the congestion marking lines, ``mutate.py draw --since f71837e
 --total 6 --seed 8`` over every unit, gave five rows and was run outside the

@@ -220,18 +220,18 @@ results* gives the runs and the tables behind each row below.
 
 | Check | Result | Commit | Make |
 |---|---|---|---|
-| Line and branch coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged, target 90% | 99.9% of lines (2,212 of 2,215), 99.7% of branches (862 of 865) | aa415d0 | `make coverage` |
-| Cover points of the test plan | 103 of 103 hit | aa415d0 | `make coverage` |
+| Line and branch coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged, target 90% | 99.8% of lines (2,267 of 2,271), 99.6% of branches (889 of 893) | 5af72ff | `make coverage` |
+| Cover points of the test plan | 111 of 111 hit | 5af72ff | `make coverage` |
 | Column proofs at 4 ports: order, exactly once, cut-through, egress gap, progress | bounded to depths 21, 14, 15, 30 and 40, every cover reached by step 20 | aa415d0 | `make formal` |
 | Crosspoint and scheduler alone | proved by k-induction, the scheduler's progress as an induction step with a base case to depth 22 | aa415d0 | `make formal` |
 | Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | aa415d0 | `make formal` |
-| Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | m56 to m62 on the RTL of 48a68ff with the include file of f71837e, the other 47 on 9adf3c1 | `make mutants` (m56 to m62 through `mutate.py run`) |
+| Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | 5af72ff | `make mutants` |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
 | Synthesis at 32 ports, ASAP7, slow and fast corners, with residence stamping and congestion marking | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 764 ps in the crosspoint, 285 ps in the scheduler, the least | 4b66859 | `make synth` |
 | Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 48a68ff (ingress), 9314fbd (statistics), 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
 | Synthesized 4-port netlist in Icarus Verilog, with residence stamping off | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets, 136 counters and 4 residence times as the model expects | RTL of 48a68ff with the include file of f71837e | `make gate` |
 | Murphi models of the credit protocol, shared class thresholds and the column pipeline | no violation in 2,867,696, 4,982,735, 414,119 and 231,986 states | 10fb22b | `make model` |
-| CI on a clean clone, 8 cores | passed in 21 minutes 22 seconds | f8e7510 | `.ci/run` |
+| CI on a clean clone, 8 cores | passed in 24 minutes 44 seconds | 5af72ff | `.ci/run` |
 
 ## Known issues
 
@@ -254,14 +254,13 @@ reading. The last column names the section that gives the detail.
 | No test marks a packet after a row drain clears a stopped crosspoint, or with a filler word, a discard or a refused packet in its held words under load, and the marks of classes 1 to 3 at thresholds 1 to 16 under full load are not checked in `test_marking_class0_bound` | The held-fill tests cover the rule with complete packets only, and the load tests need residence stamping on to place each compare | *Marking tests* in *Memmingen-CICQ verification* |
 | Congestion marking has no mutant rows in the table, and `make pnr` has not been run on the crosspoint, the column reader or the register block with it | A draw of five rows on its lines (seed 8) was run outside the table: four were killed or proved equivalent, and m67, the reset value of the column's copy of the marking enable, survived its test and its eqy proof did not finish, so the draw was not added. The layouts run one unit at a time | *Mutants* and *Place and route* in *Memmingen-CICQ results* |
 | Residence stamping has not been through `make pnr` on the crosspoint, the column reader or the register block, and `make gate` runs it with the enable off and has not run on the marking RTL | The layouts run one unit at a time, and no gate-level test turns the enable on | *Place and route* and *Gate-level check* in *Memmingen-CICQ results* |
-| The 47 mutant rows drawn before residence stamping have not been run on its RTL, and the 54 rows have not run together in one `make mutants` | Only the seven rows of the residence draw were run on that RTL | *Mutants* in *Memmingen-CICQ results* |
 | No top-level test commits the residence enable under traffic at an input gang | `test_residence_commit_mid_traffic` runs at 4 ports, and only the ingress bench commits it under gang traffic | *Residence tests* in *Memmingen-CICQ verification* |
 | The plane suite adds about 10 minutes of test time to `make test`, and uniform load on 2 planes runs under `make measure` only | The reorder makes short windows noisy, so the throughput tests need long ones | *Plane tests* in *Memmingen-CICQ verification* |
 | The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
 | The loss balance per output copy leaves out a copy refused for lack of room, the packets left in a crosspoint stopped by a descriptor error, and a packet cut at egress by a link reset | Those are counted in `CREDIT_VIOL`, nowhere, or as sent, as the specification states | *Losses per output copy* in *Memmingen-CICQ interface* |
 | At 32 ports `make test` runs the gang traffic set with two packets per input and case, so full load there is a short burst | Sustained full load into and out of gangs runs at 8 ports in `make test` and at 32 ports in `make measure` | *Gang tests* in *Memmingen-CICQ verification* |
-| `.ci/run` was timed on 8 cores only (21 minutes 22 seconds, within its aim of 30 minutes), and one failure on another machine was not reproduced | The likeliest cause of the failure is a full disk, and CI now reports the free disk and frees each mutant's models | *Continuous integration* in *Memmingen-CICQ results* |
-| One branch of `mcq_ingress_gang.v` and the line it guards (286 and 287) are not hit | Reading the ingress finds them unreachable, and they stay as a guard | *Coverage and proofs* in *Memmingen-CICQ results* |
+| `.ci/run` was timed on 8 cores only here (24 minutes 44 seconds, within its aim of 30 minutes), and a clean-clone run of an earlier commit took 45 minutes on another 8-core machine | `make coverage` is the long pole, and its time depends on the machine | *Continuous integration* in *Memmingen-CICQ results* |
+| Four lines of `mcq_ingress_gang.v` (256, 257, 292 and 293) and two scheduler branches are not hit | Lines 292 and 293 are the guard that reading the ingress finds unreachable. Lines 256 and 257, a lane closed on its last beat while it fills, were hit before and are not reached by the tests of this commit | *Coverage and proofs* in *Memmingen-CICQ results* |
 | `make gate` runs outside CI, at zero delay, on seed 1 and with three tests only | Icarus does not take the specify blocks of the cell models, so the check is functional | *Gate-level check* in *Memmingen-CICQ results* |
 | The Liberty view of `fakeregfile_128x64` is used at both corners, and its model is named outside the `mcq_` prefix rule | The PDK has the view at the typical corner only, and a netlist simulates against the PDK cell's name | *RAM macros* and *Constraints* in *Memmingen-CICQ architecture* |
 | Every column proof is bounded, and the progress proofs hold the whole bound only for heads complete by step 6 | The time per step grows quickly past the covers, and depth 45 misses the formal time budget | *What the proofs leave out* in *Memmingen-CICQ verification* |
