@@ -106,7 +106,7 @@ bind mcq_xpoint mcq_xpoint_cover u_mcq_xpoint_cover (
     .s_cmd_class       (s_cmd_class),
     .free_apply        (free_apply),
     .free_words        (free_words),
-    .mark_decide       (mark_decide),
+    .mark_decide       (first_read),
     .slice_mode        (slice_mode),
     .cfg_mark_enable   (cfg_mark_enable),
     .cfg_mark_threshold(cfg_mark_threshold)

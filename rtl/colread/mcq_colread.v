@@ -285,6 +285,7 @@ module mcq_colread #(
   // The read row goes into the source field and the residence into its own
   // field. The congestion mark is ORed into the sender's bit. Only a port or
   // lane 0 of an output gang reads a header word.
+  wire                member;
   wire                tree_header;
   wire                tree_marked;
   wire                residence_stamp;
@@ -292,7 +293,8 @@ module mcq_colread #(
   reg  [SOURCE_W-1:0] source;
   reg  [  WORD_W-1:0] entry_data;
 
-  assign tree_header = tree_first && !(cfg_gang && cfg_lane != 2'd0);
+  assign member = cfg_gang && cfg_lane != 2'd0;
+  assign tree_header = tree_first && !member;
   assign tree_marked = level3_reg[CODE_W+`MCQ_SIDE_CONGESTED];
   assign residence_stamp = tree_header && tree_stamped;
   assign header_marked = tree_header && tree_marked;
@@ -317,7 +319,6 @@ module mcq_colread #(
   // filler entry carries no read and ends that packet at the port. A pad
   // word of an output gang is read and checked like any word, and leaves
   // with zero data.
-  wire               member;
   wire               tree_write;
   wire               tree_end;
   reg                write_reg;
@@ -332,7 +333,6 @@ module mcq_colread #(
   reg  [STAMP_W-1:0] evt_res_time_reg;
   reg                evt_congested_reg;
 
-  assign member     = cfg_gang && cfg_lane != 2'd0;
   assign tree_write = meta_tree_valid && !tree_drop;
   assign tree_end   = tree_last && (poison || side_error);
 
@@ -349,7 +349,7 @@ module mcq_colread #(
       evt_corr_reg      <= meta_tree_valid && !tree_filler && word_corrected;
       evt_uncorr_reg    <= meta_tree_valid && !tree_filler && word_uncorrectable;
       evt_packet_reg    <= tree_write && !tree_filler && tree_last && !member;
-      evt_res_valid_reg <= meta_tree_valid && tree_first && !member;
+      evt_res_valid_reg <= meta_tree_valid && tree_header;
       evt_congested_reg <= meta_tree_valid && header_marked;
     end
   end

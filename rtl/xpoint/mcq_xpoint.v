@@ -205,12 +205,12 @@ module mcq_xpoint (
 
   // Residence age guard
   wire [            CLASSES-1:0] class_aged;
+  wire                           first_read;
   wire                           read_aged;
   reg                            rd_aged_reg;
   reg  [         `MCQ_RAM_W-1:0] rd_data;
 
   // Congestion mark
-  wire                           mark_decide;
   wire                           rd_marked;
 
   // Re-base and clear
@@ -687,7 +687,8 @@ module mcq_xpoint (
   // Only the leader holds word 0 of a packet. The flag is registered in step
   // with the RAM read, so the aged bit leaves from a flop and adds no logic
   // to the read path.
-  assign read_aged = read_apply && cmd_first_reg && leader && class_aged[cmd_class_reg];
+  assign first_read = read_apply && cmd_first_reg && leader;
+  assign read_aged = first_read && class_aged[cmd_class_reg];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -701,8 +702,6 @@ module mcq_xpoint (
   // The settings and the count are those of the cycle in which the command
   // arrives, as for the residence, and the result is registered in step
   // with the RAM read.
-  assign mark_decide = read_apply && cmd_first_reg && leader;
-
   mcq_xpoint_mark u_mark (
       .clk          (clk),
       .rst          (rst),
@@ -713,7 +712,7 @@ module mcq_xpoint (
       .write_valid  (word_write),
       .write_class  (write_class),
       .cmd_class    (cmd_class_reg),
-      .decide       (mark_decide),
+      .decide       (first_read),
       .marked       (rd_marked)
   );
 
