@@ -58,6 +58,8 @@ lint: | $(BUILD)
 # net. The small build is elaborated whole. The full-size build is split in
 # two, the top with every column as a black box and one column alone, because
 # read_slang flattens the design and 1,024 crosspoints take too long in one run.
+# The whole small build is also checked for reset pins that reach any flop
+# other than their synchronizers.
 ELAB_RUNS := small:mcq_top:$(SMALL_SIZE): \
 	full_top:mcq_top:$(FULL_SIZE):--blackboxed-module=mcq_column \
 	full_column:mcq_column:$(FULL_SIZE):
@@ -67,9 +69,10 @@ elab: | $(BUILD)
 	for run in $(ELAB_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; top=$${rest%%:*}; rest=$${rest#*:}; \
 	  ports=$${rest%%:*}; options=$${rest#*:}; log=$(BUILD)/elab_$$name.log; \
+	  extra=""; if [ $$name = small ]; then extra="; script syn/elab_reset.ys"; fi; \
 	  echo "elab: $$top, NUM_PORTS=$$ports $$options, log in $$log"; \
 	  $(YOSYS) -q -l $$log \
-	    -p "read_slang $$options -f $(DESIGN_FILES) --top $$top -D MCQ_NUM_PORTS=$$ports; hierarchy -check -top $$top; script syn/elab.ys" \
+	    -p "read_slang $$options -f $(DESIGN_FILES) --top $$top -D MCQ_NUM_PORTS=$$ports; hierarchy -check -top $$top; script syn/elab.ys$$extra" \
 	    >/dev/null 2>&1 || status=1; \
 	  grep -E '^(Warning|ERROR)' $$log | sed -E 's/ ?\[[0-9]+\]:?$$//' | sort | uniq -c | head -20; \
 	  grep -qE '^(Warning|ERROR)' $$log && status=1; \

@@ -9,7 +9,9 @@ set max_io_share 0.2
 set min_io_share 0.05
 
 # Ports on the link clock, the rest are on the core clock
-set link_port_patterns {link_rst link_rst_n s_axis_t* m_axis_t* m_credit_t*}
+# link_core_rst is the link-clock copy of the core reset that mcq_reset
+# drives into the link halves of the ports and columns.
+set link_port_patterns {link_rst link_core_rst link_rst_n s_axis_t* m_axis_t* m_credit_t*}
 
 # Create the clocks
 # Units that run on the core clock alone name its port clk.
@@ -94,4 +96,14 @@ if {[llength $link_clk_port] > 0} {
     -from [get_clocks link_clk] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks link_clk]
   set_false_path -hold -from [get_clocks link_clk] -to [get_clocks core_clk]
+}
+
+# Leave the reset pins untimed
+# core_rst_n and link_rst_n may fall at any time and reach nothing but the
+# first flops of their two-flop synchronizers in mcq_reset, which make elab
+# checks on the whole small build. Their port delays stay, so that every port
+# has both, and only their paths into the synchronizers are cut.
+set reset_pins [get_ports -quiet {core_rst_n link_rst_n}]
+if {[llength $reset_pins] > 0} {
+  set_false_path -from $reset_pins
 }

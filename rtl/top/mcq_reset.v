@@ -8,7 +8,8 @@ module mcq_reset (
     output wire core_rst,
     output wire link_core_rst,
     output wire link_rst,
-    output wire core_link_rst
+    output wire core_link_rst,
+    output wire link_port_hold
 );
 
   wire core_run_core;
@@ -20,6 +21,7 @@ module mcq_reset (
   reg  core_rst_reg;
   reg  link_core_rst_reg;
   reg  link_rst_reg;
+  reg  link_port_hold_reg;
 
   // Synchronize the reset inputs
   // The synchronizer flops take no reset of their own. A low input flushes
@@ -67,10 +69,14 @@ module mcq_reset (
       .q  (link_run_core)
   );
 
-  // Register the link-side resets
+  // Register the link-side resets and the port hold
+  // The hold is high in exactly the link cycles in which either link-side
+  // reset is, and it is a register of its own so that the port gating is
+  // timed as ordinary logic rather than as a reset net.
   always @(posedge link_clk) begin
-    link_core_rst_reg <= !core_run_link;
-    link_rst_reg      <= !link_run_link;
+    link_core_rst_reg  <= !core_run_link;
+    link_rst_reg       <= !link_run_link;
+    link_port_hold_reg <= !core_run_link || !link_run_link;
   end
 
   // Return the link copy of the core reset
@@ -92,9 +98,10 @@ module mcq_reset (
     core_rst_reg <= link_core_rst_core || (core_rst_reg && !core_run_core);
   end
 
-  assign core_rst      = core_rst_reg;
-  assign link_core_rst = link_core_rst_reg;
-  assign link_rst      = link_rst_reg;
-  assign core_link_rst = !link_run_core;
+  assign core_rst       = core_rst_reg;
+  assign link_core_rst  = link_core_rst_reg;
+  assign link_rst       = link_rst_reg;
+  assign core_link_rst  = !link_run_core;
+  assign link_port_hold = link_port_hold_reg;
 
 endmodule

@@ -46,16 +46,18 @@ module mcq_top (
   wire link_core_rst;
   wire link_rst;
   wire core_link_rst;
+  wire link_port_hold;
 
   mcq_reset u_reset (
-      .core_clk     (core_clk),
-      .core_rst_n   (core_rst_n),
-      .link_clk     (link_clk),
-      .link_rst_n   (link_rst_n),
-      .core_rst     (core_rst),
-      .link_core_rst(link_core_rst),
-      .link_rst     (link_rst),
-      .core_link_rst(core_link_rst)
+      .core_clk      (core_clk),
+      .core_rst_n    (core_rst_n),
+      .link_clk      (link_clk),
+      .link_rst_n    (link_rst_n),
+      .core_rst      (core_rst),
+      .link_core_rst (link_core_rst),
+      .link_rst      (link_rst),
+      .core_link_rst (core_link_rst),
+      .link_port_hold(link_port_hold)
   );
 
   // Configuration
@@ -339,12 +341,11 @@ module mcq_top (
       .ctl_gang_switch(gang_switch)
   );
 
-  // Hold the handshakes while a reset pin is low
-  // The synchronized resets reach the port registers a few cycles after the
-  // pins, and the registers are unknown until then at power-up. Gating with
-  // the pins keeps every port quiet from the first cycle of either reset.
-  // Both halves of each handshake are gated, so the logic inside never
-  // takes a word as moved that the port did not show.
+  // Hold the handshakes while a reset is in effect
+  // Both halves of each handshake are gated by the same link-clock register,
+  // so the logic inside never takes a word as moved that the port did not
+  // show. The reset pins reach their synchronizers only, because a pin that
+  // fell between two edges would otherwise tear the FIFO pointers.
   wire                 ports_live;
   wire [NUM_PORTS-1:0] port_tvalid;
   wire [NUM_PORTS-1:0] port_tready;
@@ -353,7 +354,7 @@ module mcq_top (
   wire [NUM_PORTS-1:0] column_tvalid;
   wire [NUM_PORTS-1:0] column_tready;
 
-  assign ports_live = core_rst_n && link_rst_n;
+  assign ports_live = !link_port_hold;
   assign port_tvalid = s_axis_tvalid & {NUM_PORTS{ports_live}};
   assign s_axis_tready = port_tready & {NUM_PORTS{ports_live}};
   assign m_credit_tvalid = port_credit_tvalid & {NUM_PORTS{ports_live}};
