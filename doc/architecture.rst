@@ -725,11 +725,18 @@ reset:
 Every ingress and credit port holds ``tready`` or ``tvalid`` low while
 ``link_rst`` or ``link_core_rst`` is asserted. An egress port does the same
 while ``link_rst`` is asserted. Under ``link_core_rst`` alone, an egress port
-that was inside a packet holds the filler word that ends it, and the filler
-can leave once ``core_rst_n`` is high again, before ``link_core_rst`` falls.
-``mcq_top`` also gates both halves of every port handshake with the two reset
-pins, so no word moves in the cycles before the synchronized resets arrive,
-and the logic inside never takes a word as moved that the port did not show.
+that was inside a packet holds the filler word that ends it. ``mcq_top``
+gates both halves of every port handshake with ``link_port_hold``, a link
+register of ``mcq_reset`` that is high in exactly the cycles in which
+``link_rst`` or ``link_core_rst`` is, so the logic inside never takes a word
+as moved that the port did not show. The filler therefore leaves once
+``link_core_rst`` has fallen, in the last core cycles of ``core_rst``.
+
+The reset pins reach nothing but the first flops of their synchronizers. A
+pin used as a data term would reach the pointer and entry enables of the
+async FIFOs, and a pin falling between two edges could then advance some
+pointer bits and not others. ``make elab`` checks the whole 4-port build for
+any other flop in the combinational fan-out of either pin.
 
 Port ganging
 ------------
@@ -1777,7 +1784,10 @@ Constraints
      - 390.625 MHz (2,560 ps)
    * - Ports on the link clock
      - ``s_axis_*``, ``m_axis_*``, ``m_credit_*``, ``link_rst``,
-       ``link_rst_n``
+       ``link_core_rst``, ``link_rst_n``
+   * - Reset pins ``core_rst_n`` and ``link_rst_n``
+     - Port delays on their own clock, and no path from them timed, because
+       they reach only their synchronizers
    * - Maximum input and output delay
      - 20% of the period of the port's clock
    * - Minimum input and output delay

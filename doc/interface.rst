@@ -2227,16 +2227,22 @@ Resets
 ------
 
 Each domain has its own reset input. Both are synchronized inside the switch
-and used synchronously. Hold each reset input low for at least eight cycles of
-the slower clock. The link reset takes effect about three link cycles after
-its pin falls, and the core reset about three link cycles and three core
-cycles after, so a shorter pulse can end before its reset takes effect and let
-a port move a word that the reset then cuts. Every async FIFO belongs to the core reset, in both of
-its halves. While either reset is in effect, and for a few cycles after it is
-released, ``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are
-low, so no port moves a word while the logic behind it is in reset. The one
-exception is the filler word that ends an egress packet cut by a core reset
-alone.
+and used synchronously, and each pin reaches nothing but its synchronizers, so
+it may fall at any phase of either clock. Hold each reset input low for at
+least eight cycles of the slower clock. The link reset takes effect in the
+link cycle after the third rising edge of ``link_clk`` that samples its pin
+low. The core reset takes effect on the link side in the same way, and on the
+core side about three core cycles later. A shorter pulse can end before its
+reset takes effect and let a port move a word that the reset then cuts. Until
+a reset takes effect every port runs as before, and a word that moves in that
+time is handled as one that moved before the reset. Every async FIFO belongs
+to the core reset, in both of its halves. From the link cycle in which either
+reset takes effect until a few cycles after it is released,
+``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are low, so no
+port moves a word while the logic behind it is in reset. The one exception is
+the filler word that ends an egress packet cut by a core reset alone, which
+can leave in the last core cycles of the core reset. At power-up these three
+outputs are unknown until a reset takes effect.
 An APB access in the first core cycle after the core reset is released
 completes normally, and so does a word in the first link cycle in which
 ``tready`` or ``tvalid`` is high again.
