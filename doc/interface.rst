@@ -486,7 +486,8 @@ A corrected word is delivered corrected and counted in ``ECC_CORR``, and the
 ``CORRECTED`` cause is set. A word with an uncorrectable lane, or with a side
 parity failure, is delivered with its uncorrectable lanes as read and its
 other lanes corrected, its packet is marked errored on the last word, it is
-counted in ``ECC_UNCORR`` only, and the ``DATA_UNCORR`` cause is set. Each
+counted in ``ECC_UNCORR`` and its column's ``ECC_DATA_UNCORR``, not in
+``ECC_CORR``, and the ``DATA_UNCORR`` cause is set. Each
 word counts once however many lanes it has in error.
 
 The crosspoint's descriptor RAM holds 21 bits per packet: ``[6:0]`` length in
@@ -642,7 +643,7 @@ Targets
    * - Unloaded, cut-through, first word in to first word out, any pair
      - At most 30 core cycles
    * - Class 0, first word in to first word out, at any load of classes 1
-       to 3, egress ready
+       to 3, egress ready, in either column mode, at any threshold
      - At most 52 core cycles
    * - Uniform random unicast at 95% load, 32 to 320 bytes in 4-byte steps,
        four classes, 96-link-cycle round trip
@@ -1203,7 +1204,8 @@ marked by the header check. Packets that are not yet complete wait and are
 discarded once complete.
 
 Egress is taken as stuck when the output is disabled and the packet in
-progress has had no egress credit for 1,024 consecutive core cycles, which
+progress has had no egress credit for 1,024 consecutive core cycles since the
+output was disabled, which
 happens only while ``m_axis_tready`` is held low with the egress FIFO full.
 The column then completes the remaining words of that packet without egress
 credit and drops them, frees the packet and counts it in
@@ -1214,8 +1216,10 @@ packet with a filler word (zero data, ``tlast`` and ``tuser`` high).
 An input disable closes an open packet as for link loss. The next word of
 that packet to reach the core is replaced by a filler word (zero data, last,
 error flag set), the rest of the packet is discarded up to its ``tlast``, and
-the ``LINK_LOSS`` cause is set. Later packets are dropped unwritten under
-header rule 1. Re-enabling the input needs a row drain and an adapter reset.
+the ``LINK_LOSS`` cause is set. This can be a word that the port accepted up
+to two core cycles (1.74 link cycles) before the ``IN_ENABLE`` write that
+disables the input completes, a packet's last word included. Later packets
+are dropped unwritten under header rule 1. Re-enabling the input needs a row drain and an adapter reset.
 
 With ``HOL_TIMEOUT`` at T ticks, a head packet that has been complete and
 unchosen for more than T x 1,024 core cycles is discarded, counted, and the
@@ -1912,8 +1916,8 @@ E is therefore 0 when ``m_axis_tvalid`` was low in the link cycle before the
 first word was offered and ``m_axis_tready`` was high when it was offered.
 The first packet that a port or lane sends after a core or link reset can
 take one link cycle more, so add T_l to its upper bound. The bound does not
-apply to a packet closed by a filler word, or to a first word held at the
-egress port through a link reset.
+apply to a packet closed by a filler word, or to a packet whose first word was
+read before a link reset ended and moved at the port after it.
 
 Congestion marking
 ------------------
