@@ -403,13 +403,11 @@ class FabricEnv:
             return
         ready = int(dut.m_axis_tready.value)
         last = int(dut.m_axis_tlast.value)
+        # Count the words that move after a reset pin falls, because the
+        # ports run until the reset takes effect
         moved = valid & ready
-        if self.in_reset:
-            moved = 0
         for port in range(self.num_ports):
-            if self.in_reset:
-                break
-            if self.eg_in_packet[port] and not (valid >> port) & 1:
+            if self.eg_in_packet[port] and not (valid >> port) & 1 and not self.in_reset:
                 self.egress_gaps += 1
                 self.error(f"egress port {port}: tvalid low inside a packet")
             if (moved >> port) & 1:
