@@ -7,7 +7,7 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Lock, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, Lock, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -27,6 +27,9 @@ from stats_model import SETTLE, StatsModel
 CORE_PERIOD_PS = 2222
 LINK_PERIOD_PS = 2560
 COUNTER_BITS = (1 << D["STAT_W"]) - 1
+
+# Link edges that sample a reset pin low before its reset takes effect
+RESET_EDGES = 3
 
 # Residence enable in STAMP_CTRL, from the software header once it names it
 STAMP_RESIDENCE = (regs.STAMP_RESIDENCE if "STAMP_RESIDENCE" in regs
@@ -171,7 +174,9 @@ class FabricEnv:
         self.errors.append(text)
 
     # Start both clocks with a random phase between them
-    async def start(self):
+    # A link clock that starts low gives a first rising edge that every reader
+    # sees, whatever value the clock input had at time zero.
+    async def start(self, link_start_high=True):
         dut = self.dut
         dut.core_rst_n.value = 0
         dut.link_rst_n.value = 0
@@ -179,7 +184,7 @@ class FabricEnv:
             getattr(dut, f"s_axis_p{port}_tuser").value = 0
         Clock(dut.core_clk, CORE_PERIOD_PS, unit="ps").start()
         await Timer(self.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-        Clock(dut.link_clk, LINK_PERIOD_PS, unit="ps").start()
+        Clock(dut.link_clk, LINK_PERIOD_PS, unit="ps").start(start_high=link_start_high)
         cocotb.start_soon(self._link_loop())
         if self.egress_ready < 1.0 or self.credit_ready < 1.0:
             cocotb.start_soon(self._backpressure())
@@ -208,6 +213,34 @@ class FabricEnv:
         self.credit_held = {}
         self.eg_in_packet = [False] * self.num_ports
         self.in_reset = False
+
+    async def drop_reset_pin(self, pin):
+        """Drive a reset pin low between link edges and return once its reset is in effect.
+
+        Call it at a link edge. The ports run on until the third link edge that
+        samples the pin low, so the monitors count the words moved until then as
+        moved before the reset. Returns the time of the fall in ps.
+        """
+        await self.between_link_edges()
+        getattr(self.dut, pin).value = 0
+        fall = get_sim_time("ps")
+
+        # Mark the ports in reset between the third sampling edge and the next
+        for _ in range(RESET_EDGES):
+            await RisingEdge(self.dut.link_clk)
+        await FallingEdge(self.dut.link_clk)
+        self.in_reset = True
+
+        # Score the frames that ended on the third edge before the caller flushes the links
+        self._collect_egress()
+        return fall
+
+    async def between_link_edges(self):
+        """Wait a random time from a link edge that ends on neither edge of the link clock."""
+        offset = self.rng.randrange(1, LINK_PERIOD_PS)
+        if offset == LINK_PERIOD_PS // 2:
+            offset += 1
+        await Timer(offset, unit="ps")
 
     async def wait_ready(self, limit=500):
         everyone = (1 << self.num_ports) - 1
@@ -911,4 +944,4 @@ def settle_count(rng, count):
     return [rng.random() for _ in range(count)]
 
 
-__all__ = ["FabricEnv", "WatchdogError", "knob", "D", "DROP_PROTOCOL", "Counter", "decode_credit"]
+__all__ = ["FabricEnv", "WatchdogError", "knob", "D", "RESET_EDGES", "DROP_PROTOCOL", "Counter", "decode_credit"]

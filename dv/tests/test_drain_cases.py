@@ -5,11 +5,11 @@ from cocotb.triggers import RisingEdge, Timer
 
 from drain import (RowDrain, SettingWatch, command, commit_command, drain_row, pack_regions,
                    read_bit, wait_until)
-from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS, FabricEnv
+from fabric_env import CORE_PERIOD_PS, FabricEnv
 from mcq_defs import COUNT_MOD, MAX_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
 from mcq_regs import regs
-from model import CRC_LSB, CREDIT_REFUSED, DELIVER, DROP_ERROR
-from test_resets import FirstWords, wait_tready_low
+from model import CRC_LSB, CREDIT_REFUSED
+from test_resets import FirstWords, restart_links, wait_tready_low
 from test_review import send_charged
 from traffic import random_length, stream
 
@@ -406,28 +406,10 @@ async def test_drain_link_reset(dut):
     env.log.info("drain link reset: drain of row %d started, %d packets in flight", row,
                  len(env.inflight[row]))
 
-    # Assert the link reset between clock edges
-    await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-    dut.link_rst_n.value = 0
-    env.in_reset = True
+    # Assert the link reset between clock edges and follow the ports until it takes effect
+    await env.drop_reset_pin("link_rst_n")
     await wait_tready_low(env)
-    cut_inputs = []
-    for port in range(ports):
-        if env.in_packet[port] and env.inflight[port]:
-            packet = env.inflight[port].popleft()
-            packet.link_lost = True
-            if packet.outcome == DELIVER:
-                packet.outcome = DROP_ERROR
-            cut_inputs.append(port)
-            env.sources[port].assert_reset(True)
-            env.sources[port].assert_reset(False)
-        env.in_packet[port] = False
-        env.in_words[port] = 0
-    cut_outputs = {port: env.eg_ident[port] for port in range(ports) if env.eg_in_packet[port]}
-    for port in cut_outputs:
-        env.sinks[port].assert_reset(True)
-        env.sinks[port].assert_reset(False)
-    env.scoreboard.link_reset(cut_outputs)
+    cut_inputs, cut_outputs = restart_links(env)
     env.log.info("drain link reset: inputs %s and outputs %s were inside a packet",
                  cut_inputs, sorted(cut_outputs))
     await env.cycles(env.rng.randrange(8, 40))

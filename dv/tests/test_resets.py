@@ -5,7 +5,7 @@ import os
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
-from fabric_env import CORE_PERIOD_PS, LINK_PERIOD_PS, FabricEnv, WatchdogError, knob
+from fabric_env import CORE_PERIOD_PS, FabricEnv, WatchdogError, knob
 from mcq_regs import regs
 from model import DELIVER, DROP_ERROR, ident_of
 from traffic import stream
@@ -17,11 +17,11 @@ FULL_RUN = PORTS <= 4 or knob("MCQ_RESET_FULL", 0)
 RESET_CYCLES = 1500 if PORTS <= 4 else 600
 
 
-def start_traffic(env, length):
+def start_traffic(env, length, load=0.9):
     everyone = list(range(env.num_ports))
     start = env.cycle
     for src in everyone:
-        env.attach(src, stream(env, env.rng, src, everyone, "random", load=0.9,
+        env.attach(src, stream(env, env.rng, src, everyone, "random", load=load,
                                start=start, stop=start + length))
 
 
@@ -35,6 +35,61 @@ async def wait_tready_low(env, limit=32):
 
 def bit(value, port):
     return (value >> port) & 1
+
+
+# Flush the adapters' links after a core reset, which loses every packet on them
+def flush_links(env):
+    for port in range(env.num_ports):
+        env.sources[port].assert_reset(True)
+        env.sources[port].clear()
+        env.inflight[port].clear()
+        env.in_packet[port] = False
+        env.in_words[port] = 0
+        env.sources[port].assert_reset(False)
+    env.scoreboard.core_reset()
+
+
+# Restart the adapters and reopen the sideband before a core reset ends
+def restart_adapters(env):
+    for adapter in env.adapters:
+        adapter.restart()
+    for sink in env.credit_sinks:
+        while not sink.empty():
+            sink.recv_nowait()
+    env.credit_open = True
+    env.feeding = True
+    env.eg_in_packet = [False] * env.num_ports
+    env.in_reset = False
+
+
+def restart_links(env):
+    """Restart every link at a packet boundary once a link reset is in effect.
+
+    An open input has its packet closed as for link loss, and an open output
+    loses the rest of its packet. Returns the open inputs and the packets cut
+    at each open output.
+    """
+    # Close every open input as for link loss
+    cut_inputs = []
+    for port in range(env.num_ports):
+        if env.in_packet[port] and env.inflight[port]:
+            packet = env.inflight[port].popleft()
+            packet.link_lost = True
+            if packet.outcome == DELIVER:
+                packet.outcome = DROP_ERROR
+            cut_inputs.append(port)
+            env.sources[port].assert_reset(True)
+            env.sources[port].assert_reset(False)
+        env.in_packet[port] = False
+        env.in_words[port] = 0
+
+    # Lose the rest of every packet an output had started
+    cut_outputs = {port: env.eg_ident[port] for port in range(env.num_ports) if env.eg_in_packet[port]}
+    for port in cut_outputs:
+        env.sinks[port].assert_reset(True)
+        env.sinks[port].assert_reset(False)
+    env.scoreboard.link_reset(cut_outputs)
+    return cut_inputs, cut_outputs
 
 
 class FirstWords:
@@ -101,26 +156,11 @@ async def test_core_reset(dut):
     env.feeding = False
     env.credit_open = False
     await wait_tready_low(env)
-    for port in range(env.num_ports):
-        env.sources[port].assert_reset(True)
-        env.sources[port].clear()
-        env.inflight[port].clear()
-        env.in_packet[port] = False
-        env.in_words[port] = 0
-        env.sources[port].assert_reset(False)
-    env.scoreboard.core_reset()
+    flush_links(env)
     await env.cycles(env.rng.randrange(8, 40))
 
     # Restart the adapters so that packets wait on every port
-    for adapter in env.adapters:
-        adapter.restart()
-    for sink in env.credit_sinks:
-        while not sink.empty():
-            sink.recv_nowait()
-    env.credit_open = True
-    env.feeding = True
-    env.eg_in_packet = [False] * env.num_ports
-    env.in_reset = False
+    restart_adapters(env)
 
     # Release it on a core edge with a register read set up in that cycle
     first_read = cocotb.start_soon(env.read_reg(regs.REG_ID))
@@ -160,33 +200,11 @@ async def test_link_reset(dut):
     start_traffic(env, length)
     await env.cycles(length // 3)
 
-    # Assert the link reset between clock edges
-    await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-    env.log.info("link reset: asserted at link cycle %d", env.cycle)
-    dut.link_rst_n.value = 0
-    env.in_reset = True
+    # Assert the link reset between clock edges and follow the ports until it takes effect
+    await env.drop_reset_pin("link_rst_n")
+    env.log.info("link reset: in effect at link cycle %d", env.cycle)
     await wait_tready_low(env)
-
-    # Restart every open input at a packet boundary, its packet closed as for link loss
-    cut_inputs = []
-    for port in range(env.num_ports):
-        if env.in_packet[port] and env.inflight[port]:
-            packet = env.inflight[port].popleft()
-            packet.link_lost = True
-            if packet.outcome == DELIVER:
-                packet.outcome = DROP_ERROR
-            cut_inputs.append(port)
-            env.sources[port].assert_reset(True)
-            env.sources[port].assert_reset(False)
-        env.in_packet[port] = False
-        env.in_words[port] = 0
-
-    # Lose the rest of every packet an output had started
-    cut_outputs = {port: env.eg_ident[port] for port in range(env.num_ports) if env.eg_in_packet[port]}
-    for port in cut_outputs:
-        env.sinks[port].assert_reset(True)
-        env.sinks[port].assert_reset(False)
-    env.scoreboard.link_reset(cut_outputs)
+    cut_inputs, cut_outputs = restart_links(env)
     env.log.info("link reset: inputs %s and outputs %s were inside a packet (packets %s)",
                  cut_inputs, sorted(cut_outputs), sorted(cut_outputs.values()))
     await env.cycles(env.rng.randrange(8, 40))
