@@ -227,6 +227,20 @@ lossy sideband tap.
        commit is made with ``GANG`` at 0, so no group is ganged
      - testbench (``test_registers.py``)
      - ``test_registers``
+   * - Resets at any phase: each reset pin dropped between link edges
+       under full load on all three streams, twelve times for each reset
+       and four more times with no backpressure, and both pins low from
+       time zero on random initial state. The three link edges that sample
+       the pin low see the ports run. A packet that finishes leaving then
+       is delivered whole, and so is one that finishes entering before a
+       link reset. From the fourth such edge up to the first edge that
+       samples the pin high, ``s_axis_tready``, ``m_axis_tvalid`` and
+       ``m_credit_tvalid`` are low on every port, except for the filler
+       word of a core reset alone. The first word offered on each stream
+       after the release completes, and the model, the adapters and the
+       counters agree at the end
+     - testbench (``test_reset_phase.py``)
+     - ``test_reset_phase``
    * - Column reader: the three worked check values of the code, a
        single-bit error at every position class of every lane (a data bit,
        check bits 0 to 6 and the overall parity bit), double-bit and
@@ -303,6 +317,12 @@ lossy sideband tap.
        ``test_gang_cases``, ``test_gang_review``, ``test_gang_settings``,
        ``test_gang_split``, all at 8 ports, and ``test_gang_set`` at 32
        ports
+
+``test_reset_phase`` lets the filler word of a core reset leave at any edge
+while the pin is low, because *Resets* places it only in the last core
+cycles of the reset, and it does not check the ports in the cycles after the
+first edge that samples the pin high, which *Resets* gives only as a few
+cycles.
 
 Unless the table says otherwise, the top-level tests named are the 4-port
 runs. The scheduler, crosspoint and statistics benches reach some points

@@ -125,6 +125,7 @@ TOP_TESTS ?= \
 	test_smoke:4 \
 	test_errors:4 \
 	test_resets:4 \
+	test_reset_phase:4 \
 	test_review:4 \
 	test_drain_cases:4 \
 	test_drain_basic:4 \
