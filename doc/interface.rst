@@ -2245,8 +2245,8 @@ reset takes effect until a few cycles after it is released,
 ``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are low, so no
 port moves a word while the logic behind it is in reset. The one exception is
 the filler word that ends an egress packet cut by a core reset alone, which
-can leave in the last core cycles of the core reset. At power-up these three
-outputs are unknown until a reset takes effect.
+can leave after ``core_rst_n`` rises and before the core side of the reset
+ends. At power-up these three outputs are unknown until a reset takes effect.
 An APB access in the first core cycle after the core reset is released
 completes normally, and so does a word in the first link cycle in which
 ``tready`` or ``tvalid`` is high again.
