@@ -2225,7 +2225,8 @@ Requests that meet
    * - Core reset and link reset together
      - No egress port sends a filler word (see *Core reset*), and each
        starts after the reset with the first word of a packet. The order of
-       release is free. No port moves a word until both are released
+       release is free. Once either reset has taken effect, no port moves a
+       word until both are released
 
 Resets
 ------
@@ -2233,20 +2234,24 @@ Resets
 Each domain has its own reset input. Both are synchronized inside the switch
 and used synchronously, and each pin reaches nothing but its synchronizers, so
 it may fall at any phase of either clock. Hold each reset input low for at
-least eight cycles of the slower clock. The link reset takes effect in the
-link cycle after the third rising edge of ``link_clk`` that samples its pin
-low. The core reset takes effect on the link side in the same way, and on the
-core side about three core cycles later. A shorter pulse can end before its
-reset takes effect and let a port move a word that the reset then cuts. Until
-a reset takes effect every port runs as before, and a word that moves in that
-time is handled as one that moved before the reset. Every async FIFO belongs
-to the core reset, in both of its halves. From the link cycle in which either
-reset takes effect until a few cycles after it is released,
-``s_axis_tready``, ``m_axis_tvalid`` and ``m_credit_tvalid`` are low, so no
-port moves a word while the logic behind it is in reset. The one exception is
-the filler word that ends an egress packet cut by a core reset alone, which
-can leave after ``core_rst_n`` rises and before the core side of the reset
-ends. At power-up these three outputs are unknown until a reset takes effect.
+least eight cycles of the slower clock, and assert both together at power-up.
+The link reset takes effect in the link cycle after the third rising edge of
+``link_clk`` that samples its pin low. The core reset takes effect on the link
+side in the same way, and on the core side about three core cycles later. A
+shorter pulse is outside this specification. It can end before its reset
+takes effect and let a port move a word that the reset then cuts, and a core
+reset pulse that ends before the core side has taken it can leave the egress
+and credit FIFOs out of step, so that words are sent again, until the next
+core reset of the minimum width. Until a reset takes effect every port runs
+as before, and a word that moves in that time is handled as one that moved
+before the reset. Every async FIFO belongs to the core reset, in both of its
+halves. From the link cycle in which either reset takes effect until a few
+cycles after it is released, ``s_axis_tready``, ``m_axis_tvalid`` and
+``m_credit_tvalid`` are low, so no port moves a word while the logic behind
+it is in reset. The one exception is the filler word that ends an egress
+packet cut by a core reset alone, which can leave after ``core_rst_n`` rises
+and before the core side of the reset ends. At power-up these three outputs
+are unknown until the resets take effect.
 An APB access in the first core cycle after the core reset is released
 completes normally, and so does a word in the first link cycle in which
 ``tready`` or ``tvalid`` is high again.
@@ -2262,7 +2267,7 @@ had moved and its last word had not) ends it with one filler word (zero data,
 ``tlast`` and ``tuser`` high). The filler is the next word the port sends, so
 it replaces a word that was offered and had not moved. Whether it leaves
 during the reset or just after it is free. A first word that had not moved is
-lost with its packet. If ``link_rst_n`` is also asserted during the core
+lost with its packet. If the link reset also takes effect during the core
 reset before a port's filler has left, the link reset governs that port and
 its filler is not sent, because the link layer outside restarts at a packet
 boundary and would take a filler as a stray one-word errored packet. A filler
@@ -2273,19 +2278,22 @@ the reset, which no packet outlives.
 
 The adapters and their link transmit paths must be flushed with a core reset.
 Each adapter restarts at a packet boundary with full free space and every
-last count at zero.
+last count at zero. It must ignore every sideband word from the fall of
+``core_rst_n`` until the reset is released, because the words that leave
+before the reset takes effect still carry the counts from before it.
 
 Link reset
 ~~~~~~~~~~
 
-A link reset is applied to the link layer outside the switch at the same
-time, so every port restarts at a packet boundary. It resets the port-side
-framing and handshakes only, and holds off the switch of a pending gang
-change (*Gang commit*). Words already in an ingress FIFO are kept and
-written, and an ingress packet left open is closed as for link loss once its
-FIFO has drained to it. The first word accepted after the reset starts a
-packet. An egress port whose first word of a packet had moved discards the
-rest of that packet, up to the next first word. A first word that was offered
-and had not moved is offered again after the reset, and its packet is sent
-whole. Counts, egress credits and the words in the credit
-FIFO survive, and the refresh sweep resends every count.
+A link reset is applied to the link layer outside the switch at the same time,
+so every port restarts at a packet boundary. Which packet a port was in is
+decided by the words that moved up to the cycle in which the reset takes
+effect. The link reset clears the port-side framing and handshakes only, and
+holds off the switch of a pending gang change (*Gang commit*). Words already
+in an ingress FIFO are kept and written, and an ingress packet left open is
+closed as for link loss once its FIFO has drained to it. The first word
+accepted after the reset starts a packet. An egress port whose first word of a
+packet had moved discards the rest of that packet, up to the next first word.
+A first word that was offered and had not moved is offered again after the
+reset, and its packet is sent whole. Counts, egress credits and the words in
+the credit FIFO survive, and the refresh sweep resends every count.

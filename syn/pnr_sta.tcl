@@ -53,6 +53,28 @@ foreach corner {WC BC} {
   }
 }
 
+# Report the paths from the reset ports at every corner and check
+# Placement has buffered the reset nets, so each reset port must have timed
+# setup and hold paths, on the clock of the flops it resets.
+foreach port [get_ports -quiet {rst core_rst link_rst link_core_rst}] {
+  set name [get_full_name $port]
+  foreach corner {WC BC} {
+    foreach check {max min} {
+      set worst "none"
+      foreach path [find_timing_paths -from $port -scenes $corner -path_delay $check \
+        -group_path_count 1] {
+        set worst [get_property $path slack]
+      }
+      set kind [expr {$check == "max" ? "setup" : "hold"}]
+      puts "$unit $corner $name $kind: worst slack $worst ps"
+      if {$worst == "none"} {
+        puts "$unit: no timed $kind path from $name at corner $corner"
+        exit 1
+      }
+    }
+  }
+}
+
 # Count the signal nets that have pins to join but no wire
 set block [ord::get_db_block]
 set unrouted 0
