@@ -716,3 +716,86 @@ rows 54 and 55, and the RTL for row 56.
      - ``make synth``, the crosspoint bench (``xp_mark_boundary``,
        ``xp_mark_setting_change``), ``test_marking_load``
        (``test_commit_mid_traffic``)
+
+Rows 57 to 62 came from a reading of the reset paths, the constraints and the
+synthesis flow against the specification and the requirements, and from a
+review of the fix by a reader who had no part in it, working cases through
+the RTL in simulation. The fixes of rows 57 to 59 are in the RTL and the flow,
+and rows 60 to 62 changed the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 12 32 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 57
+     - ``link_rst_n`` falls a few picoseconds before a ``link_clk`` edge
+       while ingress port 0 moves word 3 of a 10-word packet with its FIFO
+       write pointer at 7. The pin was ANDed into every port handshake, so it
+       reached the FIFO pointer and entry enables and the framing flops
+       through paths of different delay. Some flops take the word as moved
+       and others do not, the binary pointer can become 5, 9 or 15 while its
+       Gray copy holds 7 or 8, and the link reset keeps the torn pointer. The
+       egress and credit read pointers tear in the same way.
+     - Data corruption, credit loss
+     - The pins reach only their synchronizers. ``mcq_top`` gates both
+       halves of every port handshake with ``link_port_hold``, a link
+       register of ``mcq_reset`` that is high exactly while ``link_rst`` or
+       ``link_core_rst`` is. The ports now run until the reset takes effect,
+       as *Resets* in *Memmingen-CICQ interface* states.
+     - ``make elab`` (the reset pin fan-out check fails on the old RTL with
+       the FIFO pointer, entry and framing flops of every port),
+       ``test_reset_phase``, ``test_resets``
+   * - 58
+     - ``link_core_rst`` resets link-clock flops only, but no link port
+       pattern of the constraints matched it, so the layouts of the ingress,
+       the column reader and the credit unit timed it on the core clock,
+       with setup as a clock crossing and no hold check.
+     - Timing not signed off
+     - ``link_core_rst`` is a link-clock port. The reset pins keep both port
+       delays and have no timed path, because they reach only their
+       synchronizers. The timing of a routed unit now reports setup and hold
+       from every reset port at both corners and fails on one with no timed
+       path, and the synthesis timing fails on a unit port that reaches
+       flops of the other clock.
+     - ``make pnr`` of ``mcq_ingress``, ``mcq_colread`` and ``mcq_credit``,
+       ``make synth``
+   * - 59
+     - A synthesis run with the top at -1,808 ps and 48,545 failing
+       endpoints ended with ``make synth`` passing.
+     - Flow
+     - ``make synth`` fails on a negative setup or hold slack at either
+       corner, on a missing figure, and on a unit with less than a tenth of
+       the core period as setup slack.
+     - ``make synth``
+   * - 60
+     - ``core_rst_n`` falls while ``m_credit_tready`` is high. The credit
+       port sends two more words in the cycles before the reset takes
+       effect, which carry the counts from before it. An adapter restarted
+       at the pin fall takes them as departures and later overruns the
+       crosspoints.
+     - Wrong specification
+     - *Core reset* requires the adapter to ignore sideband words from the
+       fall of ``core_rst_n`` until the release.
+     - ``test_reset_phase`` (``test_core_reset_phases``)
+   * - 61
+     - Only ``core_rst_n`` is asserted at power-up. The egress port register
+       is not reset by the core reset alone, so ``m_axis_tvalid`` can be
+       unknown after the core reset ends.
+     - Wrong specification
+     - *Resets* requires both inputs asserted together at power-up.
+     - ``test_reset_phase`` (``test_power_up_reset``), ``make gate``
+   * - 62
+     - A ``core_rst_n`` pulse of 1,500 ps is sampled by one link edge.
+       ``link_core_rst`` rises and falls before ``core_rst`` rises, so the
+       link half of an egress FIFO leaves reset with its read pointer at 0
+       while the core half still holds its write pointer, and the port sends
+       delivered packets again.
+     - Outside the specification
+     - *Resets* states that a pulse below the minimum width is outside the
+       specification and what it can do. No RTL change was made.
+     - Not tested; listed in the known issues
