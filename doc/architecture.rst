@@ -1723,6 +1723,20 @@ OpenSTA, so the top would not fit in memory with 32 of them. A unit is
 synthesized again only when the files of its own folder, of the units it
 contains, of ``rtl/common`` or the include file change.
 
+``syn/summary.py`` then prints the cells, flops, area and worst slacks of every
+unit, and ``make synth`` fails after the table on any of the following:
+
+* a negative worst slack or a failing endpoint at either corner, in setup or
+  hold, on either clock or across the clocks;
+* a missing or unreadable summary of a unit, or a missing setup or hold
+  figure at either corner for a clock that the unit has a port of
+  (``core_clk`` or ``clk``, and ``link_clk``, taken from its netlist);
+* less than 222 ps of core setup slack at the slow corner (a tenth of the
+  core period) in any unit or the top.
+
+The table also lists every unit below 256 ps of link setup slack or 222 ps of
+crossing slack, with its worst path, but these margins do not fail the run.
+
 RAM macros
 ~~~~~~~~~~
 
@@ -1811,6 +1825,16 @@ Every port other than a clock is given both delays, the top's APB and
 interrupt ports included. ``syn/sta.tcl`` writes the constraints back out of
 OpenSTA and stops the run when any port lacks a minimum or a maximum delay on
 either edge.
+
+``syn/sta.tcl`` also stops the run of a unit with both clocks when one of its
+inputs reaches a flop of the other clock, or one of its outputs is driven
+from one. Such a path falls under the bound of the crossings, so the check
+searches that path group from every input and to every output, before the
+reset nets are left out. The only endpoint allowed is the first flop of a
+two-flop synchronizer (``meta_reg`` in ``mcq_sync2``), which ``ctl_hold``
+reaches in the link half of the ingress. The paths of ``core_rst_n`` and
+``link_rst_n`` are cut by the constraints and not searched, and ``make elab``
+checks instead that they reach only their synchronizers.
 
 Before placement the clocks are ideal, wires have no load and the reset nets
 are left out of timing, because each reset is a single unbuffered net to

@@ -25,6 +25,48 @@ foreach netlist $::env(NETLISTS) {
 link_design $unit
 read_sdc $::env(SDC_FILE)
 
+# Check that every port meets flops of its own clock only
+# A port on one clock may reach the other clock's flops only at the first
+# flop of a two-flop synchronizer (meta_reg of mcq_sync2). Every other path
+# between the clocks falls under the crossing bound of the constraints, so a
+# port in that path group is on the wrong clock. The search gives the worst
+# path to each endpoint alone, so it is repeated without the inputs already
+# found. It runs before the reset nets are cut below, and the reset pins,
+# which the constraints cut, are checked by make elab instead.
+if {[llength [get_clocks *]] > 1} {
+  set crossing [list "path delay"]
+  set inputs [dict create]
+  foreach port [all_inputs -no_clocks] {
+    dict set inputs [get_full_name $port] $port
+  }
+  set wrong_clock {}
+  set found 1
+  while {$found} {
+    set found 0
+    foreach path [find_timing_paths -from [dict values $inputs] -path_group $crossing \
+      -path_delay max -group_path_count 1000000] {
+      set name [get_full_name [get_property $path startpoint]]
+      set flop [get_full_name [get_property $path endpoint]]
+      if {![string match {*.meta_reg*} $flop] && [dict exists $inputs $name]} {
+        lappend wrong_clock "input $name reaches $flop"
+        dict unset inputs $name
+        set found 1
+      }
+    }
+  }
+  foreach path [find_timing_paths -to [all_outputs] -path_group $crossing \
+    -path_delay max -group_path_count 1000000] {
+    lappend wrong_clock "output [get_full_name [get_property $path endpoint]] is driven from\
+      [get_full_name [get_property $path startpoint]]"
+  }
+  if {[llength $wrong_clock] > 0} {
+    puts "$unit: ports that meet flops of the other clock, [llength $wrong_clock]:"
+    puts [join $wrong_clock "\n"]
+    exit 1
+  }
+  puts "$unit: every port meets flops of its own clock or a synchronizer only"
+}
+
 # Leave out the reset nets
 # Before placement the resets are single unbuffered nets that reach every
 # flop, so their paths are not timed until placement has buffered them.

@@ -8,9 +8,12 @@ from pathlib import Path
 # Units that contain other units
 PARENTS = ("mcq_column", "mcq_port", "mcq_top")
 
-# Setup margin the units must keep, a tenth of each period in ps. Crossings
-# are bounded at one core period.
+# Setup margins listed per unit, a tenth of each period in ps. Crossings are
+# bounded at one core period. Only the core margin fails the run.
 MARGINS = {"core_clk": 222, "link_clk": 256, "crossing": 222}
+
+# Clocks by the unit ports that carry them
+CLOCK_PORTS = {"core_clk": ("core_clk", "clk"), "link_clk": ("link_clk",)}
 
 CORNER_CLOCKS = (
     ("slow", "core_clk", "max"),
@@ -35,19 +38,59 @@ def read_stat(path):
     return cells, area
 
 
-def read_slacks(path):
+def read_slacks(path, failures):
     """Return worst slack and failing endpoints by corner, clock and check."""
     slacks = {}
     if not path.exists():
-        raise SystemExit(f"summary: {path} is missing")
+        failures.append(f"{path} is missing")
+        return slacks
     for line in path.read_text().splitlines():
-        fields = line.split()
-        if len(fields) != 6:
-            raise SystemExit(f"summary: cannot read '{line}' in {path}")
-        _, corner, clock, check, worst, failing = fields
-        value = None if worst == "none" else float(worst)
-        slacks[(corner, clock, check)] = (value, int(failing))
+        try:
+            _, corner, clock, check, worst, failing = line.split()
+            value = None if worst == "none" else float(worst)
+            slacks[(corner, clock, check)] = (value, int(failing))
+        except ValueError:
+            failures.append(f"cannot read '{line}' in {path}")
+            return {}
     return slacks
+
+
+def read_clocks(netlist, unit):
+    """Return the clocks whose ports the unit's netlist has."""
+    text = netlist.read_text()
+    start = text.find(f"module {unit}(")
+    if start < 0:
+        return []
+    body = text[start : text.find("endmodule", start)]
+    inputs = set(re.findall(r"^\s*input\s+(?:\[[^\]]*\]\s*)?(\w+);", body, re.M))
+    return [clock for clock, names in CLOCK_PORTS.items() if inputs & set(names)]
+
+
+def check_slacks(unit, slacks, clocks, failures):
+    """Fail on a negative slack, a failing endpoint, a missing figure or the margin."""
+    # Check every figure present
+    for (corner, clock, check), (value, failing) in sorted(slacks.items()):
+        name = f"{unit} {corner} {clock} {'setup' if check == 'max' else 'hold'}"
+        if value is not None and value < 0:
+            failures.append(f"{name}: worst slack {value:.0f} ps")
+        if failing:
+            failures.append(f"{name}: {failing} failing endpoints")
+
+    # A clock port of the unit must have both checks at both corners
+    for clock in clocks:
+        for corner in ("slow", "fast"):
+            for check in ("max", "min"):
+                if slacks.get((corner, clock, check), (None, 0))[0] is None:
+                    kind = "setup" if check == "max" else "hold"
+                    failures.append(f"{unit} {corner} {clock} {kind}: no figure")
+
+    # Check the core setup margin at the slow corner
+    margin = MARGINS["core_clk"]
+    value = slacks.get(("slow", "core_clk", "max"), (None, 0))[0]
+    if value is not None and value < margin:
+        failures.append(
+            f"{unit} slow core_clk setup: worst slack {value:.0f} ps, below {margin} ps"
+        )
 
 
 def read_worst_paths(path):
@@ -138,6 +181,7 @@ def main():
     lines = []
     totals = [0, 0, 0, 0.0]
     short = []
+    failures = []
     for title, group in (("Leaf units", leaves), ("Units that contain others", parents)):
         if not group:
             continue
@@ -146,7 +190,15 @@ def main():
             standard, flops, macros, area = own[unit]
             for index, value in enumerate(own[unit]):
                 totals[index] += value * instances[unit]
-            slacks = read_slacks(timing / f"{unit}.summary")
+            slacks = read_slacks(timing / f"{unit}.summary", failures)
+
+            # Take the unit's clocks from its netlist, so that a figure of
+            # "none" passes only for a clock that the unit has no port of
+            netlist = results / unit / "1_2_yosys.v"
+            clocks = read_clocks(netlist, unit) if netlist.exists() else []
+            if not clocks:
+                failures.append(f"no clock port of {unit} found in {netlist}")
+            check_slacks(unit, slacks, clocks, failures)
             fields = [unit, instances[unit], standard, flops, macros, f"{area:.0f}"]
             fields += [format_slack(slacks, key) for key in CORNER_CLOCKS]
             lines.append("| " + " | ".join(str(field) for field in fields) + " |")
@@ -187,6 +239,14 @@ def main():
     (timing / "summary.md").write_text(table + "\n")
     print(table)
 
+    # Fail after the table
+    for line in failures:
+        print(f"summary: FAILED {line}")
+    if failures:
+        return 1
+    print("summary: every figure present, no negative slack, core setup margin kept")
+    return 0
+
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -138,7 +138,7 @@ and the cores.
 | `make mutants` | The mutant table applied to copies of the RTL, each run against the test that kills it |
 | `make measure` | The top-level tests behind the measured results, at 32 ports on full windows (outside CI) |
 | `make seeds` | The random top-level modules at 4 ports on seeds 2 to 11 (outside CI) |
-| `make synth` | Synthesis of every unit at 32 ports on ASAP7 and OpenSTA at the slow and fast corners (outside CI) |
+| `make synth` | Synthesis of every unit at 32 ports on ASAP7 and OpenSTA at the slow and fast corners, failing on a port timed on the wrong clock, a negative slack, a missing figure or less than 222 ps of core setup slack (outside CI) |
 | `make pnr` | Place and route of every leaf unit at 4 ports on ASAP7, with the routed timing at both corners (outside CI) |
 | `make gate` | The synthesized 4-port netlist in Icarus Verilog: the reset check from an unknown state, the smoke test and the gang smoke test with the four ports ganged (outside CI) |
 | `make model` | The Murphi models of the credit protocol, its shared class thresholds and the column pipeline (outside CI) |
