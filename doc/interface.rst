@@ -2248,7 +2248,8 @@ before the reset. Every async FIFO belongs to the core reset, in both of its
 halves. From the link cycle in which either reset takes effect until a few
 cycles after it is released, ``s_axis_tready``, ``m_axis_tvalid`` and
 ``m_credit_tvalid`` are low, so no port moves a word while the logic behind
-it is in reset. The one exception is the filler word that ends an egress
+it is in reset. They rise at the earliest in the link cycle after the third
+rising edge of ``link_clk`` that samples the pin high. The one exception is the filler word that ends an egress
 packet cut by a core reset alone, which can leave after ``core_rst_n`` rises
 and before the core side of the reset ends. At power-up these three outputs
 are unknown until the resets take effect.
