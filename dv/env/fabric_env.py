@@ -7,7 +7,7 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Lock, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, Lock, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -39,6 +39,9 @@ DEFAULT_RUN_SEED = 1
 CHECK_SETTLE = 32
 GANG_POLL_CYCLES = 8
 GLOBAL_PENDING_GANG = 1 << 1
+
+# Link edges that sample a reset pin low before its reset takes effect at the ports
+RESET_SAMPLE_EDGES = 3
 
 
 class WatchdogError(Exception):
@@ -222,6 +225,43 @@ class FabricEnv:
     async def cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.dut.link_clk)
+
+    async def assert_resets(self, *pins, within=None):
+        """Drive reset pins low and return in the link cycle in which the resets take effect.
+
+        Every port runs as before until the third link edge that samples a pin
+        low, so the monitors take the words that move up to it. With `within`,
+        return after that many sampling edges if it comes first, for a pulse
+        that ends before its reset takes effect. Returns the sampling edges.
+        """
+        fall = get_sim_time("ps")
+        for pin in pins:
+            pin.value = 0
+
+        # Count the link edges after the fall
+        sampled = 0
+        limit = RESET_SAMPLE_EDGES if within is None else min(within, RESET_SAMPLE_EDGES)
+        while sampled < limit:
+            await RisingEdge(self.dut.link_clk)
+            if get_sim_time("ps") > fall:
+                sampled += 1
+
+        # Let the monitors take the last edge, then expect the next one to move nothing
+        await FallingEdge(self.dut.link_clk)
+        self.in_reset = True
+        if sampled == RESET_SAMPLE_EDGES:
+            cocotb.start_soon(self._expect_ports_stopped())
+        return sampled
+
+    async def _expect_ports_stopped(self):
+        dut = self.dut
+        await RisingEdge(dut.link_clk)
+        ready = int(dut.s_axis_tready.value)
+        valid = int(dut.m_axis_tvalid.value)
+        credit = int(dut.m_credit_tvalid.value)
+        if ready or valid or credit:
+            self.error(f"reset in effect at link cycle {self.cycle}: s_axis_tready {ready:#x}, "
+                       f"m_axis_tvalid {valid:#x}, m_credit_tvalid {credit:#x}, expected 0")
 
     # Randomize tready of every egress and credit sink
     async def _backpressure(self):
