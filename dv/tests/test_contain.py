@@ -533,9 +533,7 @@ async def both_resets(env, link_first, length):
     open_outputs = [port for port in range(ports) if env.eg_in_packet[port]]
     env.log.info("both resets, %s first: asserted at link cycle %d, outputs %s inside a packet",
                  order, env.cycle, open_outputs)
-    dut.core_rst_n.value = 0
-    dut.link_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.core_rst_n, dut.link_rst_n)
     env.feeding = False
     env.credit_open = False
     for _ in range(32):

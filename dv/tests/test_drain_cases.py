@@ -406,10 +406,9 @@ async def test_drain_link_reset(dut):
     env.log.info("drain link reset: drain of row %d started, %d packets in flight", row,
                  len(env.inflight[row]))
 
-    # Assert the link reset between clock edges
+    # Assert the link reset between clock edges, and cut at the ports once it takes effect
     await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-    dut.link_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.link_rst_n)
     await wait_tready_low(env)
     cut_inputs = []
     for port in range(ports):
@@ -472,8 +471,7 @@ async def test_drain_core_reset(dut):
     # Assert the core reset between clock edges and flush the links
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
     env.log.info("drain core reset: asserted at link cycle %d", env.cycle)
-    dut.core_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.core_rst_n)
     env.feeding = False
     env.credit_open = False
     await wait_tready_low(env)

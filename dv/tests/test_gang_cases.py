@@ -271,19 +271,23 @@ def lane_words(env, row, packet):
     return env.in_words[row] if env.inflight[row][0] is packet else 0
 
 
-async def reset_lanes(env, packets, rows, hold):
+async def reset_lanes(env, packets, rows, hold, short=False):
     """Reset the links for about `hold` link cycles and return each lane's words per packet.
 
     A packet whose every lane had its share in before the reset is closed by the
     switch with its length event, and the reset only ends a long lane's discard,
-    so the link loss that cut_inputs gives it is taken back.
+    so the link loss that cut_inputs gives it is taken back. A `short` reset is
+    held `hold` link cycles after the first link edge that samples it.
     """
     dut = env.dut
     await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-    dut.link_rst_n.value = 0
-    env.in_reset = True
     asserted = env.cycle
-    await wait_ports_quiet(env)
+    if short:
+        sampled = await env.assert_resets(dut.link_rst_n, within=1 + hold)
+        hold = 1 + hold - sampled
+    else:
+        await env.assert_resets(dut.link_rst_n)
+        await wait_ports_quiet(env)
     taken = [[lane_words(env, row, packet) for row in rows] for packet in packets]
     cut = cut_inputs(env)
     cut_port_outputs(env)
@@ -480,9 +484,8 @@ async def reset_links_at(env, core, when):
     dut = env.dut
     await core.until(when)
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
-    dut.link_rst_n.value = 0
-    env.in_reset = True
     asserted = core.count
+    await env.assert_resets(dut.link_rst_n)
     await wait_ports_quiet(env)
     cut_inputs(env)
     cut_port_outputs(env)
@@ -1235,8 +1238,8 @@ async def test_input_disable_last_beat(dut):
 
 # Link resets of a few link cycles
 
-# Link cycles the reset is held once the ports are quiet, short enough that the
-# link side pushes few reset markers
+# Link cycles the reset is held after the first link edge that samples it, short
+# enough that the link side pushes few reset markers
 SHORT_HOLDS = (1, 2, 3)
 
 
@@ -1258,13 +1261,13 @@ async def short_reset_case(env, lane, hold, make, wait_lane):
     else:
         while first.sent_cycle is None:
             await RisingEdge(env.dut.link_clk)
-    taken, cut = await reset_lanes(env, [first, following], rows, hold)
+    taken, cut = await reset_lanes(env, [first, following], rows, hold, short=True)
 
     # Expect the next packets whole on every lane
     env.offer(env.new_packet(gang, 1 << out, 0, random_length(env)))
     await env.drain(limit=2000, statistics=False)
     skew = env.gang_skews.get(gang // LANES, [0] * LANES)
-    case = (f"lane skew {skew}, link reset held {hold} link cycles after the ports went quiet, "
+    case = (f"lane skew {skew}, link reset held {hold} link cycles after its first edge, "
             f"lane words of packets {first.ident} and {following.ident} taken {taken[0]} and "
             f"{taken[1]}, closed {[packet.ident for packet in cut]}")
     if len(env.errors) > errors:

@@ -684,8 +684,7 @@ async def test_gang_core_reset(dut):
         sinks[lane].pause = False
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
     env.log.info("core reset: asserted at link cycle %d with gang %d active", env.cycle, gang)
-    dut.core_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.core_rst_n)
     env.feeding = False
     env.credit_open = False
     for _ in range(32):

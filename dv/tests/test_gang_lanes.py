@@ -200,7 +200,7 @@ def lane_started(env, row, packet):
 
 
 def cut_inputs(env):
-    """Restart every input at a packet boundary after a link reset asserted with tready low.
+    """Restart every input at a packet boundary once a link reset has taken effect.
 
     A port's open packet is closed as for link loss. A gang packet whose header had
     moved on lane 0 is closed on every lane, and its frames still on the links are
@@ -285,8 +285,7 @@ async def link_reset(env, gang_outputs=None):
     """
     dut = env.dut
     await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-    dut.link_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.link_rst_n)
     await wait_ports_quiet(env)
     cut = cut_inputs(env)
     cuts = cut_port_outputs(env)
@@ -378,18 +377,22 @@ async def wait_lane_full(env, row, limit=200):
         refused = refused + 1 if offered and not lane_ready(env, row) else 0
 
 
-async def pulse_link_reset(env, hold, during=None):
+async def pulse_link_reset(env, hold, during=None, short=False):
     """Assert the link reset, hold it `hold` link cycles past the ports' quiet, and release it.
 
     Unlike link_reset this does not wait for every tready, because a full lane
     stays refused while its markers are owed. `during` runs once the inputs
-    are cut.
+    are cut. A `short` pulse is released `hold` link cycles after the first
+    link edge that samples it, so that it can end before the reset takes effect.
     """
     dut = env.dut
     await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-    dut.link_rst_n.value = 0
-    env.in_reset = True
-    await wait_ports_quiet(env)
+    if short:
+        sampled = await env.assert_resets(dut.link_rst_n, within=1 + hold)
+        hold = 1 + hold - sampled
+    else:
+        await env.assert_resets(dut.link_rst_n)
+        await wait_ports_quiet(env)
     cut = cut_inputs(env)
     cut_port_outputs(env)
     if during is not None:
@@ -556,9 +559,9 @@ async def test_link_reset_short_pulse(dut):
         return
     pulses = knob("MCQ_SHORT_RESETS", 8)
     watch = ReleaseWatch(env)
-    env.log.info("short reset: %s, link reset held 0 to 1 link cycles past the ports' quiet "
-                 "with a packet offered on every input during it, %d times", describe(env),
-                 pulses)
+    env.log.info("short reset: %s, link reset released 0 to 1 link cycles after the first "
+                 "link edge that samples it, with a packet offered on every input during it, "
+                 "%d times", describe(env), pulses)
 
     # Offer a packet on every input while the reset is asserted, so words wait at its release
     inputs = [gang] + ports
@@ -569,7 +572,7 @@ async def test_link_reset_short_pulse(dut):
                 env.offer(good_packet(env, src, out))
 
         errors = len(env.errors)
-        await pulse_link_reset(env, index % 2, during=offer_all)
+        await pulse_link_reset(env, index % 2, during=offer_all, short=True)
         try:
             await env.wait_ready()
         except WatchdogError as error:
@@ -678,9 +681,8 @@ class AheadResets:
         send_gang_now(env, env.gang_adapters[self.gang // LANES], packets)
         await env.cycles(lead)
         await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
-        dut.link_rst_n.value = 0
-        env.in_reset = True
         fall = get_sim_time("ps")
+        await env.assert_resets(dut.link_rst_n)
 
         # Note each lane's words once the ports are quiet, then restart the links
         await wait_ports_quiet(env)

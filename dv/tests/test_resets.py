@@ -94,10 +94,10 @@ async def test_core_reset(dut):
     await env.cycles(length // 3)
 
     # Assert the core reset between clock edges and flush the adapters' links
+    # once it takes effect, because the ports run until then
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
     env.log.info("core reset: asserted at link cycle %d", env.cycle)
-    dut.core_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.core_rst_n)
     env.feeding = False
     env.credit_open = False
     await wait_tready_low(env)
@@ -161,10 +161,11 @@ async def test_link_reset(dut):
     await env.cycles(length // 3)
 
     # Assert the link reset between clock edges
+    # The ports run until the reset takes effect, so a word that moves in the
+    # link cycles before it counts as moved before the reset.
     await Timer(env.rng.randrange(1, LINK_PERIOD_PS), unit="ps")
     env.log.info("link reset: asserted at link cycle %d", env.cycle)
-    dut.link_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.link_rst_n)
     await wait_tready_low(env)
 
     # Restart every open input at a packet boundary, its packet closed as for link loss

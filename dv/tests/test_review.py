@@ -291,22 +291,22 @@ async def test_core_reset_mid_packet(dut):
             env.error(f"input {row} took only {taken} words of the old packet")
             break
 
-    # Reset the core and the adapter's link together
-    dut.core_rst_n.value = 0
+    # Reset the core and flush the adapter's link once the reset takes effect
+    env.log.info("core reset mid-packet: asserted at link cycle %d after %d of %d words",
+                 env.cycle, taken, old.declared_words)
+    await env.assert_resets(dut.core_rst_n)
     source.assert_reset(True)
     source.clear()
     source.assert_reset(False)
     env.feeding = False
     env.credit_open = False
-    env.in_reset = True
     env.inflight[row].clear()
     env.in_packet[row] = False
     env.in_words[row] = 0
     env.scoreboard.core_reset()
     for adapter in env.adapters:
         adapter.restart()
-    env.log.info("core reset mid-packet: reset at link cycle %d after %d of %d words",
-                 env.cycle, taken, old.declared_words)
+    env.log.info("core reset mid-packet: in effect at link cycle %d", env.cycle)
     await wait_for(env, lambda: not (int(dut.s_axis_tready.value) >> row) & 1, 32,
                    f"input {row} tready low in the core reset")
 
