@@ -121,6 +121,7 @@ class FabricEnv:
         self.egress_gaps = 0
         self.credit_open = True
         self.in_reset = True
+        self.outputs_known = False
         self.credit_held = {}
         self.residence = None
 
@@ -199,6 +200,9 @@ class FabricEnv:
         dut.core_rst_n.value = 0
         dut.link_rst_n.value = 0
         await self.cycles(cycles)
+        if not self.outputs_known:
+            drop_power_up_words(self.sinks + self.credit_sinks)
+            self.outputs_known = True
         dut.core_rst_n.value = 1
         dut.link_rst_n.value = 1
         await self.wait_ready()
@@ -509,6 +513,8 @@ class FabricEnv:
             gang.refresh()
 
     def _collect_egress(self):
+        if not self.outputs_known:
+            return
         for port, sink in enumerate(self.sinks):
             monitor = self.gang_egress.get(port // LANES)
             while not sink.empty():
@@ -943,6 +949,18 @@ class FabricEnv:
             column = (value & regs.COMMIT_INDEX_MASK) >> regs.COMMIT_INDEX_SHIFT
             if column < self.num_ports:
                 self.model.set_col_mark(column, self.col_mark_shadows[column], self.cycle)
+
+
+def drop_power_up_words(sinks):
+    """Empty sinks that sampled the outputs before a reset took effect.
+
+    The outputs are unknown at power-up until the resets take effect, so a sink
+    can hold a frame or a partial frame of random words by then.
+    """
+    for sink in sinks:
+        sink.assert_reset(True)
+        sink.clear()
+        sink.assert_reset(False)
 
 
 def settle_count(rng, count):

@@ -17,7 +17,7 @@ from adapter import Adapter, GangAdapter, SetTracker
 from crc16 import crc16
 from drain import set_row_modes
 from fabric_env import (CORE_PERIOD_PS, DEFAULT_RUN_SEED, GANG_POLL_CYCLES, LINK_PERIOD_PS,
-                        FabricEnv, WatchdogError, knob)
+                        FabricEnv, WatchdogError, drop_power_up_words, knob)
 from gang import (LANES, REG_GANG, REG_GANG_STATUS, STATUS_ACTIVE_MASK, STATUS_PENDING_SHIFT,
                   GangEgress, beats_of, split_packet)
 from mcq_defs import D, MODE_ONE, XP_DEPTH
@@ -609,6 +609,7 @@ class PlaneFabric:
         self.errors = []
         self.next_ident = 1
         self.credit_open = False
+        self.outputs_known = False
         self.feeding = True
         for name in ("cocotb.mcq_planes_tb", "cocotb.apb_host"):
             logging.getLogger(name).setLevel(logging.WARNING)
@@ -651,6 +652,9 @@ class PlaneFabric:
             Clock(plane.core_clk, plane.core_period, unit="ps").start()
         cocotb.start_soon(self._link_loop())
         await self.cycles(16)
+        for plane in self.plane:
+            drop_power_up_words(plane.sinks + plane.credit_sinks)
+        self.outputs_known = True
         for plane in self.plane:
             plane.core_rst_n.value = 1
             plane.link_rst_n.value = 1
@@ -809,6 +813,8 @@ class PlaneFabric:
 
     # Pair the lanes of an output gang, and pass every other frame on at once
     def _collect_egress(self, plane):
+        if not self.outputs_known:
+            return
         for port, sink in enumerate(plane.sinks):
             monitor = plane.gang_egress.get(port // LANES)
             while not sink.empty():
