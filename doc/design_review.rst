@@ -536,9 +536,10 @@ by a reader given only the requirements and the architecture plan.
        slower clock (*Resets* in *Memmingen-CICQ interface*). No RTL change
        can remove the case, because the synchronized reset starts only once
        the pin has been sampled.
-     - ``test_link_reset_short_pulse``, ``test_short_reset_lane_ahead`` and
-       ``test_short_reset_resend``, expected failures below the minimum
-       width, and ``test_link_resets_full_lane`` above it
+     - ``test_link_reset_short_pulse``, an expected failure below the
+       minimum width, ``test_short_reset_lane_ahead`` and
+       ``test_short_reset_resend``, which pass below it, and
+       ``test_link_resets_full_lane`` above it
    * - 48
      - A link reset lands within a few core cycles of a gang switch. Two
        lanes' FIFO pointer synchronizers resolve the write of the reset

@@ -1735,14 +1735,16 @@ markers, and the race is then open again.
 Short link reset pulses
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Three tests with link reset pulses shorter than the eight cycles of the slower
-clock that *Resets* in *Memmingen-CICQ interface* asks for fail, and they stay
-in the suite as expected failures (``dv/tests/expected_failures.py``). The
-synchronized reset starts about three link cycles after ``link_rst_n`` falls,
-so a pulse that ends first leaves ``s_axis_tready`` high in the link cycle
-after its release, and a word moved then is cut by the reset that follows. No
-RTL change removes this, because the synchronized reset can only start once
-the pin has been sampled (row 47 of *Memmingen-CICQ design review*).
+Three tests drive link reset pulses shorter than the eight cycles of the
+slower clock that *Resets* in *Memmingen-CICQ interface* asks for. Such a pulse
+is outside the specification. The ports run until the third link edge that
+samples ``link_rst_n`` low, so a pulse that ends about then can let a word
+move that the reset which follows then cuts. No RTL change removes this,
+because the synchronized reset can only start once the pin has been sampled
+(row 47 of *Memmingen-CICQ design review*). The first test fails and stays in
+the suite as an expected failure (``dv/tests/expected_failures.py``). The
+other two failed while the pins gated the port handshakes directly and pass
+since the ports run until the reset takes effect.
 
 .. list-table::
    :header-rows: 1
@@ -1752,24 +1754,24 @@ the pin has been sampled (row 47 of *Memmingen-CICQ design review*).
      - Reset
      - Outcome
    * - ``test_link_reset_short_pulse``
-     - Held 0 to 1 link cycles past the ports' quiet, with a packet offered on
-       every input
-     - A gang packet whose beat moves after the release never reaches its
-       output. With a word waiting on a full gang lane, lane 0 also takes the
-       header of a packet that the reset then closes, which counts in
-       ``IN_LINK_LOSS`` instead of ``IN_LENGTH`` and adds a protocol error
+     - Held 0 to 1 link cycles past the third sampling edge, with a packet
+       offered on every input
+     - Fails. ``s_axis_tready`` is high in the first link cycle after the
+       release, and a gang packet whose beat moves then never reaches its
+       output
    * - ``test_short_reset_lane_ahead``
      - 2 link cycles, after lane 0, running 4 link cycles ahead, took its word
        of a one-beat packet
-     - The next packet reaches no output
+     - Passes
    * - ``test_short_reset_resend``
      - 2 link cycles, as a gang packet with an early ``tlast`` on lane 1 is
        offered
-     - After the resend the lanes are out of step
+     - Passes. Because the lanes keep moving words until the reset takes
+       effect, most of its cases now close the packet as for link loss, and
+       only a few send it again whole
 
-Held one or three link cycles longer, the last two cases passed.
 ``test_link_resets_full_lane`` holds each of its resets 4 to 6 link cycles
-past the ports' quiet and passes.
+past the third sampling edge and passes.
 
 Outcomes taken from the design
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -121,6 +121,7 @@ class FabricEnv:
         self.egress_gaps = 0
         self.credit_open = True
         self.in_reset = True
+        self.outputs_known = False
         self.credit_held = {}
         self.residence = None
 
@@ -201,6 +202,9 @@ class FabricEnv:
         dut.core_rst_n.value = 0
         dut.link_rst_n.value = 0
         await self.cycles(cycles)
+        if not self.outputs_known:
+            drop_power_up_words(self.sinks + self.credit_sinks)
+            self.outputs_known = True
         dut.core_rst_n.value = 1
         dut.link_rst_n.value = 1
         await self.wait_ready()
@@ -222,14 +226,8 @@ class FabricEnv:
         moved before the reset. Returns the time of the fall in ps.
         """
         await self.between_link_edges()
-        getattr(self.dut, pin).value = 0
         fall = get_sim_time("ps")
-
-        # Mark the ports in reset between the third sampling edge and the next
-        for _ in range(RESET_EDGES):
-            await RisingEdge(self.dut.link_clk)
-        await FallingEdge(self.dut.link_clk)
-        self.in_reset = True
+        await self.assert_resets(getattr(self.dut, pin))
 
         # Score the frames that ended on the third edge before the caller flushes the links
         self._collect_egress()
@@ -255,6 +253,43 @@ class FabricEnv:
     async def cycles(self, count):
         for _ in range(count):
             await RisingEdge(self.dut.link_clk)
+
+    async def assert_resets(self, *pins, within=None):
+        """Drive reset pins low and return in the link cycle in which the resets take effect.
+
+        Every port runs as before until the third link edge that samples a pin
+        low, so the monitors take the words that move up to it. With `within`,
+        return after that many sampling edges if it comes first, for a pulse
+        that ends before its reset takes effect. Returns the sampling edges.
+        """
+        fall = get_sim_time("ps")
+        for pin in pins:
+            pin.value = 0
+
+        # Count the link edges after the fall
+        sampled = 0
+        limit = RESET_EDGES if within is None else min(within, RESET_EDGES)
+        while sampled < limit:
+            await RisingEdge(self.dut.link_clk)
+            if get_sim_time("ps") > fall:
+                sampled += 1
+
+        # Let the monitors take the last edge, then expect the next one to move nothing
+        await FallingEdge(self.dut.link_clk)
+        self.in_reset = True
+        if sampled == RESET_EDGES:
+            cocotb.start_soon(self._expect_ports_stopped())
+        return sampled
+
+    async def _expect_ports_stopped(self):
+        dut = self.dut
+        await RisingEdge(dut.link_clk)
+        ready = int(dut.s_axis_tready.value)
+        valid = int(dut.m_axis_tvalid.value)
+        credit = int(dut.m_credit_tvalid.value)
+        if ready or valid or credit:
+            self.error(f"reset in effect at link cycle {self.cycle}: s_axis_tready {ready:#x}, "
+                       f"m_axis_tvalid {valid:#x}, m_credit_tvalid {credit:#x}, expected 0")
 
     # Randomize tready of every egress and credit sink
     async def _backpressure(self):
@@ -502,6 +537,8 @@ class FabricEnv:
             gang.refresh()
 
     def _collect_egress(self):
+        if not self.outputs_known:
+            return
         for port, sink in enumerate(self.sinks):
             monitor = self.gang_egress.get(port // LANES)
             while not sink.empty():
@@ -936,6 +973,18 @@ class FabricEnv:
             column = (value & regs.COMMIT_INDEX_MASK) >> regs.COMMIT_INDEX_SHIFT
             if column < self.num_ports:
                 self.model.set_col_mark(column, self.col_mark_shadows[column], self.cycle)
+
+
+def drop_power_up_words(sinks):
+    """Empty sinks that sampled the outputs before a reset took effect.
+
+    The outputs are unknown at power-up until the resets take effect, so a sink
+    can hold a frame or a partial frame of random words by then.
+    """
+    for sink in sinks:
+        sink.assert_reset(True)
+        sink.clear()
+        sink.assert_reset(False)
 
 
 def settle_count(rng, count):

@@ -454,8 +454,7 @@ async def test_drain_core_reset(dut):
     # Assert the core reset between clock edges and flush the links
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
     env.log.info("drain core reset: asserted at link cycle %d", env.cycle)
-    dut.core_rst_n.value = 0
-    env.in_reset = True
+    await env.assert_resets(dut.core_rst_n)
     env.feeding = False
     env.credit_open = False
     await wait_tready_low(env)

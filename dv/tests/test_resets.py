@@ -149,12 +149,12 @@ async def test_core_reset(dut):
     await env.cycles(length // 3)
 
     # Assert the core reset between clock edges and flush the adapters' links
+    # once it takes effect, because the ports run until then
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
     env.log.info("core reset: asserted at link cycle %d", env.cycle)
-    dut.core_rst_n.value = 0
-    env.in_reset = True
-    env.feeding = False
     env.credit_open = False
+    await env.assert_resets(dut.core_rst_n)
+    env.feeding = False
     await wait_tready_low(env)
     flush_links(env)
     await env.cycles(env.rng.randrange(8, 40))

@@ -245,7 +245,8 @@ reading. The last column names the section that gives the detail.
 | Three gang checks are weaker than the port's: the progress bound in an output gang's columns, the words held across an output gang, and the queue checker after slice mode | A column sees only its own lane's `tready`, and a checker bound to `mcq_top` cannot reach into the columns | *Gang proofs* in *Memmingen-CICQ verification* |
 | `c_gang_store_forward` carries a coverage exclusion and is hit by the scheduler bench only | No port row pushes an incomplete packet to an output gang, so it cannot be reached at the ports | *Test plan and cover points* in *Memmingen-CICQ verification* |
 | The tests check the link-reset hold of a gang switch, not the lane race that it prevents, and its margin against the markers comes from reading the RTL | The four synchronizers of a group are alike in simulation, so the race cannot be shown | *Link reset at a gang switch* in *Memmingen-CICQ verification* |
-| Three tests with link reset pulses below the minimum width fail and stay in as expected failures | A pulse that ends before the synchronized reset starts lets a word move that the reset then cuts, and no RTL change can remove that | *Short link reset pulses* in *Memmingen-CICQ verification* |
+| One test with link reset pulses below the minimum width fails and stays in as an expected failure | A pulse that ends about when the synchronized reset starts lets a word move that the reset then cuts, and no RTL change can remove that | *Short link reset pulses* in *Memmingen-CICQ verification* |
+| A core reset pulse below the minimum width can leave the egress and credit FIFOs out of step, so that delivered packets are sent again, until the next core reset | The link half of a FIFO can leave reset before the core half has entered it. The specification puts such a pulse outside its scope, and no test drives one | *Resets* in *Memmingen-CICQ interface*, row 62 of *Memmingen-CICQ design review* |
 | Three gang tests take part of their expected outcome from the design | The specification does not fix the cycle at which a header or command meets the new gang state | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | A probe whose outcome at a gang switch is free, and a split racing it, are checked only by `test_gang_commit_under_load` | `test_gang_commit_no_stranded` sends only probes whose outcome is fixed | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
 | The testbench's gang teardown does not follow a member row commit that was pending before the gang formed, nor one written through the timed bus of `test_gang_contain` | It records only commits written while the row is a member, through the shared register write; `test_gang_split` sets its adapters itself | *Outcomes taken from the design* in *Memmingen-CICQ verification* |
