@@ -99,7 +99,7 @@ concern port ganging. None of them is a known data corruption or hang.
 | Statistics per port and class, drops by reason, ECC counts, maximum residence, interrupt aggregation | Built, compared with the model at the end of every top-level test |
 | `ECC_INJECT` error injection into the data lanes, side bits and descriptors | Built and tested at 4 ports |
 | Register header `sw/mcq_regs.h` | Compiled alone in `make lint`, read by the testbench, and its register map walked by `test_registers` at 4 ports |
-| Core and link resets, each alone and together, in mid-traffic | Built and tested |
+| Core and link resets, each alone and together, in mid-traffic and at random phases of either clock, with each reset pin reaching only its synchronizers | Built and tested (`test_resets` at 4 and 32 ports, `test_reset_phase` at 4 ports), the pin fan-out checked by `make elab` |
 | ASAP7 register-file macros behind the RAM wrapper | Built, simulated in the unit tests and one top-level test, and synthesized |
 | Port ganging: four aligned ports as one 400 Gb/s port, with lanes, pads, lane errors, per-lane egress credit, the two-step gang commit, gang drains and statistics at the leader | Built and tested at 8 ports (one gang and four ports, and two gangs) in nine top-level modules and the unit benches, at 4 ports in `test_gang_smoke`, and at 32 ports (four gangs and sixteen ports, and eight gangs) in the traffic set, multicast, throughput and latency tests. Bounded proofs at 4 ports, two of them also by induction. Meets both clocks in `make synth` at 32 ports. Every leaf unit laid out at 4 ports in `make pnr` |
 | Plane spraying, the switch's part: the 128-bit fabric header, `PLANE_ID` with the plane check as a header rule 2 case and its `IN_PLANE` counter, and source stamping in the column reader (`STAMP_CTRL`), all off after reset | Built and tested at 4 and 8 ports (`test_plane_check`), at 32 ports with the traffic set and the cut-through pairs (`test_plane_set`), and end to end on 2 planes of 8 ports and 4 planes of 4 ports with spraying and reorder in the adapter model (`test_planes`, `test_planes_faults`), and with group 1 ganged on both planes of 8 ports beside four ports (`test_planes_gang`) |
