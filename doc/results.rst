@@ -486,6 +486,22 @@ architecture*. The crosspoint RAMs are ``fakeregfile_128x64`` macros, and
 delays of the gang ports between the ports and between the columns of a group,
 and their reason, are in ``syn/constraint.sdc``.
 
+A whole run on commit f76ba7b, whose reset pins reach only their
+synchronizers and whose port handshakes are gated by the link register
+``link_port_hold``, met every check of ``make synth``: every unit port meets
+flops of its own clock or a synchronizer only, every figure is present, no
+slack is negative at either corner, and every unit and the top keep at least a
+tenth of the period as setup slack on both clocks. The core setup slack is
+``mcq_xpoint`` 715 ps (9,214 cells, 738 flops), ``mcq_osched`` 285 ps, the
+least, ``mcq_colread`` 1,234 ps, ``mcq_ingress`` 981 ps, ``mcq_credit`` 1,402
+ps, ``mcq_cfg`` 912 ps, ``mcq_contain`` 1,028 ps, ``mcq_stats`` 1,101 ps,
+``mcq_column`` 373 ps, ``mcq_port`` 981 ps and ``mcq_top`` 376 ps (501 cells,
+270 flops), with 1,576 ps of link setup slack at the top. The least hold slack
+is 21 ps in the crosspoint at the fast corner. The whole design has 16,421,889
+cells, 2,061,714 flops and 6,144 macros in 3,832,909 um2. The netlists took 27
+minutes with two jobs, and the timing 53 minutes with two jobs beside two
+layouts and a CI run, of which the column's timing model took 20 minutes.
+
 A whole run on commit 9adf3c1, which adds the plane check, its ``IN_PLANE``
 counter and source stamping to the registered gang settings, took 33 minutes
 with two jobs beside a layout, the proofs and simulations. Every unit and the

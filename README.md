@@ -227,9 +227,9 @@ results* gives the runs and the tables behind each row below.
 | Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | aa415d0 | `make formal` |
 | Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | 5af72ff | `make mutants` |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
-| Synthesis at 32 ports, ASAP7, slow and fast corners, with residence stamping and congestion marking | every unit and the top meet both clocks with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 764 ps in the crosspoint, 285 ps in the scheduler, the least | 4b66859 | `make synth` |
+| Synthesis at 32 ports, ASAP7, slow and fast corners, with residence stamping, congestion marking and the synchronized port hold | every unit port on its own clock, no negative slack, and every unit and the top with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 715 ps in the crosspoint, 285 ps in the scheduler, the least | f76ba7b | `make synth` |
 | Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner | 48a68ff (ingress), 9314fbd (statistics), 9adf3c1, 54b12b0, ef4bc51 or 7313171 by unit | `make pnr` |
-| Synthesized 4-port netlist in Icarus Verilog, with residence stamping off | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets, 136 counters and 4 residence times as the model expects | RTL of 48a68ff with the include file of f71837e | `make gate` |
+| Synthesized 4-port netlist in Icarus Verilog, with residence stamping and marking off | every control output known after reset, the smoke and gang smoke packets and counters as the model expects | 10afa4b | `make gate` |
 | Murphi models of the credit protocol, shared class thresholds and the column pipeline | no violation in 2,867,696, 4,982,735, 414,119 and 231,986 states | 10fb22b | `make model` |
 | CI on a clean clone, 8 cores | passed in 24 minutes 44 seconds | 5af72ff | `.ci/run` |
 
