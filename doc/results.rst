@@ -18,6 +18,13 @@ count, and a target starts when enough of the budget is free. Lint,
 elaboration and the proofs end early, so the tests then have the machine to
 themselves.
 
+``bash .ci/run`` with ``CI_CORES=6`` on a clean clone of commit 4b8ac70, whose
+reset pins reach only their synchronizers, with an empty HOME, passed in 44
+minutes 41 seconds beside a layout, the 32-port synthesis timing and ``make
+gate``: lint 14:22, elab 8:18, coverage 44:28 (253 top-level tests passed and
+1 expected failure), formal 16:49 (30 of 30) and mutants 25:09 (54 rows: 42
+killed, 10 equivalent, 2 waived, none survived).
+
 ``bash .ci/run`` on a clean clone of commit 5af72ff, which adds congestion
 marking, with an empty HOME and nothing else running passed in 24 minutes 44
 seconds on an 8-core machine on 2026-12-23: lint 9:39, elab 6:24, coverage
@@ -124,6 +131,14 @@ in *Memmingen-CICQ verification*).
 
 Coverage and proofs
 -------------------
+
+The clean-clone CI run of commit 4b8ac70, whose port handshakes are gated by
+the synchronized hold, gave 99.8% of lines (2,268 of 2,272), 99.6% of
+branches (889 of 893) and 111 of 111 cover points. The lines and branches not
+hit are at lines 256, 257, 292 and 293 of ``mcq_ingress_gang.v``, the two
+scheduler branches below, and lines 575 and 576 of ``mcq_colread.v``, the
+idle egress side finding a word that is not a first word, which the run of
+commit 5af72ff hit and the run of commit aa415d0 did not.
 
 The coverage and proof figures below are from a clean-clone ``.ci/run`` of
 commit aa415d0, which adds residence stamping, with the targets ``lint elab
@@ -779,6 +794,131 @@ units at once. The cell counts in the tables are after placement and timing
 repair, so they include buffers. The times are wall times on a machine shared
 with other work, and the memory is the flow's peak.
 
+Reset constraints
+~~~~~~~~~~~~~~~~~
+
+The three units that take ``link_core_rst`` were laid out again once it had
+become a link-clock port: the column reader and the credit unit side by side
+with ``NUM_CORES=3`` each, then the ingress with ``NUM_CORES=3`` beside the
+32-port synthesis timing and a CI run. All three ran on commit 1146c28, whose
+``syn/constraint.sdc``, ``syn/config.mk`` and unit RTL are those of commit
+f76ba7b, and the routed timing used ``syn/pnr_sta.tcl`` of commit 7e4768b,
+which also times every reset port and fails on one with no timed path. The
+column reader and the credit unit also hold residence stamping and congestion
+marking. ``syn/pnr_summary.py`` passed on all three. The other five leaf
+units have no link-clock port, and their layouts below stand. Their routed
+timing was not run again with the report of the reset ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 7 6 5 6 7 6 6 6 6 4 6 14 8
+
+   * - Unit
+     - Commit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Wall time, peak memory
+     - Make
+   * - mcq_colread
+     - 1146c28
+     - 27945
+     - 0
+     - 4351
+     - 40%
+     - 938
+     - 59
+     - 1134
+     - 28
+     - 0
+     - 0
+     - 50 min, 10.3 GB (3 threads)
+     - ``make pnr``
+   * - mcq_credit
+     - 1146c28
+     - 3094
+     - 0
+     - 487
+     - 53%
+     - 1417
+     - 29
+     - 1645
+     - 32
+     - 0
+     - 0
+     - 14 min (3 threads)
+     - ``make pnr``
+   * - mcq_ingress
+     - 1146c28
+     - 24999
+     - 0
+     - 4366
+     - 43%
+     - 529
+     - 51
+     - 1409
+     - 25
+     - 0
+     - 0
+     - 1 h 8 min, 9.9 GB (3 threads)
+     - ``make pnr``
+
+The worst slack of the paths from each link-clock reset port, in ps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 17 17 17 17
+
+   * - Unit
+     - Port
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - mcq_colread
+     - ``link_core_rst``
+     - 1534
+     - 110
+     - 1787
+     - 92
+   * - mcq_colread
+     - ``link_rst``
+     - 1332
+     - 98
+     - 1438
+     - 88
+   * - mcq_credit
+     - ``link_core_rst``
+     - 1786
+     - 64
+     - 1905
+     - 94
+   * - mcq_credit
+     - ``link_rst``
+     - 1790
+     - 80
+     - 1908
+     - 101
+   * - mcq_ingress
+     - ``link_core_rst``
+     - 1035
+     - 79
+     - 1416
+     - 81
+   * - mcq_ingress
+     - ``link_rst``
+     - 1038
+     - 77
+     - 1415
+     - 74
+
 Residence and marking RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1275,6 +1415,15 @@ held 2, 4 and 1 link cycles, in the second lanes 0 and 2 are held 4 and 3 link
 cycles, and in the third 0 to 4 link cycles are drawn per lane and packet.
 Every packet is compared word for word after reassembly from the four lanes,
 and the statistics once at the end.
+
+All three tests passed in ``make gate`` on commit f11d825, whose reset pins
+reach only their synchronizers, on netlists that the same make target had
+synthesized at 4 ports from the identical RTL of commit 10afa4b. Every control
+output was known after reset, 16 of 16 smoke packets and 36 of 36 gang
+packets agreed with the model, and each test read 140 counters and 4
+residence times with none wrong. The three tests took 634 s of simulation
+with nothing else running, and the synthesis of the 11 units about 5 minutes
+with two jobs.
 
 All three tests passed in ``make gate NUM_CORES=2`` on the RTL of commit
 48a68ff, except that ``rtl/include/mcq_defs.vh`` was that of f71837e, which
