@@ -1422,8 +1422,8 @@ synthesized at 4 ports from the identical RTL of commit 10afa4b. Every control
 output was known after reset, 16 of 16 smoke packets and 36 of 36 gang
 packets agreed with the model, and each test read 140 counters and 4
 residence times with none wrong. The three tests took 634 s of simulation
-with nothing else running, and the synthesis of the 11 units about 5 minutes
-with two jobs.
+beside a layout, and the synthesis of the 11 units about 5 minutes with two
+jobs.
 
 All three tests passed in ``make gate NUM_CORES=2`` on the RTL of commit
 48a68ff, except that ``rtl/include/mcq_defs.vh`` was that of f71837e, which
