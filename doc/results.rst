@@ -18,6 +18,14 @@ count, and a target starts when enough of the budget is free. Lint,
 elaboration and the proofs end early, so the tests then have the machine to
 themselves.
 
+``bash .ci/run`` on a clean clone of commit 9439559, whose reset pins reach
+only their synchronizers, with an empty HOME and nothing else running passed
+in 28 minutes 0 seconds on an 8-core machine: lint 10:39, elab 6:52,
+coverage 27:50 (253 top-level tests passed and 1 expected failure, 99.8% of
+lines, 99.6% of branches, 111 of 111 cover points), formal 15:02 (30 of 30)
+and mutants 16:33 (54 rows: 42 killed, 10 equivalent, 2 waived, none
+survived).
+
 ``bash .ci/run`` with ``CI_CORES=6`` on a clean clone of commit 4b8ac70, whose
 reset pins reach only their synchronizers, with an empty HOME, passed in 44
 minutes 41 seconds beside a layout, the 32-port synthesis timing and ``make

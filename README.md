@@ -220,18 +220,18 @@ results* gives the runs and the tables behind each row below.
 
 | Check | Result | Commit | Make |
 |---|---|---|---|
-| Line and branch coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged, target 90% | 99.8% of lines (2,267 of 2,271), 99.6% of branches (889 of 893) | 5af72ff | `make coverage` |
-| Cover points of the test plan | 111 of 111 hit | 5af72ff | `make coverage` |
+| Line and branch coverage of the RTL, unit benches and 4-port and 8-port top-level tests merged, target 90% | 99.8% of lines (2,268 of 2,272), 99.6% of branches (889 of 893) | 9439559 | `make coverage` |
+| Cover points of the test plan | 111 of 111 hit | 9439559 | `make coverage` |
 | Column proofs at 4 ports: order, exactly once, cut-through, egress gap, progress | bounded to depths 21, 14, 15, 30 and 40, every cover reached by step 20 | aa415d0 | `make formal` |
 | Crosspoint and scheduler alone | proved by k-induction, the scheduler's progress as an induction step with a base case to depth 22 | aa415d0 | `make formal` |
 | Gang proofs at 4 ports | the sets of an output gang and the departures of an input gang's set proved by k-induction, the rest bounded to depths 15 and 24 | aa415d0 | `make formal` |
-| Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | 5af72ff | `make mutants` |
+| Mutants, 54 rows | 42 killed, 10 proved equivalent, 2 waived, none survived | 9439559 | `make mutants` |
 | Random top-level modules at 4 ports, seeds 2 to 11 | 40 of 40 module runs passed | RTL before port ganging | `make seeds` |
 | Synthesis at 32 ports, ASAP7, slow and fast corners, with residence stamping, congestion marking and the synchronized port hold | every unit port on its own clock, no negative slack, and every unit and the top with at least a tenth of the period (222 ps) as core setup slack: 376 ps at the top, 373 ps in the column, 715 ps in the crosspoint, 285 ps in the scheduler, the least | f76ba7b | `make synth` |
 | Place and route of the eight leaf units at 4 ports | every net routed, no router violation, positive slack at both corners, at least 281 ps of setup slack at the slow corner, and in the three units with link-clock resets every reset port timed at both corners | 1146c28 (ingress, column reader, credit unit), 9314fbd (statistics), 9adf3c1, 54b12b0 or ef4bc51 by unit | `make pnr` |
 | Synthesized 4-port netlist in Icarus Verilog, with residence stamping and marking off | every control output known after reset, 16 of 16 smoke and 36 of 36 gang packets, 140 counters and 4 residence times as the model expects | f11d825 | `make gate` |
 | Murphi models of the credit protocol, shared class thresholds and the column pipeline | no violation in 2,867,696, 4,982,735, 414,119 and 231,986 states | 10fb22b | `make model` |
-| CI on a clean clone, 8 cores | passed in 24 minutes 44 seconds | 5af72ff | `.ci/run` |
+| CI on a clean clone, 8 cores | passed in 28 minutes 0 seconds | 9439559 | `.ci/run` |
 
 ## Known issues
 
@@ -260,7 +260,7 @@ reading. The last column names the section that gives the detail.
 | The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
 | The loss balance per output copy leaves out a copy refused for lack of room, the packets left in a crosspoint stopped by a descriptor error, and a packet cut at egress by a link reset | Those are counted in `CREDIT_VIOL`, nowhere, or as sent, as the specification states | *Losses per output copy* in *Memmingen-CICQ interface* |
 | At 32 ports `make test` runs the gang traffic set with two packets per input and case, so full load there is a short burst | Sustained full load into and out of gangs runs at 8 ports in `make test` and at 32 ports in `make measure` | *Gang tests* in *Memmingen-CICQ verification* |
-| `.ci/run` was timed on 8 cores only here (24 minutes 44 seconds, within its aim of 30 minutes), and a clean-clone run of an earlier commit took 45 minutes on another 8-core machine | `make coverage` is the long pole, and its time depends on the machine | *Continuous integration* in *Memmingen-CICQ results* |
+| `.ci/run` was timed on 8 cores only here (28 minutes 0 seconds, within its aim of 30 minutes), and a clean-clone run of an earlier commit took 45 minutes on another 8-core machine | `make coverage` is the long pole, and its time depends on the machine | *Continuous integration* in *Memmingen-CICQ results* |
 | Four lines of `mcq_ingress_gang.v` (256, 257, 292 and 293), two lines of `mcq_colread.v` (575 and 576) and two scheduler branches are not hit | Lines 292 and 293 are the guard that reading the ingress finds unreachable. Lines 256 and 257, a lane closed on its last beat while it fills, and the column reader's lines, the idle egress side finding a word that is not a first word, were hit in earlier runs and are not reached by the tests of this commit | *Coverage and proofs* in *Memmingen-CICQ results* |
 | `make gate` runs outside CI, at zero delay, on seed 1 and with three tests only | Icarus does not take the specify blocks of the cell models, so the check is functional | *Gate-level check* in *Memmingen-CICQ results* |
 | The Liberty view of `fakeregfile_128x64` is used at both corners, and its model is named outside the `mcq_` prefix rule | The PDK has the view at the typical corner only, and a netlist simulates against the PDK cell's name | *RAM macros* and *Constraints* in *Memmingen-CICQ architecture* |
