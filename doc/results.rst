@@ -24,7 +24,9 @@ in 28 minutes 0 seconds on an 8-core machine: lint 10:39, elab 6:52,
 coverage 27:50 (253 top-level tests passed and 1 expected failure, 99.8% of
 lines, 99.6% of branches, 111 of 111 cover points), formal 15:02 (30 of 30)
 and mutants 16:33 (54 rows: 42 killed, 10 equivalent, 2 waived, none
-survived).
+survived). The same run on commit 72e1405, which changes documents only,
+passed in 32 minutes 47 seconds, over the aim of 30 minutes: lint 12:46, elab
+8:21, coverage 32:32, formal 18:33 and mutants 18:14.
 
 ``bash .ci/run`` with ``CI_CORES=6`` on a clean clone of commit 4b8ac70, whose
 reset pins reach only their synchronizers, with an empty HOME, passed in 44

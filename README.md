@@ -260,7 +260,7 @@ reading. The last column names the section that gives the detail.
 | The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
 | The loss balance per output copy leaves out a copy refused for lack of room, the packets left in a crosspoint stopped by a descriptor error, and a packet cut at egress by a link reset | Those are counted in `CREDIT_VIOL`, nowhere, or as sent, as the specification states | *Losses per output copy* in *Memmingen-CICQ interface* |
 | At 32 ports `make test` runs the gang traffic set with two packets per input and case, so full load there is a short burst | Sustained full load into and out of gangs runs at 8 ports in `make test` and at 32 ports in `make measure` | *Gang tests* in *Memmingen-CICQ verification* |
-| `.ci/run` was timed on 8 cores only here (28 minutes 0 seconds, within its aim of 30 minutes), and a clean-clone run of an earlier commit took 45 minutes on another 8-core machine | `make coverage` is the long pole, and its time depends on the machine | *Continuous integration* in *Memmingen-CICQ results* |
+| `.ci/run` was timed on 8 cores only here, and its time varies from run to run: 28 minutes 0 seconds on commit 9439559 and 32 minutes 47 seconds on the docs-only commit 72e1405 after it, alone on the same machine, against an aim of 30 minutes, and a clean-clone run of an earlier commit took 45 minutes on another 8-core machine | `make coverage` is the long pole, and its time depends on the machine | *Continuous integration* in *Memmingen-CICQ results* |
 | Four lines of `mcq_ingress_gang.v` (256, 257, 292 and 293), two lines of `mcq_colread.v` (575 and 576) and two scheduler branches are not hit | Lines 292 and 293 are the guard that reading the ingress finds unreachable. Lines 256 and 257, a lane closed on its last beat while it fills, and the column reader's lines, the idle egress side finding a word that is not a first word, were hit in earlier runs and are not reached by the tests of this commit | *Coverage and proofs* in *Memmingen-CICQ results* |
 | `make gate` runs outside CI, at zero delay, on seed 1 and with three tests only | Icarus does not take the specify blocks of the cell models, so the check is functional | *Gate-level check* in *Memmingen-CICQ results* |
 | The Liberty view of `fakeregfile_128x64` is used at both corners, and its model is named outside the `mcq_` prefix rule | The PDK has the view at the typical corner only, and a netlist simulates against the PDK cell's name | *RAM macros* and *Constraints* in *Memmingen-CICQ architecture* |
