@@ -67,7 +67,7 @@ def read_clocks(netlist, unit):
 
 
 def check_slacks(unit, slacks, clocks, failures):
-    """Fail on a negative slack, a failing endpoint, a missing figure or the margin."""
+    """Fail on a negative slack, a failing endpoint or a missing figure."""
     # Check every figure present
     for (corner, clock, check), (value, failing) in sorted(slacks.items()):
         name = f"{unit} {corner} {clock} {'setup' if check == 'max' else 'hold'}"
@@ -83,14 +83,6 @@ def check_slacks(unit, slacks, clocks, failures):
                 if slacks.get((corner, clock, check), (None, 0))[0] is None:
                     kind = "setup" if check == "max" else "hold"
                     failures.append(f"{unit} {corner} {clock} {kind}: no figure")
-
-    # Check the core setup margin at the slow corner
-    margin = MARGINS["core_clk"]
-    value = slacks.get(("slow", "core_clk", "max"), (None, 0))[0]
-    if value is not None and value < margin:
-        failures.append(
-            f"{unit} slow core_clk setup: worst slack {value:.0f} ps, below {margin} ps"
-        )
 
 
 def read_worst_paths(path):
@@ -210,6 +202,9 @@ def main():
                         f"{unit} {clock} setup slack {value:.0f} ps, below {margin} ps, "
                         f"worst path {worst.get(clock, 'not in the log')}"
                     )
+                    # Fail on the core margin, which the README claims
+                    if clock == "core_clk":
+                        failures.append(short[-1])
         lines.append("")
 
     # Sum the whole design, which needs every unit
