@@ -258,10 +258,15 @@ class FabricEnv:
         """Drive reset pins low and return in the link cycle in which the resets take effect.
 
         Every port runs as before until the third link edge that samples a pin
-        low, so the monitors take the words that move up to it. With `within`,
+        low, so the monitors take the words that move up to it. A core reset
+        closes the sideband at the fall. With `within`,
         return after that many sampling edges if it comes first, for a pulse
         that ends before its reset takes effect. Returns the sampling edges.
         """
+        # Ignore the sideband from the fall of core_rst_n, because the words
+        # that leave before the reset takes effect carry the old counts
+        if any(pin is self.dut.core_rst_n for pin in pins):
+            self.credit_open = False
         fall = get_sim_time("ps")
         for pin in pins:
             pin.value = 0

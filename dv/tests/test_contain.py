@@ -15,6 +15,7 @@ from mcq_defs import COUNT_MOD, D, MAX_BYTES, MIN_BYTES, MODE_FOUR, MODE_TWO, XP
 from mcq_regs import regs
 from model import CREDIT_REFUSED, DELIVER, DROP_DISABLED, DROP_ERROR, DROP_MARKED
 from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
+from test_resets import flush_links
 from traffic import flush_queues, sparse_masks, stream
 
 TICK = regs.TIMEOUT_TICK
@@ -535,27 +536,19 @@ async def both_resets(env, link_first, length):
                  order, env.cycle, open_outputs)
     await env.assert_resets(dut.core_rst_n, dut.link_rst_n)
     env.feeding = False
-    env.credit_open = False
     for _ in range(32):
         await RisingEdge(dut.link_clk)
         if not int(dut.s_axis_tready.value) and not int(dut.m_axis_tvalid.value):
             break
     else:
         raise WatchdogError("ports still move words 32 link cycles into both resets")
-    for port in range(ports):
-        env.sources[port].assert_reset(True)
-        env.sources[port].clear()
-        env.inflight[port].clear()
-        env.in_packet[port] = False
-        env.in_words[port] = 0
-        env.sources[port].assert_reset(False)
+    flush_links(env)
 
     # Drop the words of every egress packet that the resets cut
     # The link reset governs the egress ports, so no filler word ends these frames.
     for sink in env.sinks:
         sink.assert_reset(True)
         sink.assert_reset(False)
-    env.scoreboard.core_reset()
     for adapter in env.adapters:
         adapter.restart()
 

@@ -9,7 +9,7 @@ from fabric_env import CORE_PERIOD_PS, FabricEnv
 from mcq_defs import COUNT_MOD, MAX_BYTES, MODE_FOUR, MODE_ONE, MODE_TWO, XP_DEPTH
 from mcq_regs import regs
 from model import CRC_LSB, CREDIT_REFUSED
-from test_resets import FirstWords, restart_links, wait_tready_low
+from test_resets import FirstWords, flush_links, restart_links, wait_tready_low
 from test_review import send_charged
 from traffic import random_length, stream
 
@@ -456,16 +456,8 @@ async def test_drain_core_reset(dut):
     env.log.info("drain core reset: asserted at link cycle %d", env.cycle)
     await env.assert_resets(dut.core_rst_n)
     env.feeding = False
-    env.credit_open = False
     await wait_tready_low(env)
-    for port in range(ports):
-        env.sources[port].assert_reset(True)
-        env.sources[port].clear()
-        env.inflight[port].clear()
-        env.in_packet[port] = False
-        env.in_words[port] = 0
-        env.sources[port].assert_reset(False)
-    env.scoreboard.core_reset()
+    flush_links(env)
     for port, adapter in enumerate(env.adapters):
         adapter.core_reset(MODE_ONE, RESET_REGIONS)
         adapter.stopped = False

@@ -17,6 +17,7 @@ from stats_model import CORE_PER_LINK, DISABLED, TIMEOUT
 from test_contain import link_cycles, set_timeout, wait_for
 from test_ecc import arm, expect_cause, expect_disarmed
 from test_gang_lanes import link_reset
+from test_resets import flush_links
 from test_gang_traffic import (ONE_GANG, describe, endpoints, gang_leaders, ganged_env,
                                plain_ports)
 from traffic import flush_queues, stream, wait_accepted
@@ -686,19 +687,11 @@ async def test_gang_core_reset(dut):
     env.log.info("core reset: asserted at link cycle %d with gang %d active", env.cycle, gang)
     await env.assert_resets(dut.core_rst_n)
     env.feeding = False
-    env.credit_open = False
     for _ in range(32):
         await RisingEdge(dut.link_clk)
         if not int(dut.s_axis_tready.value):
             break
-    for port in range(env.num_ports):
-        env.sources[port].assert_reset(True)
-        env.sources[port].clear()
-        env.inflight[port].clear()
-        env.in_packet[port] = False
-        env.in_words[port] = 0
-        env.sources[port].assert_reset(False)
-    env.scoreboard.core_reset()
+    flush_links(env)
     env.gang_core_reset()
     flush_queues(env, range(env.num_ports))
     for adapter in env.adapters:

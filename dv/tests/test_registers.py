@@ -12,6 +12,7 @@ from mcq_defs import MAX_BYTES, MIN_BYTES, MODE_FOUR
 from mcq_regs import regs
 from model import DROP_ERROR, DROP_MARKED
 from stats_model import SETTLE
+from test_resets import restart_adapters
 
 # Access types of the register table
 RO, RW, SH, WO, W1C = "RO", "RW", "SH", "WO", "W1C"
@@ -745,15 +746,7 @@ async def enter_core_reset(check):
 async def leave_core_reset(check):
     env = check.env
     env.scoreboard.core_reset()
-    for adapter in env.adapters:
-        adapter.restart()
-    for sink in env.credit_sinks:
-        while not sink.empty():
-            sink.recv_nowait()
-    env.credit_open = True
-    env.feeding = True
-    env.eg_in_packet = [False] * env.num_ports
-    env.in_reset = False
+    restart_adapters(env)
     await RisingEdge(env.dut.core_clk)
     env.dut.core_rst_n.value = 1
 

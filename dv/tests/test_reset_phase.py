@@ -283,7 +283,6 @@ async def core_pulse(env, hold):
     """Pulse core_rst_n for hold link cycles from a random phase, flushing the adapters."""
     await env.drop_reset_pin("core_rst_n")
     env.feeding = False
-    env.credit_open = False
     flush_links(env)
     env.log.info("core reset: in effect at link cycle %d", env.cycle)
     await env.cycles(hold - RESET_EDGES)
@@ -314,6 +313,14 @@ async def pulse_under_load(env, pulse, label, pulses, length, gap):
                  "%d cut by a filler word, %d delivered late", label, taken, board.lost_to_reset,
                  board.cut_by_reset, board.late)
     return trace
+
+
+# Pulse one pin under load, then check the port rule at every pulse of the trace
+async def check_pulses(env, pulse, pin, label, pulses, length, gap):
+    trace = await pulse_under_load(env, pulse, label, pulses, length, gap)
+    rule = PortRule(env, pin, core=pin == "core_rst", label=label)
+    rule.check(trace.samples)
+    rule.verify(pulses)
 
 
 # Run first, so the model starts from its random initial state at time zero
@@ -363,11 +370,8 @@ async def test_link_reset_phases(dut):
     pulses = knob("MCQ_RESET_PULSES", PULSES)
 
     # Pulse the link reset under load with backpressure, then check the trace
-    trace = await pulse_under_load(env, link_pulse, "link reset", pulses, pulses * 200 + 600,
-                                   gap=(80, 240))
-    rule = PortRule(env, "link_rst", core=False, label="link reset")
-    rule.check(trace.samples)
-    rule.verify(pulses)
+    await check_pulses(env, link_pulse, "link_rst", "link reset", pulses, pulses * 200 + 600,
+                       gap=(80, 240))
     env.log.info("link reset: %d packets cut at egress", env.scoreboard.lost_to_reset)
     env.finish()
 
@@ -380,11 +384,8 @@ async def test_core_reset_phases(dut):
     pulses = knob("MCQ_RESET_PULSES", PULSES)
 
     # Pulse the core reset under load with backpressure, then check the trace
-    trace = await pulse_under_load(env, core_pulse, "core reset", pulses, pulses * 200 + 600,
-                                   gap=(80, 240))
-    rule = PortRule(env, "core_rst", core=True, label="core reset")
-    rule.check(trace.samples)
-    rule.verify(pulses)
+    await check_pulses(env, core_pulse, "core_rst", "core reset", pulses, pulses * 200 + 600,
+                       gap=(80, 240))
     env.finish()
 
 
@@ -394,11 +395,8 @@ async def test_link_reset_port_rule(dut):
     await env.start()
 
     # Pulse the link reset with every port ready, then check the trace
-    trace = await pulse_under_load(env, link_pulse, "link reset rule", RULE_PULSES, 1600,
-                                   gap=(150, 300))
-    rule = PortRule(env, "link_rst", core=False, label="link reset rule")
-    rule.check(trace.samples)
-    rule.verify(RULE_PULSES)
+    await check_pulses(env, link_pulse, "link_rst", "link reset rule", RULE_PULSES, 1600,
+                       gap=(150, 300))
     env.finish()
 
 
@@ -408,9 +406,6 @@ async def test_core_reset_port_rule(dut):
     await env.start()
 
     # Pulse the core reset with every port ready, then check the trace
-    trace = await pulse_under_load(env, core_pulse, "core reset rule", RULE_PULSES, 1600,
-                                   gap=(150, 300))
-    rule = PortRule(env, "core_rst", core=True, label="core reset rule")
-    rule.check(trace.samples)
-    rule.verify(RULE_PULSES)
+    await check_pulses(env, core_pulse, "core_rst", "core reset rule", RULE_PULSES, 1600,
+                       gap=(150, 300))
     env.finish()

@@ -152,7 +152,6 @@ async def test_core_reset(dut):
     # once it takes effect, because the ports run until then
     await Timer(env.rng.randrange(1, CORE_PERIOD_PS), unit="ps")
     env.log.info("core reset: asserted at link cycle %d", env.cycle)
-    env.credit_open = False
     await env.assert_resets(dut.core_rst_n)
     env.feeding = False
     await wait_tready_low(env)

@@ -299,7 +299,6 @@ async def test_core_reset_mid_packet(dut):
     source.clear()
     source.assert_reset(False)
     env.feeding = False
-    env.credit_open = False
     env.inflight[row].clear()
     env.in_packet[row] = False
     env.in_words[row] = 0
