@@ -51,7 +51,7 @@ register address, stride and field.
 
 Every feature of the requirements is in the RTL, wired into `mcq_top` and run
 by top-level tests against the reference model, and no known data corruption
-or hang is open for ports that are not ganged. Of the later work, port
+or hang within the specification is open for ports that are not ganged. Of the later work, port
 ganging, plane spraying, residence stamping and congestion marking are built
 and tested as the features table gives, and dynamic shared thresholds are not
 built. The known
@@ -78,7 +78,12 @@ and none of the later work. On its RTL:
 | CI on a clean clone | passed in 25 minutes 47 seconds when the commit was made | `.ci/run` |
 
 The release ships with the known issues at the end of this page that do not
-concern port ganging. None of them is a known data corruption or hang.
+concern port ganging. Its RTL also has the reset pin fault that commit
+1146c28 mends: the port handshakes are gated with the raw reset pins, so a pin
+that falls between two link edges can tear the ingress, egress and credit FIFO
+pointers that a link reset keeps, which can corrupt data and lose credits. The
+row of a core reset pulse below the minimum width, outside the specification,
+applies to it too.
 
 ## Features
 
@@ -253,8 +258,8 @@ reading. The last column names the section that gives the detail.
 | Dynamic shared thresholds, the last item of the later work, are not built | Only the Murphi model of their admission rule in the credit protocol is written, and it runs in `make model` | *Protocol models* in *Memmingen-CICQ architecture* |
 | The top-level marking tests place each decision with one core cycle of margin, so a window off by one cycle at either edge would pass them | The pops and compares are timed from the ports across the clock crossing, and only the crosspoint bench checks the compare to the cycle | *Marking tests* in *Memmingen-CICQ verification* |
 | No test marks a packet after a row drain clears a stopped crosspoint, or with a filler word, a discard or a refused packet in its held words under load, and the marks of classes 1 to 3 at thresholds 1 to 16 under full load are not checked in `test_marking_class0_bound` | The held-fill tests cover the rule with complete packets only, and the load tests need residence stamping on to place each compare | *Marking tests* in *Memmingen-CICQ verification* |
-| Congestion marking has no mutant rows in the table, and `make pnr` has not been run on the crosspoint, the column reader or the register block with it | A draw of five rows on its lines (seed 8) was run outside the table: four were killed or proved equivalent, and m67, the reset value of the column's copy of the marking enable, survived its test and its eqy proof did not finish, so the draw was not added. The layouts run one unit at a time | *Mutants* and *Place and route* in *Memmingen-CICQ results* |
-| Residence stamping has not been through `make pnr` on the crosspoint, the column reader or the register block, and `make gate` runs it with the enable off and has not run on the marking RTL | The layouts run one unit at a time, and no gate-level test turns the enable on | *Place and route* and *Gate-level check* in *Memmingen-CICQ results* |
+| Congestion marking has no mutant rows in the table, and `make pnr` has not been run on the crosspoint or the register block with it | A draw of five rows on its lines (seed 8) was run outside the table: four were killed or proved equivalent, and m67, the reset value of the column's copy of the marking enable, survived its test and its eqy proof did not finish, so the draw was not added. The layouts run one unit at a time | *Mutants* and *Place and route* in *Memmingen-CICQ results* |
+| Residence stamping has not been through `make pnr` on the crosspoint or the register block, and `make gate` runs the residence and marking RTL with both enables off | The layouts run one unit at a time, and no gate-level test turns either enable on | *Place and route* and *Gate-level check* in *Memmingen-CICQ results* |
 | No top-level test commits the residence enable under traffic at an input gang | `test_residence_commit_mid_traffic` runs at 4 ports, and only the ingress bench commits it under gang traffic | *Residence tests* in *Memmingen-CICQ verification* |
 | The plane suite adds about 10 minutes of test time to `make test`, and uniform load on 2 planes runs under `make measure` only | The reorder makes short windows noisy, so the throughput tests need long ones | *Plane tests* in *Memmingen-CICQ verification* |
 | The window of a `PLANE_ID` commit is tested on one switch only, and no balanced run drops packets on a disabled input | The multi-plane commit test keeps its wrong-plane headers away from the commit so that each outcome is certain | *Plane tests* in *Memmingen-CICQ verification* |
